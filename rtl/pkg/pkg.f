@@ -1,0 +1,1 @@
+rtl/pkg/rb_pkg.sv

@@ -1,0 +1,484 @@
+package rb_pkg;
+
+  // verilator lint_off UNUSEDPARAM
+  // package constants serve every build, and no single build uses all of them
+
+  // build limits
+  localparam int unsigned MAX_LANES = 8;
+  localparam int unsigned MAX_CHANNELS = 128;
+  localparam int unsigned CH_W = 7;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned GEN_W = 2;
+  localparam int unsigned SEQ_W = 16;
+
+  // receiver time
+  localparam int unsigned TICK_W = 64;
+  localparam int unsigned TICK_LO_W = 32;
+
+  // samples: two's complement code c, level 2c+1
+  localparam int unsigned SAMPLE_W = 4;
+  localparam int unsigned CSAMPLE_W = 2 * SAMPLE_W;
+  localparam int unsigned LEVEL_W = SAMPLE_W + 1;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] q;
+    logic signed [SAMPLE_W-1:0] i;
+  } csample_t;
+
+  // streams
+  typedef enum logic [1:0] {
+    STREAM_L1  = 2'd0,
+    STREAM_E5  = 2'd1,
+    STREAM_E5L = 2'd2,
+    STREAM_E5U = 2'd3
+  } stream_t;
+
+  localparam int unsigned N_STREAMS = 4;
+  localparam int unsigned N_BANDS = 2;
+
+  typedef enum logic {
+    BAND_L1 = 1'b0,
+    BAND_E5 = 1'b1
+  } band_t;
+
+  typedef enum logic {
+    E5_FULL_BAND = 1'b0,
+    E5_SIDEBAND  = 1'b1
+  } e5_mode_t;
+
+  // intake groups crossing into the core
+  localparam int unsigned GROUP_SAMPLES = 8;
+  localparam int unsigned GROUP_W = GROUP_SAMPLES * CSAMPLE_W;
+
+  typedef struct packed {
+    logic                 restart;
+    stream_t              stream;
+    logic [TICK_W-1:0]    tick;
+    logic [GROUP_W-1:0]   samples;
+  } group_t;
+
+  // ring geometry
+  localparam int unsigned RING_WORD_W = 256;
+  localparam int unsigned WORD_SAMPLES = RING_WORD_W / CSAMPLE_W;
+  localparam int unsigned WORD_SAMPLES_LOG2 = 5;
+  localparam int unsigned RING_SAMPLES = 16384;
+  localparam int unsigned RING_WORDS = RING_SAMPLES / WORD_SAMPLES;
+  localparam int unsigned RING_ADDR_W = 9;
+  localparam int unsigned RING_MACRO_DEPTH = 256;
+
+  // stream sample count and word position since the stream's restart
+  localparam int unsigned SCOUNT_W = 42;
+  localparam int unsigned WPOS_W = SCOUNT_W - WORD_SAMPLES_LOG2;
+
+  // chunks
+  localparam int unsigned CHUNK_SAMPLES = 1024;
+  localparam int unsigned CHUNK_LOG2 = 10;
+  localparam int unsigned CHUNK_WORDS = CHUNK_SAMPLES / WORD_SAMPLES;
+  localparam int unsigned CHUNK_W = SCOUNT_W - CHUNK_LOG2;
+  localparam int unsigned SAMPLES_PER_CYCLE = 4;
+  localparam int unsigned PASS_CYCLES = CHUNK_SAMPLES / SAMPLES_PER_CYCLE;
+  localparam int unsigned START_WINDOW_LOG2 = 20;
+
+  // deadlines in core cycles after a chunk's first sample
+  localparam int unsigned WORST_JOB_CYCLES = 544;
+  localparam int unsigned DEADLINE_L1_CYCLES = 122880;
+  localparam int unsigned DEADLINE_E5_CYCLES = 61440;
+
+  // deadlines in samples of the chunk's own stream, 75% of its ring depth
+  localparam int unsigned DEADLINE_FULL_SAMPLES = 12288;
+  localparam int unsigned DEADLINE_SIDEBAND_SAMPLES = 6144;
+
+  // NCOs
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned CYCLES_W = 32;
+  localparam int unsigned CHIP_IDX_W = 14;
+  localparam int unsigned CHIP_FRAC_W = 32;
+  localparam int unsigned RATE_W = 32;
+  localparam int unsigned IF_RATE_W = 48;
+  localparam int unsigned LOBE_RATIO_W = 16;
+  localparam int unsigned LOBE_RATIO_FRAC = 11;
+  localparam int unsigned TAP_OFF_W = 12;
+  localparam int unsigned TAP_OFF_FRAC = 10;
+  localparam int unsigned TAP_OFF_MAX = 2048;
+  localparam int unsigned ALTBOC_EL_OFF_MAX = 168;
+  localparam int unsigned SYM_PER_CHIP_W = 4;
+  localparam int unsigned MIN_CODE_LEN = 511;
+
+  // wipeoff table
+  localparam int unsigned TRIG_PHASES_LOG2 = 6;
+  localparam int unsigned TRIG_W = 6;
+  localparam int signed TRIG_AMPLITUDE = 31;
+
+  // correlator taps
+  typedef enum logic [2:0] {
+    TAP_VE = 3'd0,
+    TAP_E  = 3'd1,
+    TAP_P  = 3'd2,
+    TAP_L  = 3'd3,
+    TAP_VL = 3'd4,
+    TAP_DP = 3'd5
+  } tap_t;
+
+  localparam int unsigned N_TAPS = 6;
+  localparam int unsigned N_LOBES = 2;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned CHUNK_SUM_W = 22;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] q;
+    logic signed [SUM_W-1:0] i;
+  } csum_t;
+
+  typedef csum_t [N_TAPS-1:0] tap_sums_t;
+  typedef tap_sums_t [N_LOBES-1:0] lobe_sums_t;
+
+  // epochs and secondary codes
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned SEC_IDX_W = 11;
+  localparam int unsigned SEC_LEN_W = 12;
+  localparam int unsigned SEC_BITS = 2048;
+  localparam int unsigned N_CODES = 4;
+
+  // code index into the per-channel code arrays
+  typedef enum logic [1:0] {
+    CODE_LOBE0_PILOT = 2'd0,
+    CODE_LOBE0_DATA  = 2'd1,
+    CODE_LOBE1_PILOT = 2'd2,
+    CODE_LOBE1_DATA  = 2'd3
+  } code_sel_t;
+
+  // code generation
+  localparam int unsigned CODE_SLOTS = 64;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned CODE_RAM_BITS = 1048576;
+  localparam int unsigned CODE_ADDR_W = 20;
+  localparam int unsigned CODE_BANKS = 16;
+  localparam int unsigned CODE_WORD_W = 256;
+  localparam int unsigned LFSR_W = 14;
+  localparam int unsigned CHIP_BEAT = 32;
+
+  typedef enum logic {
+    CODE_SRC_RAM  = 1'b0,
+    CODE_SRC_LFSR = 1'b1
+  } code_src_t;
+
+  typedef struct packed {
+    code_src_t             source;
+    logic [CODE_ADDR_W-1:0] ram_base;
+    logic [CHIP_IDX_W-1:0]  length;
+    logic [3:0]             lfsr_len_a;
+    logic [3:0]             lfsr_len_b;
+    logic [LFSR_W-1:0]      taps_a;
+    logic [LFSR_W-1:0]      taps_b;
+    logic [LFSR_W-1:0]      init_a;
+    logic [LFSR_W-1:0]      init_b;
+    logic [LFSR_W-1:0]      out_a;
+    logic [LFSR_W-1:0]      out_b;
+    logic [CHIP_IDX_W-1:0]  short_len_a;
+  } code_slot_t;
+
+  typedef struct packed {
+    logic [LFSR_W-1:0] b;
+    logic [LFSR_W-1:0] a;
+  } lfsr_state_t;
+
+  // channel configuration, written only by commits (context words 0 and 1);
+  // register CFGk holds bits 32k+31..32k, and no field crosses a register
+  typedef struct packed {
+    logic [3:0]            pad_b;
+    logic [SEC_LEN_W-1:0]  len;
+    logic [4:0]            pad_a;
+    logic [SEC_IDX_W-1:0]  base;
+  } sec_cfg_t;
+
+  typedef struct packed {
+    sec_cfg_t [N_CODES-1:0]   sec;
+    logic [17:0]              pad_slot_d;
+    logic [SLOT_W-1:0]        data_slot1;
+    logic [1:0]               pad_slot_c;
+    logic [SLOT_W-1:0]        data_slot0;
+    logic [1:0]               pad_slot_b;
+    logic [SLOT_W-1:0]        pilot_slot1;
+    logic [1:0]               pad_slot_a;
+    logic [SLOT_W-1:0]        pilot_slot0;
+    logic [LOBE_RATIO_W-1:0]  lobe_ratio;
+    logic [3:0]               pad_vel;
+    logic [TAP_OFF_W-1:0]     vel_off;
+    logic [3:0]               pad_el;
+    logic [TAP_OFF_W-1:0]     el_off;
+    logic [1:0]               pad_mode;
+    logic [CHIP_IDX_W-1:0]    code_len;
+    logic [EPOCH_W-1:0]       int_len;
+    logic [SYM_PER_CHIP_W-1:0] sym_per_chip;
+    logic                     data_en;
+    logic                     altboc;
+    logic                     sideband_sel;
+    logic                     split;
+  } lane_cfg_t;
+
+  typedef enum logic {
+    DLL_NEMLP = 1'b0,
+    DLL_DOT   = 1'b1
+  } dll_type_t;
+
+  typedef enum logic {
+    PLL_COSTAS    = 1'b0,
+    PLL_FOUR_QUAD = 1'b1
+  } pll_type_t;
+
+  typedef struct packed {
+    logic [31:0]             reserved;
+    logic [15:0]             pad_pli;
+    logic [15:0]             pli_threshold;
+    logic [RATE_W-1:0]       carrier_to_code;
+    logic [RATE_W-1:0]       code_rate_nominal;
+    logic [15:0]             dll_k1;
+    logic [15:0]             fll_k2;
+    logic [15:0]             fll_k1;
+    logic [15:0]             pll_k3;
+    logic [15:0]             pll_k2;
+    logic [15:0]             pll_k1;
+    logic [15:0]             lobe_phase;
+    logic [7:0]              cn0_threshold;
+    logic [3:0]              pad_flags;
+    logic                    loop_closed;
+    pll_type_t               pll_type;
+    logic                    dll_norm;
+    dll_type_t               dll_type;
+  } loop_cfg_t;
+
+  typedef struct packed {
+    loop_cfg_t loop;
+    lane_cfg_t lane;
+  } chan_cfg_t;
+
+  localparam int unsigned CFG_WORDS = 16;
+
+  // dynamic state, written only by lane writeback (context word 2)
+  typedef struct packed {
+    logic [89:0]                        reserved;
+    logic                               sync_toggle;
+    logic                               overrun;
+    logic [N_LOBES-1:0]                 saturated;
+    logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
+    logic [EPOCH_W-1:0]                 epoch;
+    logic [CHIP_FRAC_W-1:0]             code_frac;
+    logic [CHIP_IDX_W-1:0]              code_idx;
+    logic [CYCLES_W-1:0]                carr_cycles;
+    logic [PHASE_W-1:0]                 carr_phase;
+  } nco_state_t;
+
+  // context word 6 holds the LFSR states, words 3 to 5 the partial sums
+  typedef lfsr_state_t [N_CODES-1:0] lfsr_states_t;
+
+  typedef struct packed {
+    lfsr_states_t  lfsr;
+    lobe_sums_t    sums;
+    nco_state_t    nco;
+  } dyn_state_t;
+
+  // loop modes
+  typedef enum logic [2:0] {
+    MODE_OPEN      = 3'd0,
+    MODE_CODE_ONLY = 3'd1,
+    MODE_FLL       = 3'd2,
+    MODE_PLL       = 3'd3,
+    MODE_SUBCARRIER = 3'd4,
+    MODE_COAST     = 3'd5
+  } loop_mode_t;
+
+  // loop-owned word: rates, subcarrier-delay offset, mode, sync corrections
+  typedef struct packed {
+    logic [N_CODES-1:0][SEC_LEN_W-1:0] sec_delta;
+    logic signed [EPOCH_W-1:0]         epoch_delta;
+    logic                              sync_toggle;
+    loop_mode_t                        mode;
+    logic signed [31:0]                sc_offset;
+    logic [RATE_W-1:0]                 code_rate;
+    logic signed [RATE_W-1:0]          carr_rate;
+  } nco_ctl_t;
+
+  // scheduler to lane
+  typedef struct packed {
+    logic [CH_W-1:0]          ch;
+    logic [GEN_W-1:0]         gen;
+    band_t                    band;
+    e5_mode_t                 e5_mode;
+    logic [CHUNK_W-1:0]       chunk;
+    logic                     first;
+    logic [IF_RATE_W-1:0]     if_rate_lo;
+    logic [IF_RATE_W-1:0]     if_rate_hi;
+    chan_cfg_t                cfg;
+    nco_ctl_t                 ctl;
+    dyn_state_t               dyn;
+  } job_t;
+
+  // lane to scheduler
+  typedef struct packed {
+    logic [CH_W-1:0]   ch;
+    logic [GEN_W-1:0]  gen;
+    logic [CHUNK_W-1:0] chunk;
+    logic              boundary;
+    logic              overrun;
+    dyn_state_t        dyn;
+  } writeback_t;
+
+  // lane to combiner
+  typedef struct packed {
+    logic [CH_W-1:0]                    ch;
+    logic [GEN_W-1:0]                   gen;
+    logic [CHUNK_W-1:0]                 chunk;
+    logic [CHUNK_LOG2-1:0]              offset;
+    logic                               split;
+    logic [N_LOBES-1:0]                 saturated;
+    logic                               overrun;
+    logic                               sync_applied;
+    logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
+    logic [CHIP_IDX_W-1:0]              code_idx;
+    logic [CHIP_FRAC_W-1:0]             code_frac;
+    nco_ctl_t                           ctl;
+    loop_cfg_t                          cfg;
+    lobe_sums_t                         sums;
+  } dump_t;
+
+  // combiner to loop
+  localparam int unsigned DISC_W = 16;
+  localparam int unsigned ANGLE_W = 16;
+
+  typedef struct packed {
+    logic [CH_W-1:0]          ch;
+    logic [GEN_W-1:0]         gen;
+    logic [CHUNK_W-1:0]       chunk;
+    logic [CHUNK_LOG2-1:0]    offset;
+    logic                     prev_valid;
+    logic                     code_lock;
+    logic                     phase_lock;
+    logic [15:0]              cn0;
+    logic signed [DISC_W-1:0] sc_disc;
+    logic signed [DISC_W-1:0] code_disc;
+    logic signed [DISC_W-1:0] fll_disc;
+    logic signed [DISC_W-1:0] pll_disc;
+    nco_ctl_t                 ctl;
+    loop_cfg_t                cfg;
+  } disc_t;
+
+  // loop to scheduler
+  typedef struct packed {
+    logic [CH_W-1:0]  ch;
+    logic [GEN_W-1:0] gen;
+    logic             write;
+    nco_ctl_t         ctl;
+  } nco_update_t;
+
+  // start command, from the host through the loop's start initialization
+  typedef struct packed {
+    logic [CH_W-1:0]         ch;
+    logic [CHUNK_W-1:0]      chunk;
+    logic signed [RATE_W-1:0] carr_rate;
+    logic [RATE_W-1:0]       code_rate;
+    nco_state_t              nco;
+    lfsr_states_t            lfsr;
+  } start_t;
+
+  // records to the host, in 128-bit beats
+  localparam int unsigned BEAT_W = 128;
+  localparam int unsigned BEAT_BYTES = 16;
+
+  typedef enum logic [1:0] {
+    RING_DUMP = 2'd0,
+    RING_MEAS = 2'd1,
+    RING_SYM  = 2'd2,
+    RING_ACQ  = 2'd3
+  } ring_id_t;
+
+  localparam int unsigned N_HOST_RINGS = 4;
+  localparam int unsigned DUMP_BEATS = 8;
+  localparam int unsigned MEAS_BEATS = 4;
+  localparam int unsigned SYM_BEATS = 2;
+  localparam int unsigned ACQ_BEATS = 4;
+  localparam int unsigned MAX_RECORD_BEATS = 8;
+
+  typedef enum logic [3:0] {
+    REC_DUMP = 4'h1,
+    REC_MEAS = 4'h2,
+    REC_SYM  = 4'h3,
+    REC_ACQ  = 4'h4
+  } rec_type_t;
+
+  // record header, beat 0 bits 63:0 of every record
+  typedef struct packed {
+    logic [7:0]        flags;
+    logic [17:0]       reserved;
+    logic [SEQ_W-1:0]  seq;
+    logic [3:0]        length_beats;
+    logic [1:0]        gen;
+    logic              reserved_b;
+    logic [CH_W-1:0]   ch;
+    logic [3:0]        reserved_c;
+    rec_type_t         rec_type;
+  } rec_header_t;
+
+  // host side
+  localparam int unsigned AXIL_ADDR_W = 20;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_MAX_BEATS = 16;
+
+  typedef enum logic [1:0] {
+    AXI_OKAY   = 2'b00,
+    AXI_EXOKAY = 2'b01,
+    AXI_SLVERR = 2'b10,
+    AXI_DECERR = 2'b11
+  } axi_resp_t;
+
+  // host commands and memory windows
+  typedef enum logic [1:0] {
+    CTL_COMMIT = 2'd0,
+    CTL_START  = 2'd1,
+    CTL_STOP   = 2'd2
+  } ctl_op_t;
+
+  typedef enum logic [1:0] {
+    MEM_CODE_RAM  = 2'd0,
+    MEM_SECONDARY = 2'd1,
+    MEM_SLOT      = 2'd2
+  } mem_target_t;
+
+  // commit refusal codes
+  typedef enum logic [3:0] {
+    CFG_OK             = 4'd0,
+    CFG_ERR_CODE_LEN   = 4'd1,
+    CFG_ERR_TAP_OFF    = 4'd2,
+    CFG_ERR_ALTBOC_EL  = 4'd3,
+    CFG_ERR_INT_LEN    = 4'd4,
+    CFG_ERR_SEC        = 4'd5,
+    CFG_ERR_SYM        = 4'd6,
+    CFG_ERR_BUSY       = 4'd7,
+    CFG_ERR_START_WINDOW = 4'd8,
+    CFG_ERR_E5_MODE    = 4'd9,
+    CFG_ERR_STREAM     = 4'd10
+  } cfg_err_t;
+
+  // interrupt causes
+  typedef enum int unsigned {
+    IRQ_DUMP_RING     = 0,
+    IRQ_MEAS_RING     = 1,
+    IRQ_SYM_RING      = 2,
+    IRQ_ACQ_RING      = 3,
+    IRQ_RECORD_DROP   = 4,
+    IRQ_AXI_ERROR     = 5,
+    IRQ_OVERRUN       = 6,
+    IRQ_LATE          = 7,
+    IRQ_CFG_ERROR     = 8,
+    IRQ_LOCK          = 9,
+    IRQ_STREAM_RESTART = 10,
+    IRQ_ACQ_DONE      = 11
+  } irq_cause_t;
+
+  localparam int unsigned N_IRQ = 12;
+
+  // verilator lint_on UNUSEDPARAM
+
+endpackage
