@@ -5,6 +5,10 @@ interface rb_disc_if;
   logic  ready;
   disc_t disc;
 
-  modport comb(output valid, output disc, input ready);
-  modport loop(input valid, input disc, output ready);
+  // start initialization clears the combiner's state of one channel
+  logic            clear;
+  logic [CH_W-1:0] clear_ch;
+
+  modport comb(output valid, output disc, input ready, input clear, input clear_ch);
+  modport loop(input valid, input disc, output ready, output clear, output clear_ch);
 endinterface

@@ -1,0 +1,496 @@
+#!/usr/bin/env python3
+"""Stimulus and expected records and updates for tb_combloop, one folder per case."""
+
+import argparse
+import math
+import os
+import random
+
+MASK32 = (1 << 32) - 1
+
+MODE_OPEN = 0
+MODE_CODE_ONLY = 1
+MODE_PLL = 3
+
+ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
+
+TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP = range(6)
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def sat16(value):
+    return clamp(value, -32768, 32767)
+
+
+def pack(fields):
+    """Concatenate (value, width) pairs, first pair in the most significant bits."""
+    word = 0
+    for value, width in fields:
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+def width(fields):
+    return sum(bits for _, bits in fields)
+
+
+# combiner arithmetic
+
+def block_shift(values):
+    mask = 0
+    for value in values:
+        mask |= value ^ (-1 if value < 0 else 0)
+    top = mask.bit_length() - 1
+    return max(0, top - 14)
+
+
+def divide(numerator, denominator):
+    if denominator == 0:
+        return 0
+    magnitude = min((abs(numerator) << 15) // denominator, 32767)
+    return -magnitude if numerator < 0 else magnitude
+
+
+def cordic(x_in, y_in):
+    if x_in < 0:
+        x, y, z = -4 * x_in, -4 * y_in, -32768
+    else:
+        x, y, z = 4 * x_in, 4 * y_in, 0
+    for index in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> index), y - (x >> index), z + ATAN[index]
+        else:
+            x, y, z = x - (y >> index), y + (x >> index), z - ATAN[index]
+    return wrap(z, 16), (x * 39797) >> 18
+
+
+def fold(angle):
+    if angle >= 16384:
+        return angle - 32768
+    if angle < -16384:
+        return angle + 32768
+    return angle
+
+
+def log_approx(value):
+    if value == 0:
+        return 0
+    top = value.bit_length() - 1
+    return 256 * top + (((value << 8) >> top) & 255)
+
+
+class CombChannel:
+    def __init__(self):
+        self.cleared = True
+        self.seq = 0
+        self.angle = 0
+        self.mean = 0
+        self.variance = 0
+        self.lock = 0
+        self.count = 0
+        self.gen = 0
+
+
+def comb_dump(state, dump):
+    """Return the discriminator values of one dump and update the channel."""
+    cfg = dump["cfg"]
+    first = state.cleared or state.gen != dump["gen"]
+    seq = 0 if first else state.seq
+    out = dict(seq=seq, code=0, pll=0, fll=0, cn0=0, phase_lock=0, code_lock=0,
+               prev_valid=0)
+    state.cleared = False
+    state.gen = dump["gen"]
+    state.seq = (seq + 1) & 0xFFFF
+    if dump["split"]:
+        state.count = 0
+        return out
+
+    early = dump["sums"][0][TAP_E]
+    late = dump["sums"][0][TAP_L]
+    prompt = dump["sums"][0][TAP_P]
+    k = cfg["dump_ms_log2"]
+
+    # code discriminator
+    if cfg["dll_type"]:
+        group = [early[0] - late[0], early[1] - late[1], prompt[0], prompt[1]]
+    else:
+        group = [early[0], early[1], late[0], late[1]]
+    shift = block_shift(group) if cfg["dll_norm"] else 9 + k
+    c0, c1, c2, c3 = [sat16(value >> shift) for value in group]
+    if cfg["dll_type"]:
+        numerator, denominator = c0 * c2 + c1 * c3, c2 * c2 + c3 * c3
+    else:
+        numerator = c0 * c0 + c1 * c1 - c2 * c2 - c3 * c3
+        denominator = c0 * c0 + c1 * c1 + c2 * c2 + c3 * c3
+    out["code"] = divide(numerator, denominator) if cfg["dll_norm"] else sat16(numerator >> 15)
+
+    # prompt angle, envelope and lock quotient
+    prompt_shift = block_shift(prompt)
+    p0, p1 = [value >> prompt_shift for value in prompt]
+    theta, magnitude = cordic(p0, p1)
+    envelope = min(65535, (magnitude << prompt_shift) >> (9 + k))
+    lock_raw = divide(p0 * p0 - p1 * p1, p0 * p0 + p1 * p1)
+
+    restart = first or state.count == 0
+    four_quad = cfg["pll_type"]
+    out["pll"] = theta if four_quad else fold(theta)
+    if restart:
+        out["fll"] = 0
+        mean, variance, lock, count = envelope * 256, 0, lock_raw, 0
+    else:
+        step = wrap(theta - state.angle, 16)
+        out["fll"] = step if four_quad else fold(step)
+        mean, variance, lock, count = state.mean, state.variance, state.lock, state.count
+    out["prev_valid"] = 0 if restart else 1
+
+    # C/N0
+    difference = envelope * 256 - mean
+    mean = mean + (difference >> 4)
+    deviation = sat16(difference >> 4)
+    variance = variance + ((deviation * deviation - variance) >> 4)
+    ratio = 2 * log_approx(mean) - log_approx(variance) - 256 * (9 + k)
+    cn0 = clamp(((ratio * 49321) >> 14) + 7680, 0, 65535)
+
+    # lock indicators
+    lock = lock + ((lock_raw - lock) >> 4)
+    count = min(16, count + 1)
+    warm = count >= 16
+    out["cn0"] = cn0
+    out["phase_lock"] = int(warm and lock > wrap(cfg["pli_threshold"], 16))
+    out["code_lock"] = int(warm and (cn0 >> 8) >= cfg["cn0_threshold"])
+
+    state.angle = theta & 0xFFFF
+    state.mean, state.variance, state.lock, state.count = mean, variance, lock, count
+    return out
+
+
+# loop arithmetic
+
+def gain_term(gain, error):
+    shift, mantissa = gain >> 11, gain & 0x7FF
+    product = mantissa * error
+    return product << (12 - shift) if shift <= 12 else product >> (shift - 12)
+
+
+class LoopChannel:
+    def __init__(self):
+        self.initialized = False
+        self.gen = 0
+        self.acc = 0
+        self.vel = 0
+
+
+def loop_init(state, gen, carr, code):
+    state.initialized, state.gen, state.acc, state.vel = True, gen, 0, carr << 16
+    return dict(sec_delta=0, epoch_delta=0, sync_toggle=0, mode=MODE_CODE_ONLY,
+                sc_offset=0, code_rate=code & MASK32, carr_rate=carr)
+
+
+def loop_update(state, dump, disc):
+    cfg = dump["cfg"]
+    ctl = dict(dump["ctl"])
+    if not state.initialized or state.gen != dump["gen"] or dump["split"]:
+        return ctl
+    if not cfg["loop_closed"]:
+        ctl["mode"] = MODE_OPEN
+        return ctl
+    e_p, e_f, e_c = disc["pll"], disc["fll"], disc["code"]
+    limit = 1 << 47
+    acc = clamp(state.acc + gain_term(cfg["pll_k3"], e_p) + gain_term(cfg["fll_k2"], e_f),
+                -limit, limit - 1)
+    vel = clamp(state.vel + acc + gain_term(cfg["pll_k2"], e_p) + gain_term(cfg["fll_k1"], e_f),
+                -limit, limit - 1)
+    carr = clamp((vel + gain_term(cfg["pll_k1"], e_p)) >> 16, -(1 << 31), (1 << 31) - 1)
+    aid = (carr * cfg["carrier_to_code"]) >> 32
+    code = clamp(cfg["code_rate_nominal"] + aid + gain_term(cfg["dll_k1"], e_c), 0, 1 << 30)
+    state.acc, state.vel = acc, vel
+    ctl.update(mode=MODE_PLL, carr_rate=carr, code_rate=code)
+    return ctl
+
+
+# packing per rb_pkg
+
+def ctl_fields(ctl):
+    return [(ctl["sec_delta"], 48), (ctl["epoch_delta"], 8), (ctl["sync_toggle"], 1),
+            (ctl["mode"], 3), (ctl["sc_offset"], 32), (ctl["code_rate"], 32),
+            (ctl["carr_rate"], 32)]
+
+
+def cfg_fields(cfg):
+    return [(0, 32), (0, 16), (cfg["pli_threshold"], 16), (cfg["carrier_to_code"], 32),
+            (cfg["code_rate_nominal"], 32), (cfg["dll_k1"], 16), (cfg["fll_k2"], 16),
+            (cfg["fll_k1"], 16), (cfg["pll_k3"], 16), (cfg["pll_k2"], 16),
+            (cfg["pll_k1"], 16), (cfg["lobe_phase"], 16), (cfg["cn0_threshold"], 8),
+            (cfg["dump_ms_log2"], 4), (cfg["loop_closed"], 1), (cfg["pll_type"], 1),
+            (cfg["dll_norm"], 1), (cfg["dll_type"], 1)]
+
+
+def sums_word(sums):
+    word = 0
+    for lobe in range(2):
+        for tap in range(6):
+            i_sum, q_sum = sums[lobe][tap]
+            word |= pack([(q_sum, 32), (i_sum, 32)]) << (64 * (6 * lobe + tap))
+    return word
+
+
+def dump_word(dump):
+    fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
+              (dump["split"], 1), (dump["saturated"], 2), (dump["overrun"], 1),
+              (dump["sync_applied"], 1), (dump["sec_idx"], 44), (dump["code_idx"], 14),
+              (dump["code_frac"], 32)] + ctl_fields(dump["ctl"]) + cfg_fields(dump["cfg"])
+    return (pack(fields) << 768) | sums_word(dump["sums"]), width(fields) + 768
+
+
+def update_word(ch, gen, ctl):
+    fields = [(ch, 7), (gen, 2), (1, 1)] + ctl_fields(ctl)
+    return pack(fields), width(fields)
+
+
+def record_beats(dump, disc):
+    header = pack([(dump["split"] | dump["overrun"] << 1 | int(dump["saturated"] != 0) << 2
+                    | dump["sync_applied"] << 3, 8), (0, 18), (disc["seq"], 16), (8, 4),
+                   (dump["gen"], 2), (0, 1), (dump["ch"], 7), (0, 4), (1, 4)])
+    beats = [pack([(0, 22), (dump["chunk"] * 1024 + dump["offset"], 42), (header, 64)])]
+    beats.append(pack([(dump["ctl"]["sc_offset"], 32), (0, 9), (dump["split"], 1),
+                       (disc["prev_valid"], 1), (dump["ctl"]["mode"], 3),
+                       (disc["code_lock"], 1), (disc["phase_lock"], 1), (disc["cn0"], 16),
+                       (0, 16), (disc["fll"], 16), (disc["pll"], 16), (disc["code"], 16)]))
+    for lobe in range(2):
+        for low, high in ((TAP_VE, TAP_E), (TAP_P, TAP_L), (TAP_VL, TAP_DP)):
+            pair = []
+            for tap in (high, low):
+                i_sum, q_sum = dump["sums"][lobe][tap]
+                pair += [(q_sum, 32), (i_sum, 32)]
+            beats.append(pack(pair))
+    word = 0
+    for index, beat in enumerate(beats):
+        word |= beat << (128 * index)
+    return word
+
+
+# stimulus
+
+def random_gain(rng, low_shift, high_shift):
+    return (rng.randint(low_shift, high_shift) << 11) | rng.randint(0, 2047)
+
+
+def random_cfg(rng, closed=None):
+    return dict(
+        dll_type=rng.randint(0, 1), dll_norm=rng.choice([0, 1, 1]), pll_type=rng.randint(0, 1),
+        loop_closed=rng.choice([1, 1, 1, 0]) if closed is None else closed,
+        dump_ms_log2=rng.choice([0, 0, 1, 2, 3, 4]), cn0_threshold=rng.randint(20, 45),
+        lobe_phase=rng.getrandbits(16), pll_k1=random_gain(rng, 4, 12),
+        pll_k2=random_gain(rng, 10, 18), pll_k3=random_gain(rng, 16, 31),
+        fll_k1=random_gain(rng, 8, 16), fll_k2=random_gain(rng, 14, 24),
+        dll_k1=random_gain(rng, 12, 22),
+        code_rate_nominal=rng.choice([107374182, 536870912, rng.getrandbits(30)]),
+        carrier_to_code=rng.choice([2788230, 36860000, rng.getrandbits(32)]),
+        pli_threshold=rng.choice([0x6000, 0x4000, rng.getrandbits(16)]))
+
+
+def random_ctl(rng):
+    return dict(sec_delta=rng.getrandbits(48), epoch_delta=rng.getrandbits(8),
+                sync_toggle=rng.getrandbits(1), mode=rng.randint(0, 5),
+                sc_offset=rng.getrandbits(32), code_rate=rng.getrandbits(30),
+                carr_rate=wrap(rng.getrandbits(32), 32))
+
+
+class Signal:
+    """Correlator sums of a tracked signal with noise, per channel."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.amplitude = 2.0 ** rng.uniform(8, 29)
+        self.noise = self.amplitude / 2.0 ** rng.uniform(1, 9)
+        self.phase = rng.uniform(0, 2 * math.pi)
+        self.frequency = rng.uniform(-0.3, 0.3)
+        self.code_error = rng.uniform(-0.4, 0.4)
+
+    def tap(self, offset):
+        shape = max(0.0, 1.0 - abs(self.code_error - offset))
+        value = []
+        for part in (math.cos(self.phase), math.sin(self.phase)):
+            sample = self.amplitude * shape * part + self.rng.gauss(0, self.noise)
+            value.append(int(clamp(round(sample), -(1 << 31), (1 << 31) - 1)))
+        return tuple(value)
+
+    def sums(self):
+        self.phase += self.frequency
+        self.code_error = clamp(self.code_error + self.rng.gauss(0, 0.02), -0.9, 0.9)
+        rng = self.rng
+        if rng.random() < 0.04:
+            extreme = [-(1 << 31), (1 << 31) - 1, 0, 1, -1]
+            lobe = [(rng.choice(extreme), rng.choice(extreme)) for _ in range(6)]
+        else:
+            lobe = [self.tap(1.0), self.tap(0.5), self.tap(0.0), self.tap(-0.5), self.tap(-1.0),
+                    self.tap(0.0)]
+        other = [(rng.getrandbits(16) - 32768, rng.getrandbits(16) - 32768) for _ in range(6)]
+        return [lobe, other]
+
+
+class Case:
+    def __init__(self, seed, lanes):
+        self.rng = random.Random(seed)
+        self.lanes = lanes
+        self.comb = {}
+        self.loop = {}
+        self.events = []
+        self.inits = []
+        self.dumps = []
+        self.chunk = {}
+
+    def init(self, ch, gen):
+        rng = self.rng
+        carr = wrap(rng.getrandbits(32), 32) >> rng.randint(0, 12)
+        code = rng.getrandbits(30)
+        ctl = loop_init(self.loop.setdefault(ch, LoopChannel()), gen, carr, code)
+        self.comb.setdefault(ch, CombChannel()).cleared = True
+        word, _ = update_word(ch, gen, ctl)
+        self.events.append((0, 0, len(self.inits)))
+        self.inits.append((pack([(ch, 7), (gen, 2), (carr, 32), (code, 32)]), word))
+
+    def dump(self, ch, gen, cfg, signal, lane, split=0):
+        rng = self.rng
+        self.chunk[ch] = self.chunk.get(ch, rng.getrandbits(20)) + rng.randint(1, 40)
+        dump = dict(ch=ch, gen=gen, chunk=self.chunk[ch], offset=rng.getrandbits(10),
+                    split=split, saturated=rng.choice([0, 0, 0, 1, 2, 3]),
+                    overrun=int(rng.random() < 0.1), sync_applied=int(rng.random() < 0.1),
+                    sec_idx=rng.getrandbits(44), code_idx=rng.getrandbits(14),
+                    code_frac=rng.getrandbits(32), ctl=random_ctl(rng), cfg=cfg,
+                    sums=signal.sums())
+        disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump)
+        ctl = loop_update(self.loop.setdefault(ch, LoopChannel()), dump, disc)
+        word, bits = dump_word(dump)
+        self.sample = dump
+        self.events.append((1, lane, len(self.dumps)))
+        self.dumps.append((word, record_beats(dump, disc), update_word(ch, gen, ctl)[0]))
+        return bits
+
+    def barrier(self):
+        self.events.append((2, 0, 0))
+
+    def reset(self):
+        self.events.append((3, 0, 0))
+        for state in self.comb.values():
+            state.cleared = True
+        for state in self.loop.values():
+            state.initialized = False
+
+    def write(self, folder, mode):
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "events.hex"), "w") as out:
+            for kind, lane, index in self.events:
+                out.write("%08x\n" % pack([(kind, 4), (lane, 4), (index, 24)]))
+        with open(os.path.join(folder, "inits.hex"), "w") as out:
+            for request, update in self.inits:
+                out.write("%x %x\n" % (request, update))
+        with open(os.path.join(folder, "dumps.hex"), "w") as out:
+            for dump, record, update in self.dumps:
+                out.write("%x %x %x\n" % (dump, record, update))
+        dump_bits = dump_word(self.sample)[1] if self.dumps else 0
+        update_bits = update_word(0, 0, random_ctl(random.Random(0)))[1]
+        with open(os.path.join(folder, "counts.txt"), "w") as out:
+            out.write("%d %d %d %d %d %d\n" % (len(self.events), len(self.inits), len(self.dumps),
+                                              mode, dump_bits, update_bits))
+
+
+def build(name, seed, lanes):
+    case = Case(seed, lanes)
+    rng = case.rng
+    gens = {}
+    mode = 0
+
+    if name in ("basic", "restart"):
+        channels = list(range(0, 80, 7)) + [127]
+        cfgs = {ch: random_cfg(rng) for ch in channels}
+        signals = {ch: Signal(rng) for ch in channels}
+        for ch in channels[:-1]:
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+        gens[channels[-1]] = 1
+        rounds = 60 if name == "basic" else 25
+        for round_index in range(rounds):
+            for ch in rng.sample(channels, len(channels)):
+                gen = gens[ch]
+                split = int(rng.random() < 0.05)
+                if rng.random() < 0.03:
+                    gen = (gen + rng.randint(1, 3)) & 3
+                case.dump(ch, gen, cfgs[ch], signals[ch], rng.randrange(lanes), split)
+        if name == "restart":
+            case.barrier()
+            for ch in channels[:4]:
+                # four starts wrap the generation back to the stored value
+                for _ in range(4 if ch == channels[0] else 1):
+                    gens[ch] = (gens[ch] + 1) & 3
+                    case.init(ch, gens[ch])
+                cfgs[ch] = random_cfg(rng, closed=1)
+            for round_index in range(25):
+                for ch in rng.sample(channels, len(channels)):
+                    case.dump(ch, gens[ch], cfgs[ch], signals[ch], rng.randrange(lanes))
+    elif name == "reset":
+        channels = list(range(0, 80, 5))
+        cfgs = {ch: random_cfg(rng, closed=1) for ch in channels}
+        signals = {ch: Signal(rng) for ch in channels}
+        for ch in channels:
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+        for round_index in range(20):
+            for ch in rng.sample(channels, len(channels)):
+                case.dump(ch, gens[ch], cfgs[ch], signals[ch], rng.randrange(lanes))
+        # the reset comes while these dumps are in flight
+        case.reset()
+        for ch in channels[: len(channels) // 2]:
+            gens[ch] = (gens[ch] + 1) & 3
+            case.init(ch, gens[ch])
+        for round_index in range(20):
+            for ch in rng.sample(channels, len(channels)):
+                case.dump(ch, gens[ch], cfgs[ch], signals[ch], rng.randrange(lanes))
+    elif name in ("burst", "sustained"):
+        mode = 1 if name == "burst" else 2
+        channels = list(range(80))
+        cfgs = {ch: random_cfg(rng, closed=1) for ch in channels}
+        signals = {ch: Signal(rng) for ch in channels}
+        for ch in channels:
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+        case.barrier()
+        waves = 12 if name == "burst" else 1
+        for wave in range(waves):
+            order = rng.sample(channels, len(channels))
+            per_wave = lanes if name == "burst" else len(channels)
+            for index in range(per_wave):
+                ch = order[index]
+                case.dump(ch, gens[ch], cfgs[ch], signals[ch], index % lanes)
+            if name == "burst":
+                case.barrier()
+        if name == "sustained":
+            for round_index in range(4):
+                for index, ch in enumerate(rng.sample(channels, len(channels))):
+                    case.dump(ch, gens[ch], cfgs[ch], signals[ch], index % lanes)
+    else:
+        raise SystemExit("unknown case " + name)
+    return case, mode
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    case, mode = build(args.case, args.seed, args.lanes)
+    case.write(args.out, mode)
+
+
+if __name__ == "__main__":
+    main()

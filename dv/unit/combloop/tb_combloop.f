@@ -1,0 +1,1 @@
+dv/unit/combloop/tb_combloop.sv

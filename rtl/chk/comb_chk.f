@@ -1,0 +1,3 @@
+rtl/chk/rb_comb_chk.sv
+rtl/chk/rb_comb_calc_chk.sv
+rtl/chk/rb_comb_bind.sv

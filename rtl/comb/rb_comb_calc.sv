@@ -1,0 +1,582 @@
+module rb_comb_calc
+  import rb_pkg::*;
+#(
+    parameter int SLOT_INDEX_W = 2
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_valid,
+    input  logic        [SLOT_INDEX_W-1:0] in_slot,
+    input  logic        [        CH_W-1:0] in_ch,
+    input  logic        [       GEN_W-1:0] in_gen,
+    input  logic                           in_split,
+    input  csum_t                          in_early,
+    input  csum_t                          in_prompt,
+    input  csum_t                          in_late,
+    // verilator lint_off UNUSEDSIGNAL
+    // the configuration arrives whole and the loop fields are not needed here
+    input  loop_cfg_t                      in_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                           accept_block,
+    input  logic                           clear,
+    input  logic        [        CH_W-1:0] clear_ch,
+    output logic                           out_valid,
+    output logic        [SLOT_INDEX_W-1:0] out_slot,
+    output logic        [       SEQ_W-1:0] out_seq,
+    output logic signed [      DISC_W-1:0] out_code_disc,
+    output logic signed [      DISC_W-1:0] out_pll_disc,
+    output logic signed [      DISC_W-1:0] out_fll_disc,
+    output logic        [            15:0] out_cn0,
+    output logic                           out_phase_lock,
+    output logic                           out_code_lock,
+    output logic                           out_prev_valid
+);
+
+  // stage numbers
+  localparam int StageCordicIn = 3;
+  localparam int StageDivIn = 6;
+  localparam int StageQuotient = 24;
+  localparam int StageCordicOut = 21;
+  localparam int StageRead = 20;
+  localparam int StageWrite = 33;
+  localparam int Stages = StageWrite + 1;
+  localparam int BlockStage = StageWrite - StageRead - 1;
+  localparam int StateDepth = 128;
+  localparam int StateWidth = 128;
+  localparam int WarmDumps = 16;
+
+  typedef struct packed {
+    logic [SLOT_INDEX_W-1:0] slot;
+    logic [CH_W-1:0]         ch;
+    logic [GEN_W-1:0]        gen;
+    logic                    split;
+    logic                    dot;
+    logic                    norm;
+    logic                    four_quad;
+    logic [3:0]              ms_log2;
+    logic [7:0]              cn0_threshold;
+    logic [15:0]             pli_threshold;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [4:0]  count;
+    logic [15:0] lock_filter;
+    logic [31:0] variance;
+    logic [23:0] mean;
+    logic [15:0] angle;
+    logic [15:0] seq;
+    logic [1:0]  gen;
+  } state_t;
+
+  logic [Stages-1:0] valid_q;
+  ctx_t ctx_q[Stages];
+
+  // delayed operands of the later stages
+  state_t state_d_q[24:StageWrite];
+  logic restart_d_q[24:StageWrite];
+  logic [23:0] mean_d_q[26:StageWrite];
+  logic [31:0] variance_d_q[29:StageWrite];
+  logic signed [15:0] lock_filter_d_q[27:StageWrite];
+  logic phase_above_d_q[28:StageWrite];
+  logic signed [ANGLE_W-1:0] pll_d_q[24:StageWrite];
+  logic signed [ANGLE_W-1:0] fll_d_q[24:StageWrite];
+  logic signed [ANGLE_W-1:0] angle_d_q[23:StageWrite];
+  logic prev_valid_d_q[24:StageWrite];
+  logic [15:0] seq_d_q[24:StageWrite];
+  logic signed [DISC_W-1:0] code_d_q[25:StageWrite];
+  logic [15:0] cn0_d_q[33:StageWrite];
+
+  // index of the highest set bit, -1 for zero
+  function automatic int highest_bit(input logic [33:0] value);
+    int position = -1;
+    for (int index = 0; index < 34; index++) begin
+      if (value[index]) position = index;
+    end
+    return position;
+  endfunction
+
+  function automatic logic [33:0] ones_magnitude(input logic signed [33:0] value);
+    return value ^ {34{value[33]}};
+  endfunction
+
+  function automatic logic signed [15:0] sat16(input logic signed [33:0] value);
+    if (value > 34'sd32767) return 16'sd32767;
+    if (value < -34'sd32768) return -16'sd32768;
+    return value[15:0];
+  endfunction
+
+  function automatic logic [12:0] log_approx(input logic [31:0] value);
+    int position = -1;
+    logic [7:0] fraction;
+    for (int index = 0; index < 32; index++) begin
+      if (value[index]) position = index;
+    end
+    if (position < 0) return '0;
+    fraction = 8'({value, 8'd0} >> position);
+    return {5'(position), fraction};
+  endfunction
+
+  // stage valid and context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_q[0] <= '{
+        slot: in_slot,
+        ch: in_ch,
+        gen: in_gen,
+        split: in_split,
+        dot: in_cfg.dll_type == DLL_DOT,
+        norm: in_cfg.dll_norm,
+        four_quad: in_cfg.pll_type == PLL_FOUR_QUAD,
+        ms_log2: in_cfg.dump_ms_log2,
+        cn0_threshold: in_cfg.cn0_threshold,
+        pli_threshold: in_cfg.pli_threshold
+    };
+    for (int stage = 1; stage < Stages; stage++) ctx_q[stage] <= ctx_q[stage-1];
+  end
+
+  assign accept_block = valid_q[BlockStage];
+
+  // stage 0: sums
+  csum_t early_q, prompt_q, late_q;
+
+  always_ff @(posedge clk) begin
+    early_q  <= in_early;
+    prompt_q <= in_prompt;
+    late_q   <= in_late;
+  end
+
+  // stage 1: operand groups
+  logic signed [33:0] code_op_q  [4];
+  logic signed [33:0] prompt_op_q[2];
+
+  always_ff @(posedge clk) begin
+    if (ctx_q[0].dot) begin
+      code_op_q[0] <= 34'(early_q.i) - 34'(late_q.i);
+      code_op_q[1] <= 34'(early_q.q) - 34'(late_q.q);
+      code_op_q[2] <= 34'(prompt_q.i);
+      code_op_q[3] <= 34'(prompt_q.q);
+    end else begin
+      code_op_q[0] <= 34'(early_q.i);
+      code_op_q[1] <= 34'(early_q.q);
+      code_op_q[2] <= 34'(late_q.i);
+      code_op_q[3] <= 34'(late_q.q);
+    end
+    prompt_op_q[0] <= 34'(prompt_q.i);
+    prompt_op_q[1] <= 34'(prompt_q.q);
+  end
+
+  // stage 2: block shifts
+  logic signed [33:0] code_op2_q[4];
+  logic signed [33:0] prompt_op2_q[2];
+  logic [4:0] code_shift_q;
+  logic [4:0] prompt_shift_q;
+  logic [33:0] code_mask;
+  logic [33:0] prompt_mask;
+  int code_top;
+  int prompt_top;
+
+  always_comb begin
+    code_mask = '0;
+    for (int index = 0; index < 4; index++) code_mask |= ones_magnitude(code_op_q[index]);
+    prompt_mask = ones_magnitude(prompt_op_q[0]) | ones_magnitude(prompt_op_q[1]);
+    code_top = highest_bit(code_mask);
+    prompt_top = highest_bit(prompt_mask);
+  end
+
+  always_ff @(posedge clk) begin
+    code_op2_q   <= code_op_q;
+    prompt_op2_q <= prompt_op_q;
+    if (!ctx_q[1].norm) code_shift_q <= 5'd9 + 5'(ctx_q[1].ms_log2);
+    else if (code_top > 14) code_shift_q <= 5'(code_top - 14);
+    else code_shift_q <= '0;
+    prompt_shift_q <= prompt_top > 14 ? 5'(prompt_top - 14) : '0;
+  end
+
+  // stage 3: scaled operands
+  logic signed [15:0] code_s_q[4];
+  logic signed [15:0] prompt_s_q[2];
+  logic [4:0] prompt_shift3_q;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < 4; index++) begin
+      code_s_q[index] <= sat16(code_op2_q[index] >>> code_shift_q);
+    end
+    for (int index = 0; index < 2; index++) begin
+      prompt_s_q[index] <= sat16(prompt_op2_q[index] >>> prompt_shift_q);
+    end
+    prompt_shift3_q <= prompt_shift_q;
+  end
+
+  // stage 4: products
+  logic signed [31:0] code_product_q  [4];
+  logic signed [31:0] prompt_product_q[2];
+
+  always_ff @(posedge clk) begin
+    code_product_q[0]   <= 32'(code_s_q[0]) * 32'(ctx_q[3].dot ? code_s_q[2] : code_s_q[0]);
+    code_product_q[1]   <= 32'(code_s_q[1]) * 32'(ctx_q[3].dot ? code_s_q[3] : code_s_q[1]);
+    code_product_q[2]   <= 32'(code_s_q[2]) * 32'(code_s_q[2]);
+    code_product_q[3]   <= 32'(code_s_q[3]) * 32'(code_s_q[3]);
+    prompt_product_q[0] <= 32'(prompt_s_q[0]) * 32'(prompt_s_q[0]);
+    prompt_product_q[1] <= 32'(prompt_s_q[1]) * 32'(prompt_s_q[1]);
+  end
+
+  // stage 5: pair sums
+  logic signed [33:0] sum_a_q, sum_b_q, pli_num5_q, pli_den5_q;
+
+  always_ff @(posedge clk) begin
+    sum_a_q <= 34'(code_product_q[0]) + 34'(code_product_q[1]);
+    sum_b_q <= 34'(code_product_q[2]) + 34'(code_product_q[3]);
+    pli_num5_q <= 34'(prompt_product_q[0]) - 34'(prompt_product_q[1]);
+    pli_den5_q <= 34'(prompt_product_q[0]) + 34'(prompt_product_q[1]);
+  end
+
+  // stage 6: numerators and denominators
+  logic signed [34:0] code_num_q, pli_num_q;
+  logic [33:0] code_den_q, pli_den_q;
+
+  always_ff @(posedge clk) begin
+    if (ctx_q[5].dot) begin
+      code_num_q <= 35'(sum_a_q);
+      code_den_q <= sum_b_q;
+    end else begin
+      code_num_q <= 35'(sum_a_q) - 35'(sum_b_q);
+      code_den_q <= 34'(sum_a_q + sum_b_q);
+    end
+    pli_num_q <= 35'(pli_num5_q);
+    pli_den_q <= pli_den5_q;
+  end
+
+  // unnormalized code discriminator
+  logic signed [DISC_W-1:0] code_raw_q[StageDivIn+1:StageQuotient];
+
+  always_ff @(posedge clk) begin
+    code_raw_q[StageDivIn+1] <= sat16(34'(code_num_q >>> 15));
+    for (int stage = StageDivIn + 2; stage <= StageQuotient; stage++) begin
+      code_raw_q[stage] <= code_raw_q[stage-1];
+    end
+  end
+
+  // quotients
+  logic signed [DISC_W-1:0] code_quotient;
+  logic signed [DISC_W-1:0] pli_quotient;
+
+  rb_comb_div u_code_div (
+      .clk        (clk),
+      .numerator  (code_num_q),
+      .denominator(code_den_q),
+      .quotient   (code_quotient)
+  );
+
+  rb_comb_div u_pli_div (
+      .clk        (clk),
+      .numerator  (pli_num_q),
+      .denominator(pli_den_q),
+      .quotient   (pli_quotient)
+  );
+
+  // prompt angle and envelope
+  logic signed [ANGLE_W-1:0] angle;
+  logic [16:0] magnitude;
+  logic [4:0] prompt_shift_d_q[StageCordicIn+1:StageCordicOut];
+
+  rb_comb_cordic u_cordic (
+      .clk      (clk),
+      .x_in     (prompt_s_q[0]),
+      .y_in     (prompt_s_q[1]),
+      .angle    (angle),
+      .magnitude(magnitude)
+  );
+
+  always_ff @(posedge clk) begin
+    prompt_shift_d_q[StageCordicIn+1] <= prompt_shift3_q;
+    for (int stage = StageCordicIn + 2; stage <= StageCordicOut; stage++) begin
+      prompt_shift_d_q[stage] <= prompt_shift_d_q[stage-1];
+    end
+  end
+
+  // per-channel state
+  logic [MAX_CHANNELS-1:0] seen_q;
+  logic ram_en;
+  logic ram_we;
+  logic [$clog2(StateDepth)-1:0] ram_addr;
+  logic [StateWidth-1:0] ram_wdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // spare bits of the state word
+  logic [StateWidth-1:0] ram_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+  state_t state_write;
+
+  rb_ram_sp #(
+      .DEPTH(StateDepth),
+      .WIDTH(StateWidth)
+  ) u_state (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  always_comb begin
+    ram_we = valid_q[StageWrite];
+    ram_en = valid_q[StageWrite] || valid_q[StageRead];
+    ram_addr = valid_q[StageWrite] ? ctx_q[StageWrite].ch : ctx_q[StageRead].ch;
+    ram_wdata = StateWidth'(state_write);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else begin
+      if (valid_q[StageWrite]) seen_q[ctx_q[StageWrite].ch] <= 1'b1;
+      if (clear) seen_q[clear_ch] <= 1'b0;
+    end
+  end
+
+  // stage 22: state, envelope and carrier discriminators
+  state_t state_q;
+  logic first_q;
+  logic restart_q;
+  logic signed [ANGLE_W-1:0] angle_q;
+  logic [16:0] magnitude_q;
+  logic [4:0] prompt_shift22_q;
+
+  always_ff @(posedge clk) begin
+    state_q <= state_t'(ram_rdata[$bits(state_t)-1:0]);
+    first_q <= !seen_q[ctx_q[StageCordicOut].ch] || ram_rdata[1:0] != ctx_q[StageCordicOut].gen;
+    angle_q <= angle;
+    magnitude_q <= magnitude;
+    prompt_shift22_q <= prompt_shift_d_q[StageCordicOut];
+  end
+
+  // restart covers a new generation and a channel whose last dump was split
+  assign restart_q = first_q || state_q.count == '0;
+
+  // stage 23
+  logic [15:0] envelope_q;
+  logic signed [ANGLE_W-1:0] pll_q;
+  logic signed [ANGLE_W-1:0] fll_q;
+  logic prev_valid_q;
+  logic [15:0] seq_q;
+  state_t state23_q;
+  logic restart23_q;
+  logic [5:0] envelope_shift;
+  logic [63:0] envelope_wide;
+  logic signed [ANGLE_W-1:0] angle_step;
+
+  function automatic logic signed [ANGLE_W-1:0] fold(input logic signed [ANGLE_W-1:0] value);
+    if (value >= 16'sd16384) return value - 16'sh8000;
+    if (value < -16'sd16384) return value + 16'sh8000;
+    return value;
+  endfunction
+
+  always_comb begin
+    envelope_shift = 6'd9 + 6'(ctx_q[22].ms_log2);
+    envelope_wide = (64'(magnitude_q) << prompt_shift22_q) >> envelope_shift;
+    angle_step = angle_q - state_q.angle;
+  end
+
+  always_ff @(posedge clk) begin
+    envelope_q <= envelope_wide > 64'd65535 ? 16'hffff : envelope_wide[15:0];
+    pll_q <= ctx_q[22].four_quad ? angle_q : fold(angle_q);
+    prev_valid_q <= !restart_q;
+    if (restart_q) fll_q <= '0;
+    else fll_q <= ctx_q[22].four_quad ? angle_step : fold(angle_step);
+    seq_q <= first_q ? '0 : state_q.seq;
+    state23_q <= state_q;
+    restart23_q <= restart_q;
+  end
+
+  // stage 24: mean filter difference
+  logic signed [24:0] mean_diff_q;
+  logic [23:0] mean_base_q;
+
+  always_ff @(posedge clk) begin
+    mean_base_q <= restart23_q ? {envelope_q, 8'd0} : state23_q.mean;
+    mean_diff_q <= restart23_q ? '0 : $signed(
+        {1'b0, envelope_q, 8'd0}
+    ) - $signed(
+        {1'b0, state23_q.mean}
+    );
+  end
+
+  // stage 25: mean update, lock filter difference
+  logic [23:0] mean_q;
+  logic signed [15:0] deviation_q;
+  logic signed [16:0] lock_diff_q;
+  logic signed [15:0] lock_base_q;
+
+  always_ff @(posedge clk) begin
+    mean_q <= 24'($signed({1'b0, mean_base_q}) + (mean_diff_q >>> 4));
+    deviation_q <= sat16(34'(mean_diff_q >>> 4));
+    lock_base_q <= restart_d_q[24] ? pli_quotient : signed'(state_d_q[24].lock_filter);
+    lock_diff_q <= restart_d_q[24] ? '0 :
+        17'(pli_quotient) - 17'(signed'(state_d_q[24].lock_filter));
+  end
+
+  // stage 26: square, lock filter
+  logic [31:0] deviation_square_q;
+  logic signed [15:0] lock_filter_q;
+
+  always_ff @(posedge clk) begin
+    deviation_square_q <= 32'(32'(deviation_q) * 32'(deviation_q));
+    lock_filter_q <= 16'(17'(lock_base_q) + (lock_diff_q >>> 4));
+  end
+
+  // stage 27: variance difference, phase lock compare
+  logic signed [32:0] variance_diff_q;
+  logic [31:0] variance_base_q;
+  logic phase_above_q;
+
+  always_ff @(posedge clk) begin
+    variance_base_q <= restart_d_q[26] ? '0 : state_d_q[26].variance;
+    variance_diff_q <= $signed(
+        {1'b0, deviation_square_q}
+    ) - $signed(
+        {1'b0, restart_d_q[26] ? 32'd0 : state_d_q[26].variance}
+    );
+    phase_above_q <= lock_filter_q > signed'(ctx_q[26].pli_threshold);
+  end
+
+  // stage 28: variance update
+  logic [31:0] variance_q;
+
+  always_ff @(posedge clk) begin
+    variance_q <= 32'($signed({1'b0, variance_base_q}) + (variance_diff_q >>> 4));
+  end
+
+  // stage 29: logarithms
+  logic [12:0] log_mean_q;
+  logic [12:0] log_variance_q;
+
+  always_ff @(posedge clk) begin
+    log_mean_q <= log_approx({8'd0, mean_d_q[28]});
+    log_variance_q <= log_approx(variance_q);
+  end
+
+  // stage 30: log ratio
+  logic signed [16:0] log_ratio_q;
+
+  always_ff @(posedge clk) begin
+    log_ratio_q <= 17'({log_mean_q, 1'b0}) - 17'(log_variance_q) -
+        17'((9 + 32'(ctx_q[29].ms_log2)) * 256);
+  end
+
+  // stage 31: decibels
+  logic signed [33:0] decibel_q;
+
+  always_ff @(posedge clk) begin
+    decibel_q <= 34'(log_ratio_q) * 34'sd49321;
+  end
+
+  // stage 32: offset and limits
+  logic [15:0] cn0_q;
+  logic signed [33:0] cn0_wide;
+
+  assign cn0_wide = (decibel_q >>> 14) + 34'sd7680;
+
+  always_ff @(posedge clk) begin
+    if (cn0_wide < 0) cn0_q <= '0;
+    else if (cn0_wide > 34'sd65535) cn0_q <= 16'hffff;
+    else cn0_q <= cn0_wide[15:0];
+  end
+
+  always_ff @(posedge clk) begin
+    state_d_q[24] <= state23_q;
+    restart_d_q[24] <= restart23_q;
+    pll_d_q[24] <= pll_q;
+    fll_d_q[24] <= fll_q;
+    prev_valid_d_q[24] <= prev_valid_q;
+    seq_d_q[24] <= seq_q;
+    angle_d_q[23] <= angle_q;
+    for (int stage = 25; stage <= StageWrite; stage++) begin
+      state_d_q[stage] <= state_d_q[stage-1];
+      restart_d_q[stage] <= restart_d_q[stage-1];
+      pll_d_q[stage] <= pll_d_q[stage-1];
+      fll_d_q[stage] <= fll_d_q[stage-1];
+      prev_valid_d_q[stage] <= prev_valid_d_q[stage-1];
+      seq_d_q[stage] <= seq_d_q[stage-1];
+    end
+    for (int stage = 24; stage <= StageWrite; stage++) angle_d_q[stage] <= angle_d_q[stage-1];
+
+    code_d_q[25] <= ctx_q[StageQuotient].norm ? code_quotient : code_raw_q[StageQuotient];
+    for (int stage = 26; stage <= StageWrite; stage++) code_d_q[stage] <= code_d_q[stage-1];
+
+    mean_d_q[26] <= mean_q;
+    for (int stage = 27; stage <= StageWrite; stage++) mean_d_q[stage] <= mean_d_q[stage-1];
+
+    variance_d_q[29] <= variance_q;
+    for (int stage = 30; stage <= StageWrite; stage++) begin
+      variance_d_q[stage] <= variance_d_q[stage-1];
+    end
+
+    lock_filter_d_q[27] <= lock_filter_q;
+    for (int stage = 28; stage <= StageWrite; stage++) begin
+      lock_filter_d_q[stage] <= lock_filter_d_q[stage-1];
+    end
+
+    phase_above_d_q[28] <= phase_above_q;
+    for (int stage = 29; stage <= StageWrite; stage++) begin
+      phase_above_d_q[stage] <= phase_above_d_q[stage-1];
+    end
+
+    cn0_d_q[33] <= cn0_q;
+  end
+
+  // stage 33: results and state write
+  logic [4:0] count_next;
+  logic warm;
+  state_t state33;
+
+  always_comb begin
+    state33 = state_d_q[StageWrite];
+    count_next = restart_d_q[StageWrite] ? 5'd1 :
+        (state33.count >= 5'(WarmDumps) ? 5'(WarmDumps) : state33.count + 5'd1);
+    warm = count_next >= 5'(WarmDumps);
+
+    state_write = state33;
+    state_write.gen = ctx_q[StageWrite].gen;
+    state_write.seq = seq_d_q[StageWrite] + 16'd1;
+    if (ctx_q[StageWrite].split) begin
+      state_write.count = '0;
+    end else begin
+      state_write.count = count_next;
+      state_write.angle = angle_d_q[StageWrite];
+      state_write.mean = mean_d_q[StageWrite];
+      state_write.variance = variance_d_q[StageWrite];
+      state_write.lock_filter = lock_filter_d_q[StageWrite];
+    end
+  end
+
+  always_comb begin
+    out_valid = valid_q[StageWrite];
+    out_slot  = ctx_q[StageWrite].slot;
+    out_seq   = seq_d_q[StageWrite];
+    if (ctx_q[StageWrite].split) begin
+      out_code_disc = '0;
+      out_pll_disc = '0;
+      out_fll_disc = '0;
+      out_cn0 = '0;
+      out_phase_lock = 1'b0;
+      out_code_lock = 1'b0;
+      out_prev_valid = 1'b0;
+    end else begin
+      out_code_disc = code_d_q[StageWrite];
+      out_pll_disc = pll_d_q[StageWrite];
+      out_fll_disc = fll_d_q[StageWrite];
+      out_cn0 = cn0_d_q[StageWrite];
+      out_phase_lock = warm && phase_above_d_q[StageWrite];
+      out_code_lock = warm && (cn0_d_q[StageWrite][15:8] >= ctx_q[StageWrite].cn0_threshold);
+      out_prev_valid = prev_valid_d_q[StageWrite];
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/loop/rb_loop.sv
