@@ -1,0 +1,1 @@
+dv/unit/ring/tb_ring.sv

@@ -1,0 +1,2 @@
+rtl/chk/rb_intake_chk.sv
+rtl/chk/rb_intake_bind.sv

@@ -1,0 +1,31 @@
+bind rb_intake rb_intake_chk #(
+    .SEND_W  (SendWidth),
+    .STATUS_W(StatusWidth)
+) u_intake_chk (
+    .fe_clk      (fe_clk),
+    .fe_rst_n    (fe_rst_n),
+    .core_clk    (core_clk),
+    .core_rst_n  (core_rst_n),
+    .fe_tick     (fe_tick),
+    .agc_l1_gain (agc_l1_gain),
+    .agc_e5a_gain(agc_e5a_gain),
+    .agc_e5b_gain(agc_e5b_gain),
+    .l1_w_valid  (l1_w_valid),
+    .l1_w_ready  (l1_w_ready),
+    .l1_w_group  (l1_w_group),
+    .e5_w_valid  (e5_w_valid),
+    .e5_w_ready  (e5_w_ready),
+    .e5_w_group  (e5_w_group),
+    .send_valid  (send_valid),
+    .send_ready  (send_ready),
+    .send_word   ({send_tag, send_mode}),
+    .status_valid(status_valid),
+    .status_ready(status_ready),
+    .status_word ({status_open, status_tag, status_mode, status_l1_drops, status_e5_drops}),
+    .l1_out_valid(l1_group.valid),
+    .l1_out_ready(l1_group.ready),
+    .l1_out_group(l1_group.group),
+    .e5_out_valid(e5_group.valid),
+    .e5_out_ready(e5_group.ready),
+    .e5_out_group(e5_group.group)
+);

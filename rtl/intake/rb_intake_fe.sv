@@ -1,0 +1,262 @@
+module rb_intake_fe
+  import rb_pkg::*;
+#(
+    parameter int unsigned TAG_W   = 4,
+    parameter int unsigned COUNT_W = 32
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                l1_valid,
+    input  logic [SAMPLE_W-1:0] l1_i,
+    input  logic [SAMPLE_W-1:0] l1_q,
+    input  logic                e5_valid,
+    input  logic [SAMPLE_W-1:0] e5_i,
+    input  logic [SAMPLE_W-1:0] e5_q,
+    input  logic                e5_sb,
+    output logic [  TICK_W-1:0] tick,
+
+    input logic                 cfg_valid,
+    input logic     [TAG_W-1:0] cfg_tag,
+    input e5_mode_t             cfg_mode,
+
+    output logic                   status_valid,
+    input  logic                   status_ready,
+    output logic                   status_open,
+    output logic     [  TAG_W-1:0] status_tag,
+    output e5_mode_t               status_mode,
+    output logic     [COUNT_W-1:0] status_l1_drops,
+    output logic     [COUNT_W-1:0] status_e5_drops,
+
+    output logic   l1_w_valid,
+    input  logic   l1_w_ready,
+    output group_t l1_w_group,
+    output logic   e5_w_valid,
+    input  logic   e5_w_ready,
+    output group_t e5_w_group
+);
+
+  logic [TICK_W-1:0] tick_q;
+
+  logic open_q;
+  logic [TAG_W-1:0] tag_q;
+  e5_mode_t mode_q;
+  logic mode_change;
+
+  logic l1_take;
+  logic e5_take;
+  logic e5_upper;
+  logic l1_done;
+  logic e5a_done;
+  logic e5b_done;
+  logic [GROUP_W-1:0] l1_samples;
+  logic [GROUP_W-1:0] e5a_samples;
+  logic [GROUP_W-1:0] e5b_samples;
+  logic [TICK_W-1:0] l1_first_tick;
+  logic [TICK_W-1:0] e5a_first_tick;
+  logic [TICK_W-1:0] e5b_first_tick;
+
+  logic l1_pending_q;
+  logic e5a_pending_q;
+  logic e5b_pending_q;
+  logic l1_hold_q;
+  logic e5_hold_q;
+  group_t l1_group_q;
+  group_t e5_group_q;
+  logic l1_hold_free;
+  logic e5_hold_free;
+  logic l1_lost;
+  logic e5a_lost;
+  logic e5b_lost;
+
+  logic [COUNT_W-1:0] l1_drops_q;
+  logic [COUNT_W-1:0] e5_drops_q;
+
+  // time base
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_q + TICK_W'(1);
+    end
+  end
+
+  assign tick = tick_q;
+
+  // configuration in force
+  assign mode_change = cfg_valid && (!open_q || cfg_mode != mode_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      tag_q  <= '0;
+      mode_q <= E5_FULL_BAND;
+    end else if (cfg_valid) begin
+      open_q <= 1'b1;
+      tag_q  <= cfg_tag;
+      mode_q <= cfg_mode;
+    end
+  end
+
+  // sample routing
+  assign l1_take  = l1_valid && open_q;
+  assign e5_take  = e5_valid && open_q && !mode_change;
+  assign e5_upper = mode_q == E5_SIDEBAND && e5_sb;
+
+  rb_intake_pack u_l1_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (1'b0),
+      .sample_valid (l1_take),
+      .sample       ({l1_q, l1_i}),
+      .tick         (tick_q),
+      .group_done   (l1_done),
+      .group_samples(l1_samples),
+      .group_tick   (l1_first_tick)
+  );
+
+  rb_intake_pack u_e5a_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (mode_change),
+      .sample_valid (e5_take && !e5_upper),
+      .sample       ({e5_q, e5_i}),
+      .tick         (tick_q),
+      .group_done   (e5a_done),
+      .group_samples(e5a_samples),
+      .group_tick   (e5a_first_tick)
+  );
+
+  rb_intake_pack u_e5b_pack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (mode_change),
+      .sample_valid (e5_take && e5_upper),
+      .sample       ({e5_q, e5_i}),
+      .tick         (tick_q),
+      .group_done   (e5b_done),
+      .group_samples(e5b_samples),
+      .group_tick   (e5b_first_tick)
+  );
+
+  // holding registers
+  assign l1_hold_free = !l1_hold_q || l1_w_ready;
+  assign e5_hold_free = !e5_hold_q || e5_w_ready;
+  assign l1_lost = l1_done && !l1_hold_free;
+  assign e5a_lost = e5a_done && !e5_hold_free;
+  assign e5b_lost = e5b_done && !e5_hold_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      l1_hold_q <= 1'b0;
+    end else if (l1_done && l1_hold_free) begin
+      l1_hold_q <= 1'b1;
+    end else if (l1_w_ready) begin
+      l1_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_done && l1_hold_free) begin
+      l1_group_q.restart <= l1_pending_q;
+      l1_group_q.stream  <= STREAM_L1;
+      l1_group_q.tick    <= l1_first_tick;
+      l1_group_q.samples <= l1_samples;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e5_hold_q <= 1'b0;
+    end else if ((e5a_done || e5b_done) && e5_hold_free) begin
+      e5_hold_q <= 1'b1;
+    end else if (e5_w_ready) begin
+      e5_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e5a_done && e5_hold_free) begin
+      e5_group_q.restart <= e5a_pending_q;
+      e5_group_q.stream  <= mode_q == E5_SIDEBAND ? STREAM_E5L : STREAM_E5;
+      e5_group_q.tick    <= e5a_first_tick;
+      e5_group_q.samples <= e5a_samples;
+    end else if (e5b_done && e5_hold_free) begin
+      e5_group_q.restart <= e5b_pending_q;
+      e5_group_q.stream  <= STREAM_E5U;
+      e5_group_q.tick    <= e5b_first_tick;
+      e5_group_q.samples <= e5b_samples;
+    end
+  end
+
+  assign l1_w_valid = l1_hold_q;
+  assign l1_w_group = l1_group_q;
+  assign e5_w_valid = e5_hold_q;
+  assign e5_w_group = e5_group_q;
+
+  // restart marks
+  always_ff @(posedge clk) begin
+    if (!rst_n || l1_lost) begin
+      l1_pending_q <= 1'b1;
+    end else if (l1_done) begin
+      l1_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || mode_change || e5a_lost) begin
+      e5a_pending_q <= 1'b1;
+    end else if (e5a_done) begin
+      e5a_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || mode_change || e5b_lost) begin
+      e5b_pending_q <= 1'b1;
+    end else if (e5b_done) begin
+      e5b_pending_q <= 1'b0;
+    end
+  end
+
+  // discarded samples
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      l1_drops_q <= '0;
+    end else if (l1_valid && !open_q) begin
+      l1_drops_q <= l1_drops_q + COUNT_W'(1);
+    end else if (l1_lost) begin
+      l1_drops_q <= l1_drops_q + COUNT_W'(GROUP_SAMPLES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e5_drops_q <= '0;
+    end else if (e5_valid && !open_q) begin
+      e5_drops_q <= e5_drops_q + COUNT_W'(1);
+    end else if (e5a_lost || e5b_lost) begin
+      e5_drops_q <= e5_drops_q + COUNT_W'(GROUP_SAMPLES);
+    end
+  end
+
+  // status word, reloaded each time the crossing takes it so that it never
+  // changes while the crossing holds it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status_open     <= 1'b0;
+      status_tag      <= '0;
+      status_mode     <= E5_FULL_BAND;
+      status_l1_drops <= '0;
+      status_e5_drops <= '0;
+    end else if (status_ready) begin
+      status_open     <= open_q;
+      status_tag      <= tag_q;
+      status_mode     <= mode_q;
+      status_l1_drops <= l1_drops_q;
+      status_e5_drops <= e5_drops_q;
+    end
+  end
+
+  assign status_valid = rst_n;
+
+endmodule

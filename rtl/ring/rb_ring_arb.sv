@@ -1,0 +1,46 @@
+module rb_ring_arb #(
+    parameter int unsigned LANES = 8
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             write_busy,
+    input  logic [LANES-1:0] lane_req,
+    input  logic             snap_req,
+    output logic [LANES-1:0] lane_grant,
+    output logic             snap_grant
+);
+
+  localparam int unsigned LaneWidth = LANES > 1 ? $clog2(LANES) : 1;
+
+  logic [LaneWidth-1:0] next_q;
+  logic [LaneWidth-1:0] granted;
+  logic found;
+
+  // round robin from the lane after the one served last
+  always_comb begin
+    lane_grant = '0;
+    granted = next_q;
+    found = 1'b0;
+    for (int offset = 0; offset < int'(LANES); offset++) begin
+      int unsigned lane;
+      lane = int'(next_q) + offset;
+      if (lane >= LANES) lane = lane - LANES;
+      if (!found && lane_req[lane]) begin
+        found   = 1'b1;
+        granted = LaneWidth'(lane);
+      end
+    end
+    if (found && !write_busy) lane_grant[granted] = 1'b1;
+  end
+
+  assign snap_grant = snap_req && !found && !write_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_q <= '0;
+    end else if (found && !write_busy) begin
+      next_q <= (int'(granted) == int'(LANES) - 1) ? '0 : granted + LaneWidth'(1);
+    end
+  end
+
+endmodule
