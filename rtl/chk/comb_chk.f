@@ -1,3 +1,3 @@
-rtl/chk/rb_comb_chk.sv
-rtl/chk/rb_comb_calc_chk.sv
-rtl/chk/rb_comb_bind.sv
+rb_comb_chk.sv
+rb_comb_calc_chk.sv
+rb_comb_bind.sv

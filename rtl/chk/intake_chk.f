@@ -1,2 +1,2 @@
-rtl/chk/rb_intake_chk.sv
-rtl/chk/rb_intake_bind.sv
+rb_intake_chk.sv
+rb_intake_bind.sv

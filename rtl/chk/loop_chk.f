@@ -1,2 +1,2 @@
-rtl/chk/rb_loop_chk.sv
-rtl/chk/rb_loop_bind.sv
+rb_loop_chk.sv
+rb_loop_bind.sv

@@ -1,2 +1,2 @@
-rtl/chk/rb_ring_chk.sv
-rtl/chk/rb_ring_bind.sv
+rb_ring_chk.sv
+rb_ring_bind.sv

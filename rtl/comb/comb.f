@@ -1,4 +1,4 @@
-rtl/comb/rb_comb_cordic.sv
-rtl/comb/rb_comb_div.sv
-rtl/comb/rb_comb_calc.sv
-rtl/comb/rb_comb.sv
+rb_comb_cordic.sv
+rb_comb_div.sv
+rb_comb_calc.sv
+rb_comb.sv

@@ -1,4 +1,4 @@
-rtl/intake/rb_intake_pack.sv
-rtl/intake/rb_intake_fe.sv
-rtl/intake/rb_intake_core.sv
-rtl/intake/rb_intake.sv
+rb_intake_pack.sv
+rb_intake_fe.sv
+rb_intake_core.sv
+rb_intake.sv

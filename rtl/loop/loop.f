@@ -1,1 +1,1 @@
-rtl/loop/rb_loop.sv
+rb_loop.sv

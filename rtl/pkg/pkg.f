@@ -1,1 +1,1 @@
-rtl/pkg/rb_pkg.sv
+rb_pkg.sv

@@ -1,4 +1,4 @@
-rtl/ring/rb_ring_port.sv
-rtl/ring/rb_ring_arb.sv
-rtl/ring/rb_ring_writer.sv
-rtl/ring/rb_ring.sv
+rb_ring_port.sv
+rb_ring_arb.sv
+rb_ring_writer.sv
+rb_ring.sv

@@ -1,1 +1,1 @@
-dv/unit/combloop/tb_combloop.sv
+tb_combloop.sv

@@ -1,1 +1,1 @@
-dv/unit/ring/tb_ring.sv
+tb_ring.sv

@@ -1,0 +1,2 @@
+tb_code.sv
+tb_code_layout.sv

@@ -1,0 +1,2 @@
+tb_sched.sv
+tb_sched_small.sv

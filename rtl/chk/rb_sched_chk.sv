@@ -1,0 +1,176 @@
+module rb_sched_chk
+  import rb_pkg::*;
+#(
+    parameter int unsigned LANES = 8,
+    parameter int unsigned L1_CHANNELS = 48,
+    parameter int unsigned E5_CHANNELS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       [LANES-1:0] job_valid,
+    input logic       [LANES-1:0] job_ready,
+    input job_t                   job_data,
+    input logic       [LANES-1:0] wb_valid,
+    input logic       [LANES-1:0] wb_ready,
+    input writeback_t             wb_data  [LANES],
+
+    input logic                     update_valid,
+    input logic                     update_ready,
+    input nco_update_t              update_data,
+    input logic                     init_valid,
+    input logic                     init_ready,
+    input logic        [  CH_W-1:0] init_ch,
+    input logic        [ GEN_W-1:0] init_gen,
+    input logic        [RATE_W-1:0] init_carr_rate,
+    input logic        [RATE_W-1:0] init_code_rate,
+    input logic                     req_valid,
+    input logic                     req_ready,
+    input logic                     resp_valid,
+
+    input logic dispatch,
+    input logic [CH_W-1:0] pick_ch,
+    input logic land_valid,
+    input logic [CH_W-1:0] land_ch,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] active,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] busy,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] update_pending,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] update_early,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] commit_pending,
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] start_pending,
+    input logic store_valid,
+    input logic commit_accept,
+    input logic [N_STREAMS-1:0][SCOUNT_W-1:0] written,
+    input stream_t job_lo,
+    input stream_t job_hi,
+    input logic [GEN_W-1:0] gen[L1_CHANNELS+E5_CHANNELS]
+);
+
+  localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
+
+  // job port
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid))
+  else $error("job offered to more than one lane");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [1:0] held_q;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid[lane] && !job_ready[lane] |=> job_valid[lane] && $stable(
+        job_data
+    ))
+    else $error("lane %0d job dropped or changed while stalled", lane);
+
+    writeback_t lane_wb;
+
+    assign lane_wb = wb_data[lane];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_valid[lane] && !wb_ready[lane] |=> wb_valid[lane] && $stable(
+        lane_wb
+    ))
+    else $error("lane %0d writeback dropped or changed while stalled", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) wb_ready[lane] |-> wb_valid[lane])
+    else $error("lane %0d writeback ready without valid", lane);
+
+    // jobs held by the lane, never more than one running and one queued
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_q + 2'(job_valid[lane] && job_ready[lane]) -
+            2'(wb_valid[lane] && wb_ready[lane]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_valid[lane] && job_ready[lane] |-> held_q < 2'd2)
+    else $error("lane %0d given a third job", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_valid[lane] && wb_ready[lane] |-> held_q != 2'd0 ||
+        (job_valid[lane] && job_ready[lane]))
+    else $error("lane %0d wrote back a job it never held", lane);
+  end
+
+  // loop ports
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && !update_ready |=> update_valid && $stable(
+      update_data
+  ))
+  else $error("update dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid && !init_ready |=> init_valid &&
+      $stable(
+      {init_ch, init_gen, init_carr_rate, init_code_rate}
+  ))
+  else $error("initialization dropped or changed while stalled");
+
+  // one command outstanding, answered once
+  logic outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      outstanding_q <= 1'b1;
+    end else if (resp_valid) begin
+      outstanding_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |-> !outstanding_q)
+  else $error("command taken while another is outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> outstanding_q)
+  else $error("answer without a command");
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_accept |-> !store_valid)
+  else $error("pending commit store overwritten");
+
+  // exclusive ownership and eligibility at dispatch
+  logic [$clog2(Channels)-1:0] pick_index;
+  logic [$clog2(Channels)-1:0] land_index;
+
+  assign pick_index = pick_ch[$clog2(Channels)-1:0];
+  assign land_index = land_ch[$clog2(Channels)-1:0];
+
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch |-> !busy[pick_index])
+  else $error("channel %0d dispatched while a lane holds it", pick_ch);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch |-> active[pick_index] && !update_pending[pick_index] &&
+      !commit_pending[pick_index] && !start_pending[pick_index])
+  else $error("channel %0d dispatched while not eligible", pick_ch);
+
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> busy[land_index])
+  else $error("writeback of channel %0d that no lane holds", land_ch);
+
+  assert property (@(posedge clk) disable iff (!rst_n) |job_valid |-> busy[job_data.ch[$clog2(
+      Channels
+  )-1:0]])
+  else $error("job offered for a channel not marked busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(job_valid & job_ready) && job_data.gen == gen[job_data.ch[$clog2(
+      Channels
+  )-1:0]] |-> written[job_lo][SCOUNT_W-1:CHUNK_LOG2] > job_data.chunk &&
+      written[job_hi][SCOUNT_W-1:CHUNK_LOG2] > job_data.chunk)
+  else
+    $error(
+        "chunk %0d of channel %0d dispatched before it was complete", job_data.chunk, job_data.ch
+    );
+
+  // flag invariants
+  assert property (@(posedge clk) disable iff (!rst_n) (active & start_pending) == '0)
+  else $error("channel both active and start-pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (update_early & ~busy) == '0)
+  else $error("early update recorded for a channel no lane holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (update_early & update_pending) == '0)
+  else $error("early update and pending update together");
+
+endmodule

@@ -1,0 +1,2 @@
+rb_sched_chk.sv
+rb_sched_bind.sv
