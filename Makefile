@@ -1,0 +1,66 @@
+BUILD := build
+
+TOP_full   := rb_top
+LIST_full  := rtl/rb_full.f
+TOP_layout := rb_top_layout
+LIST_layout := rtl/rb_layout.f
+BUILDS := full layout
+
+SIM_LISTS := rtl/models/models.f $(sort $(wildcard rtl/chk/*.f))
+LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
+
+include tools/tools.mk
+
+.PHONY: all lint elab test coverage synth mutants mutants-ci print-sim-wrapper versions clean \
+        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# lint: Verilator and slang on each shipped build with models and checkers
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module $(TOP_$*) $(LINT_WAIVERS) \
+	  -F $(LIST_$*) $(addprefix -F ,$(SIM_LISTS))
+	slang --quiet --top $(TOP_$*) -F $(LIST_$*) $(addprefix -F ,$(SIM_LISTS))
+	@echo "lint: $* build clean"
+
+# elab: synthesis read of each build, recipe in tools/tools.mk
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call ELAB_RECIPE,$*)
+
+test:
+	python3 dv/run_tests.py
+
+print-sim-wrapper:
+	@echo $(SIM_WRAPPER)
+
+versions: tool-versions
+	@verilator --version
+	@slang --version
+	@python3 --version
+
+# coverage: the same tests in a Verilator build with line and branch coverage
+coverage:
+	RB_SIM_WRAPPER=dv/coverage_sim.sh python3 dv/run_tests.py $(if $(K),-k '$(K)')
+	verilator_coverage --write-info $(BUILD)/coverage.info $(BUILD)/test/*/coverage.dat
+	verilator_coverage --annotate $(BUILD)/coverage $(BUILD)/test/*/coverage.dat
+	@echo "coverage: annotated sources in $(BUILD)/coverage, summary in $(BUILD)/coverage.info"
+
+# synth: the full build at the slow corner, recipe in tools/tools.mk
+SYNTH_SDC ?= syn/rb_top.sdc
+
+synth:
+	$(SYNTH_RECIPE)
+
+# mutants: every row of the mutant table; mutants-ci: rows of enabled units
+mutants:
+	python3 dv/mutants/mutants.py run
+
+mutants-ci:
+	python3 dv/mutants/mutants.py run --enabled dv/mutants/enabled.txt
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-F rb_full.f
+top/rb_top_layout.sv
