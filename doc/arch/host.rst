@@ -1,0 +1,105 @@
+Host unit microarchitecture
+===========================
+
+rb_host is split into a register side (rb_host_regs with rb_host_cfg_check)
+and a DMA side (rb_host_dma with one rb_host_ring per record input). The two
+sides meet only through the ring configuration and status signals.
+
+Register side
+-------------
+
+The AXI4-Lite slave has one holding register each for AW, W and AR, and a
+sequencer that performs one access at a time. An access passes through a
+decode stage, which classifies the address and registers the channel, the
+window target and the word address, and an execute stage, which serves
+global and ring registers directly. Accesses that need a partner or the
+shadow RAM continue through wait states:
+
+===================  ========================================================
+Access               Steps after execute
+===================  ========================================================
+CFGk write           status lookup, RAM read, capture, merged write
+CFGk or STARTk read  RAM read, capture
+START param write    RAM read, capture, merged write
+STATUS, NEXT_CHUNK   status lookup
+COMMIT               wait for no command outstanding, two row reads, three
+                     cycles of checks, request to the scheduler
+START                wait, two row reads, request
+STOP                 wait, request
+window word 7        send the staged word to the code unit
+===================  ========================================================
+
+The register interface has no throughput target, so the sequencer is not
+pipelined.
+
+The shadow and start parameters share one rb_ram_sp of 256-bit rows, four
+rows per channel (rows 4c and 4c+1 the configuration, rows 4c+2 and 4c+3 the
+start parameters). Its depth is the next power of two of four times the
+channel count, at least 64 rows, so the full build (80 channels) uses
+512 x 256 (two 256x256 macros) and the layout build (8 channels) one
+64x256 macro. The RAM is cleared row by row after reset. The macros have no
+write mask, so a 32-bit write is a read, a capture into a row register, and
+a write of the merged row, with the RAM output registered before the merge.
+
+The configuration checks run in two registered stages on the captured
+512-bit configuration. The first stage makes each comparison (at most a
+13-bit add and compare), and the second picks the lowest failing code.
+
+The command state (outstanding flag, operation, channel, last error) and the
+per-channel last error are flops. The staging register holds eight 32-bit
+words, the target and the 12-bit word address.
+
+DMA side
+--------
+
+Each ring writer has three parts:
+
+* Admission and storage. The beat FIFO is two rb_ram_sp banks of
+  FIFO_BEATS/2 x 128 bits, even beats in one bank and odd beats in the
+  other. An input beat is written in the cycle it arrives, because producers
+  never wait, so a write always wins its bank and the read side retries the
+  next cycle. Sequential reads and writes then settle into opposite banks,
+  and both run at one beat a cycle. A small flop FIFO of FIFO_BEATS/4
+  entries holds the length of each whole record.
+* Burst builder. It pops one record length a cycle into a pending burst
+  while the burst stays within 16 beats, the 4 KB page and the ring's free
+  space. The free space is computed in two registered steps (the distance
+  from the issue pointer to the read index, then the mask and the one-beat
+  reserve), so the builder waits four cycles after each burst before it uses
+  the space again. A stopped or disabled ring drops records by moving the
+  FIFO read pointer past them once no issued beat of the ring is still
+  unread.
+* Response tracking. A flop queue of OUTSTANDING entries keeps the record
+  and beat count of each issued burst. Responses pop it in order and either
+  advance the write index and the delivered count or count the records as
+  dropped. The drop counter adds the admission, builder and response drops
+  of one cycle in a narrow adder, then adds that sum to the 32-bit count in
+  the next stage.
+
+rb_host_dma arbitrates round robin among the rings with a burst ready and
+loads one AW register, which frees only when the address is taken, so at
+most one burst waits on AW. Each grant also pushes a job (ring and beat
+count) into an eight-entry queue. A reader takes jobs in order and reads
+their beats into a four-entry prefetch FIFO that drives the W channel, so W
+beats follow AW order and may run ahead of the address. The AW ID is the
+ring number, and B responses are routed by ID, so the responses of one ring
+are in order while rings may complete in any order.
+
+Budgets
+-------
+
+=============================  ==============================================
+Item                           Full build
+=============================  ==============================================
+record FIFO per ring           256 beats in four 128x64 macros
+record length FIFO per ring    64 x 5 bits of flops
+outstanding bursts per ring    4
+shadow RAM                     512 x 256 in two 256x256 macros
+longest logic step             one 32-bit add or compare per stage (counters,
+                               write index, free space)
+DMA write bandwidth            one beat a cycle, 6.5 GB/s at 409.2 MHz
+=============================  ==============================================
+
+The full build connects one record input (the dump ring) until the symbol,
+measurement and acquisition producers exist. Absent rings have no storage, and
+their status registers read zero.

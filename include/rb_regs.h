@@ -1,0 +1,268 @@
+#ifndef RB_REGS_H
+#define RB_REGS_H
+
+/* global registers */
+#define RB_ID                   0x00000u
+#define RB_ID_VALUE             0x52424753u
+#define RB_VERSION              0x00004u
+#define RB_VERSION_VALUE        0x00010000u
+#define RB_BUILD                0x00008u
+#define RB_BUILD_L1_SHIFT       0
+#define RB_BUILD_L1_MASK        0x000000FFu
+#define RB_BUILD_E5_SHIFT       8
+#define RB_BUILD_E5_MASK        0x0000FF00u
+#define RB_BUILD_LANES_SHIFT    16
+#define RB_BUILD_LANES_MASK     0x000F0000u
+#define RB_BUILD_INPUTS_SHIFT   20
+#define RB_BUILD_INPUTS_MASK    0x00F00000u
+
+#define RB_CTRL                 0x00010u
+#define RB_CTRL_ENABLE          0x00000001u
+
+#define RB_E5_MODE              0x00014u
+#define RB_E5_MODE_SIDEBAND     0x00000001u
+
+#define RB_CMD_STATUS                   0x00018u
+#define RB_CMD_STATUS_OUTSTANDING       0x00000001u
+#define RB_CMD_STATUS_OP_SHIFT          1
+#define RB_CMD_STATUS_OP_MASK           0x00000006u
+#define RB_CMD_STATUS_CHANNEL_SHIFT     4
+#define RB_CMD_STATUS_CHANNEL_MASK      0x000007F0u
+#define RB_CMD_STATUS_ERROR_SHIFT       12
+#define RB_CMD_STATUS_ERROR_MASK        0x0000F000u
+
+#define RB_IF_RATE_LO(s)        (0x00020u + 8u * (s))
+#define RB_IF_RATE_HI(s)        (0x00024u + 8u * (s))
+#define RB_IF_RATE_HI_MASK      0x0000FFFFu
+
+#define RB_LATE_COUNT           0x00040u
+#define RB_OVERRUN_COUNT        0x00044u
+#define RB_REFUSED_COUNT        0x00048u
+#define RB_FE_STATUS            0x0004Cu
+#define RB_FE_STATUS_CONFIGURED (1u << 0)
+#define RB_FE_STATUS_MODE       (1u << 1)
+#define RB_L1_DROP_COUNT        0x00050u
+#define RB_E5_DROP_COUNT        0x00054u
+
+#define RB_IRQ_STATUS           0x00080u
+#define RB_IRQ_ENABLE           0x00084u
+#define RB_IRQ_RAW              0x00088u
+
+/* streams and rings */
+#define RB_STREAM_L1            0u
+#define RB_STREAM_E5            1u
+#define RB_STREAM_E5L           2u
+#define RB_STREAM_E5U           3u
+
+#define RB_RING_DUMP            0u
+#define RB_RING_MEAS            1u
+#define RB_RING_SYM             2u
+#define RB_RING_ACQ             3u
+
+/* interrupt causes */
+#define RB_IRQ_DUMP_RING        (1u << 0)
+#define RB_IRQ_MEAS_RING        (1u << 1)
+#define RB_IRQ_SYM_RING         (1u << 2)
+#define RB_IRQ_ACQ_RING         (1u << 3)
+#define RB_IRQ_RECORD_DROP      (1u << 4)
+#define RB_IRQ_AXI_ERROR        (1u << 5)
+#define RB_IRQ_OVERRUN          (1u << 6)
+#define RB_IRQ_LATE             (1u << 7)
+#define RB_IRQ_CFG_ERROR        (1u << 8)
+#define RB_IRQ_LOCK             (1u << 9)
+#define RB_IRQ_STREAM_RESTART   (1u << 10)
+#define RB_IRQ_ACQ_DONE         (1u << 11)
+#define RB_IRQ_ALL              0x00000FFFu
+
+/* host ring registers */
+#define RB_RING(r)              (0x00100u + 0x40u * (r))
+#define RB_RING_BASE_LO(r)      (RB_RING(r) + 0x00u)
+#define RB_RING_BASE_LO_MASK    0xFFFFF000u
+#define RB_RING_BASE_HI(r)      (RB_RING(r) + 0x04u)
+#define RB_RING_BASE_HI_MASK    0x000000FFu
+#define RB_RING_SIZE(r)         (RB_RING(r) + 0x08u)
+#define RB_RING_SIZE_MASK       0x0000001Fu
+#define RB_RING_SIZE_MIN        12u
+#define RB_RING_WR_INDEX(r)     (RB_RING(r) + 0x0Cu)
+#define RB_RING_RD_INDEX(r)     (RB_RING(r) + 0x10u)
+#define RB_RING_INDEX_MASK      0xFFFFFFF0u
+#define RB_RING_CTRL(r)         (RB_RING(r) + 0x14u)
+#define RB_RING_CTRL_ENABLE     0x00000001u
+#define RB_RING_CTRL_REARM      0x00000002u
+#define RB_RING_STATUS(r)       (RB_RING(r) + 0x18u)
+#define RB_RING_STATUS_STOPPED  0x00000001u
+#define RB_RING_STATUS_RESP_SHIFT 1
+#define RB_RING_STATUS_RESP_MASK  0x00000006u
+#define RB_RING_STATUS_BUSY     0x00000008u
+#define RB_RING_DROP_COUNT(r)   (RB_RING(r) + 0x1Cu)
+#define RB_RING_RECORD_COUNT(r) (RB_RING(r) + 0x20u)
+
+/* channel registers */
+#define RB_CHAN(c)              (0x10000u + 0x100u * (c))
+#define RB_CHAN_CFG(c, k)       (RB_CHAN(c) + 4u * (k))
+#define RB_CHAN_COMMIT(c)       (RB_CHAN(c) + 0x40u)
+#define RB_CHAN_START(c)        (RB_CHAN(c) + 0x44u)
+#define RB_CHAN_STOP(c)         (RB_CHAN(c) + 0x48u)
+#define RB_CHAN_STATUS(c)       (RB_CHAN(c) + 0x4Cu)
+#define RB_CHAN_NEXT_CHUNK(c)   (RB_CHAN(c) + 0x50u)
+#define RB_CHAN_START_PARAM(c, k) (RB_CHAN(c) + 0x80u + 4u * (k))
+#define RB_CHAN_CFG_WORDS       16u
+#define RB_CHAN_START_WORDS     16u
+
+#define RB_CHAN_STATUS_ACTIVE         0x00000001u
+#define RB_CHAN_STATUS_BUSY           0x00000002u
+#define RB_CHAN_STATUS_UPDATE_PENDING 0x00000004u
+#define RB_CHAN_STATUS_COMMIT_PENDING 0x00000008u
+#define RB_CHAN_STATUS_START_PENDING  0x00000010u
+#define RB_CHAN_STATUS_GEN_SHIFT      5
+#define RB_CHAN_STATUS_GEN_MASK       0x00000060u
+#define RB_CHAN_STATUS_OUTSTANDING    0x00000100u
+#define RB_CHAN_STATUS_ERROR_SHIFT    12
+#define RB_CHAN_STATUS_ERROR_MASK     0x0000F000u
+
+/* start parameter words */
+#define RB_START_NCO_WORD0      0u
+#define RB_START_CHUNK          8u
+#define RB_START_CARR_RATE      9u
+#define RB_START_CODE_RATE      10u
+#define RB_START_LFSR_WORD0     11u
+
+/* command errors (cfg_err_t) */
+#define RB_CFG_OK               0u
+#define RB_CFG_ERR_CODE_LEN     1u
+#define RB_CFG_ERR_TAP_OFF      2u
+#define RB_CFG_ERR_ALTBOC_EL    3u
+#define RB_CFG_ERR_INT_LEN      4u
+#define RB_CFG_ERR_SEC          5u
+#define RB_CFG_ERR_SYM          6u
+#define RB_CFG_ERR_BUSY         7u
+#define RB_CFG_ERR_START_WINDOW 8u
+#define RB_CFG_ERR_E5_MODE      9u
+#define RB_CFG_ERR_STREAM       10u
+
+/* shadow configuration fields: register index, shift and mask */
+#define RB_CFG_SPLIT_REG            0u
+#define RB_CFG_SPLIT_SHIFT          0
+#define RB_CFG_SPLIT_MASK           0x00000001u
+#define RB_CFG_SIDEBAND_SEL_REG     0u
+#define RB_CFG_SIDEBAND_SEL_SHIFT   1
+#define RB_CFG_SIDEBAND_SEL_MASK    0x00000002u
+#define RB_CFG_ALTBOC_REG           0u
+#define RB_CFG_ALTBOC_SHIFT         2
+#define RB_CFG_ALTBOC_MASK          0x00000004u
+#define RB_CFG_DATA_EN_REG          0u
+#define RB_CFG_DATA_EN_SHIFT        3
+#define RB_CFG_DATA_EN_MASK         0x00000008u
+#define RB_CFG_SYM_PER_CHIP_REG     0u
+#define RB_CFG_SYM_PER_CHIP_SHIFT   4
+#define RB_CFG_SYM_PER_CHIP_MASK    0x000000F0u
+#define RB_CFG_INT_LEN_REG          0u
+#define RB_CFG_INT_LEN_SHIFT        8
+#define RB_CFG_INT_LEN_MASK         0x0000FF00u
+#define RB_CFG_CODE_LEN_REG         0u
+#define RB_CFG_CODE_LEN_SHIFT       16
+#define RB_CFG_CODE_LEN_MASK        0x3FFF0000u
+
+#define RB_CFG_EL_OFF_REG           1u
+#define RB_CFG_EL_OFF_SHIFT         0
+#define RB_CFG_EL_OFF_MASK          0x00000FFFu
+#define RB_CFG_VEL_OFF_REG          1u
+#define RB_CFG_VEL_OFF_SHIFT        16
+#define RB_CFG_VEL_OFF_MASK         0x0FFF0000u
+
+#define RB_CFG_LOBE_RATIO_REG       2u
+#define RB_CFG_LOBE_RATIO_SHIFT     0
+#define RB_CFG_LOBE_RATIO_MASK      0x0000FFFFu
+#define RB_CFG_PILOT_SLOT0_REG      2u
+#define RB_CFG_PILOT_SLOT0_SHIFT    16
+#define RB_CFG_PILOT_SLOT0_MASK     0x003F0000u
+#define RB_CFG_PILOT_SLOT1_REG      2u
+#define RB_CFG_PILOT_SLOT1_SHIFT    24
+#define RB_CFG_PILOT_SLOT1_MASK     0x3F000000u
+
+#define RB_CFG_DATA_SLOT0_REG       3u
+#define RB_CFG_DATA_SLOT0_SHIFT     0
+#define RB_CFG_DATA_SLOT0_MASK      0x0000003Fu
+#define RB_CFG_DATA_SLOT1_REG       3u
+#define RB_CFG_DATA_SLOT1_SHIFT     8
+#define RB_CFG_DATA_SLOT1_MASK      0x00003F00u
+
+/* secondary code i (code_sel_t order) in CFG4 + i */
+#define RB_CFG_SEC_REG(i)           (4u + (i))
+#define RB_CFG_SEC_BASE_SHIFT       0
+#define RB_CFG_SEC_BASE_MASK        0x000007FFu
+#define RB_CFG_SEC_LEN_SHIFT        16
+#define RB_CFG_SEC_LEN_MASK         0x0FFF0000u
+
+#define RB_CFG_DLL_TYPE_REG         8u
+#define RB_CFG_DLL_TYPE_SHIFT       0
+#define RB_CFG_DLL_TYPE_MASK        0x00000001u
+#define RB_CFG_DLL_NORM_REG         8u
+#define RB_CFG_DLL_NORM_SHIFT       1
+#define RB_CFG_DLL_NORM_MASK        0x00000002u
+#define RB_CFG_PLL_TYPE_REG         8u
+#define RB_CFG_PLL_TYPE_SHIFT       2
+#define RB_CFG_PLL_TYPE_MASK        0x00000004u
+#define RB_CFG_LOOP_CLOSED_REG      8u
+#define RB_CFG_LOOP_CLOSED_SHIFT    3
+#define RB_CFG_LOOP_CLOSED_MASK     0x00000008u
+#define RB_CFG_CN0_THRESHOLD_REG    8u
+#define RB_CFG_CN0_THRESHOLD_SHIFT  8
+#define RB_CFG_CN0_THRESHOLD_MASK   0x0000FF00u
+#define RB_CFG_LOBE_PHASE_REG       8u
+#define RB_CFG_LOBE_PHASE_SHIFT     16
+#define RB_CFG_LOBE_PHASE_MASK      0xFFFF0000u
+
+#define RB_CFG_PLL_K1_REG           9u
+#define RB_CFG_PLL_K1_SHIFT         0
+#define RB_CFG_PLL_K2_REG           9u
+#define RB_CFG_PLL_K2_SHIFT         16
+#define RB_CFG_PLL_K3_REG           10u
+#define RB_CFG_PLL_K3_SHIFT         0
+#define RB_CFG_FLL_K1_REG           10u
+#define RB_CFG_FLL_K1_SHIFT         16
+#define RB_CFG_FLL_K2_REG           11u
+#define RB_CFG_FLL_K2_SHIFT         0
+#define RB_CFG_DLL_K1_REG           11u
+#define RB_CFG_DLL_K1_SHIFT         16
+#define RB_CFG_GAIN_LOW_MASK        0x0000FFFFu
+#define RB_CFG_GAIN_HIGH_MASK       0xFFFF0000u
+
+#define RB_CFG_CODE_RATE_NOMINAL_REG  12u
+#define RB_CFG_CARRIER_TO_CODE_REG    13u
+#define RB_CFG_PLI_THRESHOLD_REG      14u
+#define RB_CFG_PLI_THRESHOLD_SHIFT    0
+#define RB_CFG_PLI_THRESHOLD_MASK     0x0000FFFFu
+
+/*
+ * Fields of the start parameters as the bit position of their least
+ * significant bit and their width. Bit b is bit (b % 32) of START(b / 32),
+ * and a field may span two registers.
+ */
+/* START0 to START7 (nco_state_t) */
+#define RB_START_CARR_PHASE_LSB     0
+#define RB_START_CARR_PHASE_WIDTH   32
+#define RB_START_CARR_CYCLES_LSB    32
+#define RB_START_CARR_CYCLES_WIDTH  32
+#define RB_START_CODE_IDX_LSB       64
+#define RB_START_CODE_IDX_WIDTH     14
+#define RB_START_CODE_FRAC_LSB      78
+#define RB_START_CODE_FRAC_WIDTH    32
+#define RB_START_EPOCH_LSB          110
+#define RB_START_EPOCH_WIDTH        8
+#define RB_START_SEC_IDX_LSB(i)     (118 + 11 * (i))
+#define RB_START_SEC_IDX_WIDTH      11
+
+/* START11 to START14 (lfsr_states_t), counted from bit 0 of START11 */
+#define RB_START_LFSR_A_LSB(i)      (28 * (i))
+#define RB_START_LFSR_B_LSB(i)      (28 * (i) + 14)
+#define RB_START_LFSR_WIDTH         14
+
+/* memory windows */
+#define RB_CODE_RAM_WINDOW      0x20000u
+#define RB_CODE_RAM_WORD(k)     (RB_CODE_RAM_WINDOW + 4u * (k))
+#define RB_SECONDARY(c)         (0x40000u + 0x100u * (c))
+#define RB_CODE_SLOT(s)         (0x48000u + 0x20u * (s))
+#define RB_STAGE_WORDS          8u
+
+#endif

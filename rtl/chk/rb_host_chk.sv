@@ -1,0 +1,135 @@
+module rb_host_chk
+  import rb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wready,
+    input logic                   s_axil_arready,
+    input logic [            1:0] s_axil_bresp,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_bready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [            1:0] s_axil_rresp,
+    input logic                   s_axil_rvalid,
+    input logic                   s_axil_rready,
+
+    input logic [  AXI_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic                  m_axi_bready,
+
+    input logic                 ctl_req_valid,
+    input logic                 ctl_req_ready,
+    input ctl_op_t              ctl_req_op,
+    input logic      [CH_W-1:0] ctl_req_ch,
+    input chan_cfg_t            ctl_req_cfg,
+    input start_t               ctl_req_start,
+
+    input logic                          mem_valid,
+    input logic                          mem_ready,
+    input mem_target_t                   mem_target,
+    input logic        [           11:0] mem_addr,
+    input logic        [CODE_WORD_W-1:0] mem_data
+);
+
+  // ports closed in reset
+  a_slave_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  a_master_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // slave responses held until taken
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=>
+      s_axil_rvalid && $stable(
+      s_axil_rresp
+  ) && $stable(
+      s_axil_rdata
+  ));
+
+  // master requests held until taken
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awid
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  // burst shape
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen < 8'(AXI_MAX_BEATS));
+
+  a_burst_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |->
+      {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'h0} + 13'd16 <= 13'd4096);
+
+  a_burst_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'h0);
+
+  a_burst_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awid < AXI_ID_W'(N_HOST_RINGS));
+
+  // channel commands
+  a_ctl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_req_valid && !ctl_req_ready |=>
+      ctl_req_valid && $stable(
+      ctl_req_op
+  ) && $stable(
+      ctl_req_ch
+  ) && $stable(
+      ctl_req_cfg
+  ) && $stable(
+      ctl_req_start
+  ));
+
+  // staged memory words
+  a_mem_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_valid && !mem_ready |=>
+      mem_valid && $stable(
+      mem_target
+  ) && $stable(
+      mem_addr
+  ) && $stable(
+      mem_data
+  ));
+
+  a_mem_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_valid |-> mem_target != mem_target_t'(2'd3));
+
+endmodule

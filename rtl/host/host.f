@@ -1,0 +1,5 @@
+rb_host_cfg_check.sv
+rb_host_regs.sv
+rb_host_ring.sv
+rb_host_dma.sv
+rb_host.sv

@@ -1,0 +1,204 @@
+module rb_host
+  import rb_pkg::*;
+#(
+    parameter int unsigned L1_CHANNELS   = 48,
+    parameter int unsigned E5_CHANNELS   = 32,
+    parameter int unsigned LANES         = 8,
+    parameter int unsigned RECORD_INPUTS = 1,
+    parameter int unsigned FIFO_BEATS    = 256,
+    parameter int unsigned OUTSTANDING   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite slave
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    // AXI4 write master
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+
+    // unit partners
+    rb_ctl_if.host         ctl,
+    rb_chan_status_if.host chan_status,
+    rb_mem_wr_if.host      mem_wr,
+    rb_record_if.sink      records    [RECORD_INPUTS],
+
+    // global inputs and outputs
+    input  logic                                    e5_active,
+    input  logic                                    snapshot_active,
+    input  logic     [         31:0]                late_count,
+    input  logic     [         31:0]                overrun_count,
+    input  logic                                    fe_configured,
+    input  e5_mode_t                                fe_e5_mode,
+    input  logic     [         31:0]                l1_drop_count,
+    input  logic     [         31:0]                e5_drop_count,
+    input  logic     [    N_IRQ-1:0]                irq_event,
+    output logic                                    enable,
+    output e5_mode_t                                e5_mode,
+    output logic                                    e5_mode_change,
+    output logic     [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
+    output logic                                    irq
+);
+
+  localparam int unsigned IndexW = 28;
+
+  // protection bits carry no meaning for these registers
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  logic      [N_HOST_RINGS-1:0]                 ring_enable;
+  logic      [N_HOST_RINGS-1:0][AXI_ADDR_W-1:0] ring_base;
+  logic      [N_HOST_RINGS-1:0][           4:0] ring_size_log2;
+  logic      [N_HOST_RINGS-1:0][    IndexW-1:0] ring_rd_index;
+  logic      [N_HOST_RINGS-1:0]                 ring_cfg_reset;
+  logic      [N_HOST_RINGS-1:0]                 ring_rearm;
+  logic      [N_HOST_RINGS-1:0][    IndexW-1:0] ring_wr_index;
+  logic      [N_HOST_RINGS-1:0]                 ring_stopped;
+  axi_resp_t [N_HOST_RINGS-1:0]                 ring_stop_resp;
+  logic      [N_HOST_RINGS-1:0]                 ring_busy;
+  logic      [N_HOST_RINGS-1:0][          31:0] ring_drop_count;
+  logic      [N_HOST_RINGS-1:0][          31:0] ring_record_count;
+  logic      [N_HOST_RINGS-1:0]                 ring_advance;
+  logic      [N_HOST_RINGS-1:0]                 ring_drop;
+  logic      [N_HOST_RINGS-1:0]                 ring_error;
+
+  rb_host_regs #(
+      .L1_CHANNELS  (L1_CHANNELS),
+      .E5_CHANNELS  (E5_CHANNELS),
+      .LANES        (LANES),
+      .RECORD_INPUTS(RECORD_INPUTS),
+      .INDEX_W      (IndexW)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .ctl              (ctl),
+      .chan_status      (chan_status),
+      .mem_wr           (mem_wr),
+      .e5_active        (e5_active),
+      .snapshot_active  (snapshot_active),
+      .late_count       (late_count),
+      .overrun_count    (overrun_count),
+      .fe_configured    (fe_configured),
+      .fe_e5_mode       (fe_e5_mode),
+      .l1_drop_count    (l1_drop_count),
+      .e5_drop_count    (e5_drop_count),
+      .irq_event        (irq_event),
+      .enable           (enable),
+      .e5_mode          (e5_mode),
+      .e5_mode_change   (e5_mode_change),
+      .if_rate          (if_rate),
+      .irq              (irq),
+      .ring_enable      (ring_enable),
+      .ring_base        (ring_base),
+      .ring_size_log2   (ring_size_log2),
+      .ring_rd_index    (ring_rd_index),
+      .ring_cfg_reset   (ring_cfg_reset),
+      .ring_rearm       (ring_rearm),
+      .ring_wr_index    (ring_wr_index),
+      .ring_stopped     (ring_stopped),
+      .ring_stop_resp   (ring_stop_resp),
+      .ring_busy        (ring_busy),
+      .ring_drop_count  (ring_drop_count),
+      .ring_record_count(ring_record_count),
+      .ring_advance     (ring_advance),
+      .ring_drop        (ring_drop),
+      .ring_error       (ring_error)
+  );
+
+  rb_host_dma #(
+      .RECORD_INPUTS(RECORD_INPUTS),
+      .FIFO_BEATS   (FIFO_BEATS),
+      .OUTSTANDING  (OUTSTANDING),
+      .INDEX_W      (IndexW)
+  ) u_dma (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .records          (records),
+      .ring_enable      (ring_enable),
+      .ring_base        (ring_base),
+      .ring_size_log2   (ring_size_log2),
+      .ring_rd_index    (ring_rd_index),
+      .ring_cfg_reset   (ring_cfg_reset),
+      .ring_rearm       (ring_rearm),
+      .ring_wr_index    (ring_wr_index),
+      .ring_stopped     (ring_stopped),
+      .ring_stop_resp   (ring_stop_resp),
+      .ring_busy        (ring_busy),
+      .ring_drop_count  (ring_drop_count),
+      .ring_record_count(ring_record_count),
+      .ring_advance     (ring_advance),
+      .ring_drop        (ring_drop),
+      .ring_error       (ring_error),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready)
+  );
+
+endmodule

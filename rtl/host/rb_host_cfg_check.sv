@@ -1,0 +1,82 @@
+module rb_host_cfg_check
+  import rb_pkg::*;
+(
+    input  logic      clk,
+    input  logic      rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // the checks read only the lane half and not every lane field
+    input  chan_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      l1_channel,
+    output cfg_err_t  error
+);
+
+  // verilator lint_off UNUSEDSIGNAL
+  lane_cfg_t lane_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  sec_cfg_t [N_CODES-1:0] sec;
+  logic [N_CODES-1:0] sec_fail;
+
+  assign lane_cfg = cfg.lane;
+  assign sec = lane_cfg.sec;
+
+  always_comb begin
+    for (int index = 0; index < N_CODES; index++) begin
+      sec_fail[index] = ({2'b0, sec[index].base} + {1'b0, sec[index].len}) > 13'(SEC_BITS);
+    end
+  end
+
+  // individual checks
+  logic code_len_fail_q;
+  logic tap_fail_q;
+  logic altboc_fail_q;
+  logic int_len_fail_q;
+  logic sec_fail_q;
+  logic sym_fail_q;
+  logic stream_fail_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_len_fail_q <= 1'b0;
+      tap_fail_q <= 1'b0;
+      altboc_fail_q <= 1'b0;
+      int_len_fail_q <= 1'b0;
+      sec_fail_q <= 1'b0;
+      sym_fail_q <= 1'b0;
+      stream_fail_q <= 1'b0;
+    end else begin
+      code_len_fail_q <= lane_cfg.code_len < CHIP_IDX_W'(MIN_CODE_LEN);
+      tap_fail_q <= lane_cfg.el_off > TAP_OFF_W'(TAP_OFF_MAX) ||
+          lane_cfg.vel_off > TAP_OFF_W'(TAP_OFF_MAX) || lane_cfg.vel_off < lane_cfg.el_off;
+      altboc_fail_q <= lane_cfg.altboc && lane_cfg.el_off > TAP_OFF_W'(ALTBOC_EL_OFF_MAX);
+      int_len_fail_q <= lane_cfg.int_len == '0;
+      sec_fail_q <= |sec_fail;
+      sym_fail_q <= lane_cfg.sym_per_chip == '0 || (lane_cfg.split && lane_cfg.lobe_ratio == '0);
+      stream_fail_q <= l1_channel && (lane_cfg.sideband_sel || lane_cfg.altboc);
+    end
+  end
+
+  // lowest failing code
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error <= CFG_OK;
+    end else if (code_len_fail_q) begin
+      error <= CFG_ERR_CODE_LEN;
+    end else if (tap_fail_q) begin
+      error <= CFG_ERR_TAP_OFF;
+    end else if (altboc_fail_q) begin
+      error <= CFG_ERR_ALTBOC_EL;
+    end else if (int_len_fail_q) begin
+      error <= CFG_ERR_INT_LEN;
+    end else if (sec_fail_q) begin
+      error <= CFG_ERR_SEC;
+    end else if (sym_fail_q) begin
+      error <= CFG_ERR_SYM;
+    end else if (stream_fail_q) begin
+      error <= CFG_ERR_STREAM;
+    end else begin
+      error <= CFG_OK;
+    end
+  end
+
+endmodule
