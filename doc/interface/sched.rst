@@ -33,6 +33,7 @@ init                     sched  rb_init_if to the loop
 ctl                      sched  rb_ctl_if from the host
 chan_status              sched  rb_chan_status_if from the host
 ring_status              user   rb_ring_status_if from the ring unit
+enable                   in     CTRL.ENABLE; no job is dispatched while it is low
 if_rate[N_STREAMS]       in     IF offset rate per stream, 48 bits
 late_count               out    late chunks, 32 bits, wraps
 refused_start_count      out    refused starts, 32 bits, wraps

@@ -16,6 +16,7 @@ module rb_sched
     rb_chan_status_if.sched chan_status,
     rb_ring_status_if.user  ring_status,
 
+    input  logic                                enable,
     input  logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
     output logic [         31:0]                late_count,
     output logic [         31:0]                refused_start_count,
@@ -173,7 +174,7 @@ module rb_sched
       !commit_pending_q[pick_ch_q[ChIdxW-1:0]] && !start_pending_q[pick_ch_q[ChIdxW-1:0]];
   assign pick_complete = running_q[pick_lo_q] && running_q[pick_hi_q] &&
       pick_chunk_q < avail_q[pick_lo_q] && pick_chunk_q < avail_q[pick_hi_q];
-  assign dispatch = pick_valid_q && pick_live && pick_complete && job_idle && |job_ready;
+  assign dispatch = enable && pick_valid_q && pick_live && pick_complete && job_idle && |job_ready;
 
   // commands
   logic                       commit_accept;

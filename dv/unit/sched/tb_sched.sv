@@ -59,7 +59,8 @@ module tb_sched
       .refused_start_count(refused_start_count),
       .irq_late           (irq_late),
       .irq_restart        (irq_restart),
-      .e5_active          (e5_active)
+      .e5_active          (e5_active),
+      .enable             (1'b1)
   );
 
   // test knobs

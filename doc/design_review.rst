@@ -1,0 +1,201 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+began, by reviewers who had no part in it. They worked concrete cases through
+it and reported only faults they could show. A second review of the plan
+added cases R1 to R6. Every finding below is fixed in the architecture and
+the specification as stated, and the last column names the test or run that
+covers it, or says that none does yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Lanes free up in consecutive cycles. The comparison tree works on
+       flags several cycles old, so a channel dispatched at t wins again at
+       t+1, and two lanes correlate the same chunk.
+     - serious
+     - The dispatch stage rechecks the winner against the live flags and
+       the channels dispatched while the tree computed, and drops a stale
+       pick.
+     - not yet covered
+   * - DR2
+     - A channel is stopped and restarted with a new satellite while its
+       dump is queued. The old dump's update writes the old rates into the
+       new run, and the new run starts from the old integrators.
+     - serious
+     - A two-bit generation per channel on jobs, dumps and updates; stale
+       updates are dropped. A start waits until no update is pending and
+       initializes the loop-owned fields and the combiner's and loop's
+       state through the loop.
+     - not yet covered
+   * - DR3
+     - A measurement epoch whose channel starts far ahead, is stopped in
+       the window, or loses its stream to a front-end reset never
+       completes, and later epochs queue behind it.
+     - serious
+     - The reporting set is fixed when the epoch is taken; ended members
+       report absent, outsiders are ignored, and a programmable bound
+       writes the record with missing members flagged.
+     - not yet covered (measurement unit not built)
+   * - DR4
+     - After an outage the aiding monitor never closes the loop again, and
+       switching aiding on for a locked channel doubles its Doppler.
+     - serious
+     - The rate is the aiding value plus the filter residual, the
+       integrator shifts when aiding switches, and the monitor opens and
+       closes the PLL, FLL and coast states in a fixed order.
+     - not yet covered (aiding not built)
+   * - DR5
+     - A reset of one domain in mid-transfer leaves AXI beats or FIFO
+       pointers behind, which shift every later transfer.
+     - serious
+     - ``core_rst_n`` resets both AXI interfaces. Either reset flushes both
+       ends of every sample FIFO and crossing, and their ports stay closed
+       until both sides are out of reset.
+     - not yet covered
+   * - DR6
+     - One lobe-combination rule gives the wrong sign for either sine-phased
+       BOC or AltBOC, and sideband paths add their own phase.
+     - serious
+     - A per-channel lobe phase constant and a per-band inter-path
+       calibration enter the subcarrier angle; the side-peak check measures
+       from that lock point.
+     - not yet covered (split combination not built)
+   * - DR7
+     - A code period that is not a power of two goes straight through the
+       8,192-point FFT, so the correlation wraps at the wrong period.
+     - serious
+     - Every code is searched window by window against zero-padded code
+       segments covering the whole period (folding as amended by R1).
+     - not yet covered (acquisition not built)
+   * - DR8
+     - The sideband deadline was taken from the full ring, 150% of a
+       sideband half ring, so an overwritten chunk would count as on time.
+     - serious
+     - Each stream's deadline comes from its own ring depth.
+     - not yet covered
+   * - DR9
+     - The full-load run and the loop trials do not fit the test time.
+     - serious
+     - Those runs use a compiled build, loop trials are interleaved over
+       the channel slots, and every test has a wall-time budget.
+     - not yet covered (full-load and loop targets not built)
+   * - DR10
+     - The code NCO follows the envelope, so measurements carry envelope
+       jitter, about four times theory.
+     - serious
+     - The fine delay is the code delay plus the subcarrier-delay offset,
+       and the measurement latch reports it.
+     - not yet covered (subcarrier loop and measurement not built)
+   * - DR11
+     - A two-pass job dispatched just before its deadline reads its last
+       word up to 544 cycles later.
+     - minor
+     - Dispatch against the deadline less 544 cycles, and refuse starts
+       within one chunk period of that point.
+     - not yet covered
+   * - DR12
+     - The context does not fit two macros, and owners sharing a word need
+       read-modify-write.
+     - minor
+     - Three 256x256 macros laid out by owner, loop fields in their own
+       RAM.
+     - not yet covered
+   * - DR13
+     - A deferred commit races the next dispatch, and a shadow rewrite
+       during the wait tears it.
+     - minor
+     - Commit-pending blocks eligibility, the shadow is captured at the
+       commit, and shadow writes are refused while a commit is pending.
+     - not yet covered
+   * - DR14
+     - With three bursts outstanding, the first answered SLVERR and the
+       others OKAY, two bursts' records are neither delivered nor counted.
+     - minor
+     - The write index advances only over OKAY responses in order; the
+       failed and later bursts count as dropped, and re-arming resumes at
+       the failed burst.
+     - not yet covered
+   * - DR15
+     - Full-load codes do not all fit the code RAM, so a test would share
+       codes and miss a lane reading another channel's code.
+     - minor
+     - E5 codes from LFSRs with team-chosen taps and seeds, L1 codes from
+       RAM, a distinct code for every stream.
+     - not yet covered (full-load run not built)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A pilot with a secondary code whose epoch starts half a period into
+       the snapshot. Folding two periods and extending the folded period
+       periodically adds halves of opposite sign at the true lag, so every
+       hypothesis gives zero.
+     - serious
+     - The folded sequence is formed from real samples up to the window's
+       last lag plus one period, never extended periodically, and the
+       snapshot holds one extra code period.
+     - not yet covered (acquisition not built)
+   * - R2
+     - Bit synchronization finds the bit edge at epoch 7 of 20, but nothing
+       can move a running channel's epoch counter, so every 20-epoch
+       integration straddles a bit edge.
+     - serious
+     - The loop-owned word carries a toggle with epoch and secondary-index
+       deltas, which the lane applies at the start of the next chunk.
+     - not yet covered
+   * - R3
+     - An AltBOC channel starts half a chip off. The coherent split prompt
+       is then zero, so a C/N0 formed from it shows no signal, the monitor
+       coasts and the channel never pulls in.
+     - serious
+     - In code-only mode the FLL products, C/N0 and lock indicators are
+       formed per lobe and summed, never from the coherent split prompt.
+     - not yet covered (split combination not built)
+   * - R4
+     - A sideband IF rate rounded to 32 bits drifts between the lobes and
+       reads as a false range rate, and an offset phase started with the
+       channel depends on the start chunk.
+     - serious
+     - A 48-bit IF offset rate per stream, with the offset phase derived
+       from the chunk number, so it depends on receiver time only.
+     - not yet covered
+   * - R5
+     - After a reset of one domain the front end and the core registers
+       hold different settings, and the intake runs in another E5 mode
+       than the ring.
+     - serious
+     - After either reset the core resends all front-end configuration
+       from its registers and opens the sample path only when the front
+       end has acknowledged it.
+     - not yet covered
+   * - R6
+     - In sideband mode two RF paths share one DC estimate, notch state,
+       histogram and gain word, so one path clips or the other drops to
+       about one bit.
+     - serious
+     - Separate conditioning state per sideband path, selected by the
+       sideband flag, and a gain word output for each RF path.
+     - ports only (``agc_e5a_gain``, ``agc_e5b_gain``); conditioning not
+       built

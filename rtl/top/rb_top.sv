@@ -1,0 +1,342 @@
+module rb_top
+  import rb_pkg::*;
+#(
+    parameter int unsigned LANES = 8,
+    parameter int unsigned L1_CHANNELS = 48,
+    parameter int unsigned E5_CHANNELS = 32
+) (
+    input logic fe_clk,
+    input logic fe_rst_n,
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // sample ports
+    input logic                l1_valid,
+    input logic [SAMPLE_W-1:0] l1_i,
+    input logic [SAMPLE_W-1:0] l1_q,
+    input logic                e5_valid,
+    input logic [SAMPLE_W-1:0] e5_i,
+    input logic [SAMPLE_W-1:0] e5_q,
+    input logic                e5_sb,
+
+    // front-end outputs and time
+    output logic [7:0] agc_l1_gain,
+    output logic [7:0] agc_e5a_gain,
+    output logic [7:0] agc_e5b_gain,
+    output logic       pps_out,
+    // verilator lint_off UNUSEDSIGNAL
+    // read by the measurement unit, which lands later
+    input  logic       time_mark,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // AXI4-Lite slave
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    // AXI4 write master
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+
+    output logic irq
+);
+
+  // resets
+  logic fe_rst_sync_n;
+  logic core_rst_sync_n;
+
+  rb_sync_rst u_fe_rst (
+      .clk     (fe_clk),
+      .rst_in_n(fe_rst_n),
+      .rst_n   (fe_rst_sync_n)
+  );
+
+  rb_sync_rst u_core_rst (
+      .clk     (core_clk),
+      .rst_in_n(core_rst_n),
+      .rst_n   (core_rst_sync_n)
+  );
+
+  // unit connections
+  rb_group_if l1_group ();
+  rb_group_if e5_group ();
+  rb_ring_rd_if lane_rd[LANES] ();
+  rb_ring_rd_if snap_rd ();
+  rb_ring_status_if ring_status ();
+  rb_job_if lane_job[LANES] ();
+  rb_writeback_if lane_wb[LANES] ();
+  rb_dump_if lane_dump[LANES] ();
+  rb_chip_if chip[LANES+1] ();
+  rb_disc_if comb_disc ();
+  rb_nco_update_if nco_update ();
+  rb_init_if loop_init ();
+  rb_record_if records[1] ();
+  rb_ctl_if ctl ();
+  rb_chan_status_if chan_status ();
+  rb_mem_wr_if mem_wr ();
+
+  e5_mode_t e5_mode;
+  e5_mode_t fe_e5_mode;
+  logic e5_mode_change;
+  logic fe_configured;
+  logic enable;
+  logic e5_active;
+  // verilator lint_off UNUSEDSIGNAL
+  // the time base feeds the measurement unit, which lands later, and the host
+  // counts refused starts itself
+  logic [TICK_W-1:0] fe_tick;
+  logic [31:0] refused_start_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [31:0] l1_drop_count;
+  logic [31:0] e5_drop_count;
+  logic [31:0] late_count;
+  logic [31:0] overrun_count;
+  logic irq_late;
+  logic irq_restart;
+  logic irq_overrun;
+  logic [N_IRQ-1:0] irq_event;
+  logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate;
+
+  // sample intake and crossing
+  rb_intake u_intake (
+      .fe_clk       (fe_clk),
+      .fe_rst_n     (fe_rst_sync_n),
+      .l1_valid     (l1_valid),
+      .l1_i         (l1_i),
+      .l1_q         (l1_q),
+      .e5_valid     (e5_valid),
+      .e5_i         (e5_i),
+      .e5_q         (e5_q),
+      .e5_sb        (e5_sb),
+      .agc_l1_gain  (agc_l1_gain),
+      .agc_e5a_gain (agc_e5a_gain),
+      .agc_e5b_gain (agc_e5b_gain),
+      .fe_tick      (fe_tick),
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_sync_n),
+      .l1_group     (l1_group),
+      .e5_group     (e5_group),
+      .cfg_e5_mode  (e5_mode),
+      .cfg_req      (e5_mode_change),
+      .fe_e5_mode   (fe_e5_mode),
+      .fe_configured(fe_configured),
+      .l1_drop_count(l1_drop_count),
+      .e5_drop_count(e5_drop_count)
+  );
+
+  // ring buffers
+  rb_ring #(
+      .LANES(LANES)
+  ) u_ring (
+      .clk          (core_clk),
+      .rst_n        (core_rst_sync_n),
+      .l1_group     (l1_group),
+      .e5_group     (e5_group),
+      .lane_rd      (lane_rd),
+      .snap_rd      (snap_rd),
+      .status       (ring_status),
+      .overrun_count(overrun_count),
+      .irq_overrun  (irq_overrun)
+  );
+
+  // the acquisition engine lands later, so its ports stay idle
+  assign snap_rd.req_valid = 1'b0;
+  assign snap_rd.req_stream = STREAM_L1;
+  assign snap_rd.req_wpos = '0;
+
+  assign chip[LANES].req_valid = 1'b0;
+  assign chip[LANES].req_ch = '0;
+  assign chip[LANES].req_pilot_slot = '0;
+  assign chip[LANES].req_data_slot = '0;
+  assign chip[LANES].req_data_en = 1'b0;
+  assign chip[LANES].req_start = '0;
+  assign chip[LANES].req_beats = '0;
+  assign chip[LANES].req_pilot_lfsr = '0;
+  assign chip[LANES].req_data_lfsr = '0;
+  assign chip[LANES].req_capture = '0;
+  assign chip[LANES].req_pilot_sec_base = '0;
+  assign chip[LANES].req_pilot_sec_len = '0;
+  assign chip[LANES].req_pilot_sec_idx = '0;
+  assign chip[LANES].req_data_sec_base = '0;
+  assign chip[LANES].req_data_sec_len = '0;
+  assign chip[LANES].req_data_sec_idx = '0;
+
+  // scheduler and contexts
+  rb_sched #(
+      .LANES      (LANES),
+      .L1_CHANNELS(L1_CHANNELS),
+      .E5_CHANNELS(E5_CHANNELS)
+  ) u_sched (
+      .clk                (core_clk),
+      .rst_n              (core_rst_sync_n),
+      .lane_job           (lane_job),
+      .lane_wb            (lane_wb),
+      .nco_update         (nco_update),
+      .loop_init          (loop_init),
+      .ctl                (ctl),
+      .chan_status        (chan_status),
+      .ring_status        (ring_status),
+      .enable             (enable),
+      .if_rate            (if_rate),
+      .late_count         (late_count),
+      .refused_start_count(refused_start_count),
+      .irq_late           (irq_late),
+      .irq_restart        (irq_restart),
+      .e5_active          (e5_active)
+  );
+
+  // correlator lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    rb_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .clk      (core_clk),
+        .rst_n    (core_rst_sync_n),
+        .job      (lane_job[lane]),
+        .writeback(lane_wb[lane]),
+        .dump     (lane_dump[lane]),
+        .ring     (lane_rd[lane]),
+        .chip     (chip[lane])
+    );
+  end
+
+  // code generation
+  rb_code #(
+      .LANES   (LANES),
+      .CHANNELS(L1_CHANNELS + E5_CHANNELS)
+  ) u_code (
+      .clk   (core_clk),
+      .rst_n (core_rst_sync_n),
+      .chip  (chip),
+      .mem_wr(mem_wr)
+  );
+
+  // combiner and loops
+  rb_comb #(
+      .LANES(LANES)
+  ) u_comb (
+      .clk   (core_clk),
+      .rst_n (core_rst_sync_n),
+      .dump  (lane_dump),
+      .disc  (comb_disc),
+      .record(records[0])
+  );
+
+  rb_loop u_loop (
+      .clk   (core_clk),
+      .rst_n (core_rst_sync_n),
+      .disc  (comb_disc),
+      .update(nco_update),
+      .init  (loop_init)
+  );
+
+  // interrupt events from the units
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_OVERRUN] = irq_overrun;
+    irq_event[IRQ_LATE] = irq_late;
+    irq_event[IRQ_STREAM_RESTART] = irq_restart;
+  end
+
+  // host interface and DMA
+  rb_host #(
+      .L1_CHANNELS  (L1_CHANNELS),
+      .E5_CHANNELS  (E5_CHANNELS),
+      .LANES        (LANES),
+      .RECORD_INPUTS(1)
+  ) u_host (
+      .clk            (core_clk),
+      .rst_n          (core_rst_sync_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .ctl            (ctl),
+      .chan_status    (chan_status),
+      .mem_wr         (mem_wr),
+      .records        (records),
+      .e5_active      (e5_active),
+      .snapshot_active(1'b0),
+      .late_count     (late_count),
+      .overrun_count  (overrun_count),
+      .fe_configured  (fe_configured),
+      .fe_e5_mode     (fe_e5_mode),
+      .l1_drop_count  (l1_drop_count),
+      .e5_drop_count  (e5_drop_count),
+      .irq_event      (irq_event),
+      .enable         (enable),
+      .e5_mode        (e5_mode),
+      .e5_mode_change (e5_mode_change),
+      .if_rate        (if_rate),
+      .irq            (irq)
+  );
+
+  // the measurement unit lands later: PPS held low, time mark unused
+  assign pps_out = 1'b0;
+
+endmodule
