@@ -383,9 +383,10 @@ For sample ``n`` of the chunk, ``0 <= n < 1024``:
 
 * carrier phase ``theta(n) = theta + n * f`` (mod 2^32);
 * prompt code phase ``P(n) = P + n * r``, reduced by ``L * 2^32`` once it
-  reaches that value. The sample at which the reduction first happens is the
-  chunk's epoch wrap ``n_w``. Because a code has at least 511 chips and the
-  rate is at most one chip per four samples, a chunk has at most one wrap;
+  reaches that value. The first ``n`` from 0 to 1,024 at which the reduction
+  happens is the chunk's epoch wrap ``n_w``, where ``n`` = 1,024 stands for
+  the written-back phase. Because a code has at least 511 chips and the rate
+  is at most one chip per four samples, a chunk has at most one wrap;
 * tap phase ``T_t(n) = P(n) + d_t``, with ``d_VE = vel_off * 2^22``,
   ``d_E = el_off * 2^22``, ``d_P = d_DP = 0``, ``d_L = -el_off * 2^22`` and
   ``d_VL = -vel_off * 2^22``. A tap phase at or above ``L * 2^32`` lies in the
@@ -433,7 +434,9 @@ advances by one, wrapping to 0 at ``sec[j].len`` (it stays 0 when the length
 is 0). If the advanced epoch count equals ``int_len``, it becomes 0 and
 ``n_w`` is an integration boundary ``n_b``. Samples before ``n_b`` belong to
 the old integration and samples from ``n_b`` on to the new one, in every tap
-alike. Tap phases, and therefore the epoch of each tap's secondary chip, are
+alike. A wrap at ``n_w`` = 1,024 belongs to this chunk: every sample is
+``pre``, the new sums are zero, and a boundary there is reported as sample 0
+of the next chunk. Tap phases, and therefore the epoch of each tap's secondary chip, are
 computed from the prompt phase of the same sample, so for samples before the
 wrap ``sec_idx`` is the old index and from the wrap on the new one.
 
@@ -460,7 +463,8 @@ After the chunk ``cycles:theta`` has advanced by ``1024 * f`` (sign-extended
 to 64 bits), ``P`` by ``1024 * r`` reduced as above, and ``epoch``,
 ``sec_idx``, the sums and the flags as described. For LFSR codes the lane
 also writes back the register states that output chip ``(idx - 2) mod L`` of
-each code, where ``idx`` is the new prompt chip index.
+each code, where ``idx`` is the new prompt chip index. The states of a RAM
+code, and of a data code with ``data_en`` at 0, are written back as zero.
 
 Epoch and secondary-code alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -256,7 +256,8 @@ package rb_pkg;
 
   // dynamic state, written only by lane writeback (context word 2)
   typedef struct packed {
-    logic [89:0]                        reserved;
+    logic [88:0]                        reserved;
+    logic                               sync_pending;
     logic                               sync_toggle;
     logic                               overrun;
     logic [N_LOBES-1:0]                 saturated;

@@ -851,7 +851,7 @@ module tb_rb_host;
     logic [19:0] unmapped[$] = '{
         20'h0000C,
         20'h0001C,
-        20'h0004C,
+        20'h00058,
         20'h0008C,
         20'h000FC,
         20'h00124,

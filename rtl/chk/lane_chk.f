@@ -1,0 +1,2 @@
+rb_lane_chk.sv
+rb_lane_bind.sv

@@ -1,0 +1,267 @@
+module rb_lane_chk
+  import rb_pkg::*;
+#(
+    parameter int unsigned LANE = 0,
+    parameter int unsigned RING_CREDITS = 4
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    job_valid,
+    input logic                                    job_ready,
+    input job_t                                    job_payload,
+    input logic                                    wb_valid,
+    input logic                                    wb_ready,
+    input writeback_t                              wb_payload,
+    input logic                                    dump_valid,
+    input logic                                    dump_ready,
+    input dump_t                                   dump_payload,
+    input logic                                    ring_req_valid,
+    input logic                                    ring_req_ready,
+    input stream_t                                 ring_req_stream,
+    input logic       [                WPOS_W-1:0] ring_req_wpos,
+    input logic                                    ring_resp_valid,
+    input logic                                    chip_req_valid,
+    input logic                                    chip_req_ready,
+    input logic       [            CHIP_IDX_W-1:0] chip_req_start,
+    input logic       [            CHIP_IDX_W-1:0] chip_req_capture,
+    input logic       [                  CH_W-1:0] chip_req_ch,
+    input logic                                    chip_beat_valid,
+    input logic                                    chip_beat_last,
+    input logic       [                       1:0] slot_held,
+    input logic       [                  CH_W-1:0] slot_ch_0,
+    input logic       [                  CH_W-1:0] slot_ch_1,
+    input logic       [                       1:0] bank_held,
+    input logic       [                       1:0] bank_ready,
+    input logic                                    chip_load,
+    input logic                                    chip_bank,
+    input logic                                    dp_issue,
+    input logic                                    dp_bank,
+    input logic                                    dp_pop,
+    input logic       [                       7:0] dp_group,
+    input logic       [$clog2(RING_CREDITS+1)-1:0] fifo_count,
+    input logic       [$clog2(RING_CREDITS+1)-1:0] ring_reserved,
+    input logic                                    out_valid,
+    input logic                                    out_ready,
+    input logic                                    result_full,
+    input logic                                    finish
+);
+
+  // job port
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> $stable(
+      job_payload
+  ));
+
+  a_job_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready && !job_valid |=> job_ready);
+
+  a_job_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !job_ready);
+
+  // writeback and dump ports
+  a_wb_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && !wb_ready |=> wb_valid);
+
+  a_wb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && !wb_ready |=> $stable(
+      wb_payload
+  ));
+
+  a_dump_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid);
+
+  a_dump_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> $stable(
+      dump_payload
+  ));
+
+  a_outputs_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !wb_valid && !dump_valid);
+
+  a_dump_matches_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_valid |-> dump_payload.ch == wb_payload.ch && dump_payload.gen == wb_payload.gen);
+
+  a_dump_has_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) dump_valid |-> wb_payload.boundary);
+
+  // ring port
+  a_ring_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_req_valid && !ring_req_ready |=> ring_req_valid);
+
+  a_ring_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_req_valid && !ring_req_ready |=> $stable(
+      ring_req_stream
+  ) && $stable(
+      ring_req_wpos
+  ));
+
+  a_ring_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !ring_req_valid);
+
+  a_ring_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_reserved) <= RING_CREDITS);
+
+  a_ring_buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_resp_valid |-> 32'(fifo_count) < RING_CREDITS || dp_pop);
+
+  a_ring_buffer_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_issue |-> fifo_count != '0);
+
+  a_ring_buffer_within_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= ring_reserved);
+
+  // chip port
+  a_chip_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chip_req_valid && !chip_req_ready |=> chip_req_valid);
+
+  a_chip_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chip_req_valid && !chip_req_ready |=>
+      $stable(
+      chip_req_start
+  ) && $stable(
+      chip_req_capture
+  ) && $stable(
+      chip_req_ch
+  ));
+
+  a_chip_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !chip_req_valid);
+
+  // beats come only for a taken window, and never for more windows than buffers
+  logic [1:0] windows_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      windows_open <= '0;
+    end else begin
+      windows_open <= windows_open + 2'(chip_req_valid && chip_req_ready) -
+                      2'(chip_beat_valid && chip_beat_last);
+    end
+  end
+
+  a_chip_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) chip_beat_valid |-> windows_open != '0);
+
+  a_chip_windows_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) windows_open <= 2'd2);
+
+  // chip buffers
+  a_bank_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) chip_load |-> !bank_held[chip_bank]);
+
+  a_bank_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_issue |-> bank_held[dp_bank] && bank_ready[dp_bank]);
+
+  a_bank_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_ready & ~bank_held) == '0);
+
+  // every sample once: a pass is 256 consecutive groups and one pop each eight
+  a_pop_on_word_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_pop |-> dp_issue && dp_group[2:0] == 3'd7);
+
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_issue |=> dp_group == $past(
+      dp_group
+  ) + 8'd1);
+
+  a_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !dp_issue |=> $stable(dp_group));
+
+  // results
+  a_result_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ready |-> !result_full);
+
+  a_finish_outputs_free :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> !wb_valid && !dump_valid);
+
+  // ownership: the lane never holds two jobs of one channel
+  a_exclusive_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_held == 2'b11 |-> slot_ch_0 != slot_ch_1)
+  else $error("lane %0d holds two jobs of channel %0d", LANE, slot_ch_0);
+
+  // the writeback carries the channel, generation and chunk of the oldest job held
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    logic [GEN_W-1:0]   gen;
+    logic [CHUNK_W-1:0] chunk;
+  } job_tag_t;
+
+  job_tag_t tags[4];
+  logic [1:0] tag_wr;
+  logic [1:0] tag_rd;
+  logic [2:0] tag_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_wr <= '0;
+      tag_rd <= '0;
+      tag_count <= '0;
+    end else begin
+      if (job_valid && job_ready) begin
+        tags[tag_wr] <= '{job_payload.ch, job_payload.gen, job_payload.chunk};
+        tag_wr <= tag_wr + 1'b1;
+      end
+      if (wb_valid && wb_ready) begin
+        tag_rd <= tag_rd + 1'b1;
+      end
+      tag_count <= tag_count + 3'(job_valid && job_ready) - 3'(wb_valid && wb_ready);
+    end
+  end
+
+  a_writeback_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_ready |-> tag_count != '0);
+
+  a_writeback_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && wb_ready |->
+      wb_payload.ch == tags[tag_rd].ch && wb_payload.gen == tags[tag_rd].gen &&
+      wb_payload.chunk == tags[tag_rd].chunk)
+  else
+    $error(
+        "lane %0d wrote back channel %0d generation %0d, oldest job is channel %0d generation %0d",
+        LANE,
+        wb_payload.ch,
+        wb_payload.gen,
+        tags[tag_rd].ch,
+        tags[tag_rd].gen
+    );
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_count <= 3'd3);
+
+  // a job of a channel whose writeback is still owed
+  logic accept_conflict;
+
+  always_comb begin
+    accept_conflict = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      if (3'(k) < tag_count && !(k == 0 && wb_valid && wb_ready) &&
+          tags[2'(tag_rd + 2'(k))].ch == job_payload.ch) begin
+        accept_conflict = 1'b1;
+      end
+    end
+  end
+
+  a_accept_other_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !accept_conflict)
+  else $error("lane %0d took a second job of channel %0d", LANE, job_payload.ch);
+
+  // corner cases reached
+  c_two_jobs_held :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_held == 2'b11);
+
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+endmodule

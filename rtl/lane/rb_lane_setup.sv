@@ -1,0 +1,301 @@
+module rb_lane_setup
+  import rb_pkg::*;
+  import rb_lane_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        start,
+    // verilator lint_off UNUSEDSIGNAL
+    // identity, loop configuration and sums pass by set-up
+    input  job_t        job,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        busy,
+    output logic        done,
+    output lane_setup_t result
+);
+
+  logic [SETUP_STEP_W-1:0] step;
+
+  logic [      RATE_W-1:0] carr_rate;
+  logic [      RATE_W-1:0] code_rate;
+  logic [     PHASE_W-1:0] theta;
+  logic [  CHIP_IDX_W-1:0] idx;
+  logic [ CHIP_FRAC_W-1:0] frac;
+  logic [  CHIP_IDX_W-1:0] code_len;
+  logic [LOBE_RATIO_W-1:0] lobe_ratio;
+  logic [     CHUNK_W-1:0] chunk;
+  logic [     EPOCH_W-1:0] int_len;
+
+  assign carr_rate  = job.ctl.carr_rate;
+  assign code_rate  = job.ctl.code_rate;
+  assign theta      = job.dyn.nco.carr_phase;
+  assign idx        = job.dyn.nco.code_idx;
+  assign frac       = job.dyn.nco.code_frac;
+  assign code_len   = job.cfg.lane.code_len;
+  assign lobe_ratio = job.cfg.lane.lobe_ratio;
+  assign chunk      = job.chunk;
+  assign int_len    = job.cfg.lane.int_len;
+
+  // step sequencer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      step <= '0;
+      done <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      if (start && !busy) begin
+        busy <= 1'b1;
+        step <= '0;
+      end else if (busy) begin
+        step <= step + 1'b1;
+        if (step == SETUP_STEP_W'(SETUP_STEPS - 1)) begin
+          busy <= 1'b0;
+          done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // shared multiplier, one 16x16 product a step
+  logic [15:0] mul_a;
+  logic [15:0] mul_b;
+  logic [31:0] product;
+
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    unique case (step)
+      5'd0: begin
+        mul_a = lobe_ratio;
+        mul_b = code_rate[15:0];
+      end
+      5'd1: begin
+        mul_a = lobe_ratio;
+        mul_b = code_rate[31:16];
+      end
+      5'd2: begin
+        mul_a = lobe_ratio;
+        mul_b = frac[15:0];
+      end
+      5'd3: begin
+        mul_a = lobe_ratio;
+        mul_b = frac[31:16];
+      end
+      5'd4: begin
+        mul_a = lobe_ratio;
+        mul_b = {2'b00, idx};
+      end
+      5'd5, 5'd10: begin
+        mul_a = chunk[15:0];
+        mul_b = (step == 5'd5) ? job.if_rate_lo[15:0] : job.if_rate_hi[15:0];
+      end
+      5'd6, 5'd11: begin
+        mul_a = chunk[15:0];
+        mul_b = (step == 5'd6) ? job.if_rate_lo[31:16] : job.if_rate_hi[31:16];
+      end
+      5'd7, 5'd12: begin
+        mul_a = chunk[31:16];
+        mul_b = (step == 5'd7) ? job.if_rate_lo[15:0] : job.if_rate_hi[15:0];
+      end
+      5'd8, 5'd13: begin
+        mul_a = chunk[15:0];
+        mul_b = (step == 5'd8) ? job.if_rate_lo[47:32] : job.if_rate_hi[47:32];
+      end
+      5'd9, 5'd14: begin
+        mul_a = chunk[31:16];
+        mul_b = (step == 5'd9) ? job.if_rate_lo[31:16] : job.if_rate_hi[31:16];
+      end
+      default: begin
+        mul_a = '0;
+        mul_b = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    product <= mul_a * mul_b;
+  end
+
+  // product accumulation, one step behind the multiplier
+  logic [PHASE_W-1:0] lobe_rate;
+  logic [PHASE_W-1:0] lobe_phase;
+  logic [PHASE_W-1:0] offset_lo;
+  logic [PHASE_W-1:0] offset_hi;
+
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      unique case (step)
+        5'd1: lobe_rate <= {11'd0, product[31:11]};
+        5'd2: lobe_rate <= lobe_rate + {product[26:0], 5'd0};
+        5'd3: lobe_phase <= {11'd0, product[31:11]};
+        5'd4: lobe_phase <= lobe_phase + {product[26:0], 5'd0};
+        5'd5: lobe_phase <= lobe_phase + {product[10:0], 21'd0};
+        5'd6: offset_lo <= {6'd0, product[31:6]};
+        5'd7, 5'd8: offset_lo <= offset_lo + {product[21:0], 10'd0};
+        5'd9, 5'd10: offset_lo <= offset_lo + {product[5:0], 26'd0};
+        5'd11: offset_hi <= {6'd0, product[31:6]};
+        5'd12, 5'd13: offset_hi <= offset_hi + {product[21:0], 10'd0};
+        5'd14, 5'd15: offset_hi <= offset_hi + {product[5:0], 26'd0};
+        default: ;
+      endcase
+    end
+  end
+
+  // wipeoff phase and rate per pass
+  logic [PHASE_W-1:0] base_lo;
+  logic [PHASE_W-1:0] base_hi;
+  logic [PHASE_W-1:0] rate_lo;
+  logic [PHASE_W-1:0] rate_hi;
+
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      if (step == 5'd16) begin
+        base_lo <= theta + offset_lo;
+        base_hi <= theta + offset_hi;
+        rate_lo <= carr_rate + job.if_rate_lo[47:16];
+        rate_hi <= carr_rate + job.if_rate_hi[47:16];
+      end
+      if (step == 5'd17) begin
+        result.phi0_lo     <= job.cfg.lane.split ? base_lo - lobe_phase : base_lo;
+        result.phi0_hi     <= base_hi + lobe_phase;
+        result.phi_rate_lo <= job.cfg.lane.split ? rate_lo - lobe_rate : rate_lo;
+        result.phi_rate_hi <= rate_hi + lobe_rate;
+      end
+      if (step == 5'd18) begin
+        result.phi_rate3_lo <= {result.phi_rate_lo[30:0], 1'b0} + result.phi_rate_lo;
+        result.phi_rate3_hi <= {result.phi_rate_hi[30:0], 1'b0} + result.phi_rate_hi;
+      end
+    end
+  end
+
+  // state after the chunk
+  logic                                        frac_carry;
+  logic                                        theta_carry;
+  logic        [  CHIP_IDX_W:0]                idx_sum;
+  logic signed [CHIP_IDX_W+1:0]                idx_less_len;
+  logic signed [   EPOCH_W+1:0]                epoch_sum;
+  // verilator lint_off UNUSEDSIGNAL
+  // a sum below zero plus int_len is always in range
+  logic signed [   EPOCH_W+1:0]                epoch_less;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [   EPOCH_W+1:0]                epoch_more;
+  logic        [     EPOCH_W:0]                epoch_next;
+  logic        [   N_CODES-1:0][SEC_IDX_W+1:0] sec_sum;
+  logic        [   N_CODES-1:0][  SEC_IDX_W:0] sec_next;
+
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      unique case (step)
+        5'd0: begin
+          result.rate3 <= {code_rate[30:0], 1'b0} + code_rate;
+          {frac_carry, result.frac_end} <= {1'b0, frac} + {1'b0, code_rate[21:0], 10'd0};
+          {theta_carry, result.theta_end} <= {1'b0, theta} + {1'b0, carr_rate[21:0], 10'd0};
+          result.aligned <= job.ctl.sync_toggle != job.dyn.nco.sync_toggle;
+          epoch_sum <= $signed(
+              {2'b00, job.dyn.nco.epoch}
+          ) + $signed(
+              {{2{job.ctl.epoch_delta[EPOCH_W-1]}}, job.ctl.epoch_delta}
+          );
+          for (int j = 0; j < N_CODES; j++) begin
+            sec_sum[j] <= {2'b00, job.dyn.nco.sec_idx[j]} +
+                        {job.ctl.sec_delta[j][SEC_LEN_W-1], job.ctl.sec_delta[j]};
+          end
+        end
+        5'd1: begin
+          idx_sum <= {1'b0, idx} + {5'd0, code_rate[31:22]} + {{CHIP_IDX_W{1'b0}}, frac_carry};
+          result.cycles_end <= job.dyn.nco.carr_cycles + {{22{carr_rate[31]}}, carr_rate[31:22]} +
+                               {31'd0, theta_carry};
+          epoch_less <= epoch_sum + $signed({2'b00, int_len});
+          epoch_more <= epoch_sum - $signed({2'b00, int_len});
+        end
+        5'd2: begin
+          idx_less_len <= $signed({1'b0, idx_sum}) - $signed({2'b00, code_len});
+          if (!result.aligned) begin
+            result.epoch_end <= job.dyn.nco.epoch;
+          end else if (epoch_sum < 0) begin
+            result.epoch_end <= epoch_less[EPOCH_W-1:0];
+          end else if (epoch_more >= 0) begin
+            result.epoch_end <= epoch_more[EPOCH_W-1:0];
+          end else begin
+            result.epoch_end <= epoch_sum[EPOCH_W-1:0];
+          end
+          for (int j = 0; j < N_CODES; j++) begin
+            result.sec_start[j] <= job.dyn.nco.sec_idx[j];
+            if (result.aligned) begin
+              result.sec_start[j] <= wrap_sec(sec_sum[j], job.cfg.lane.sec[j].len);
+            end
+          end
+        end
+        5'd3: begin
+          result.wrap <= idx_less_len >= 0;
+          result.idx_end <= (idx_less_len >= 0) ? idx_less_len[CHIP_IDX_W-1:0] :
+                                                  idx_sum[CHIP_IDX_W-1:0];
+          result.sec_end <= result.sec_start;
+          epoch_next <= {1'b0, result.epoch_end} + 1'b1;
+          for (int j = 0; j < N_CODES; j++) begin
+            sec_next[j] <= {1'b0, result.sec_start[j]} + 1'b1;
+          end
+        end
+        5'd4: begin
+          result.boundary <= result.wrap && (epoch_next == {1'b0, int_len});
+          if (result.wrap) begin
+            result.epoch_end <= (epoch_next == {1'b0, int_len}) ? '0 : epoch_next[EPOCH_W-1:0];
+            for (int j = 0; j < N_CODES; j++) begin
+              if (job.cfg.lane.sec[j].len == '0 || sec_next[j] == job.cfg.lane.sec[j].len) begin
+                result.sec_end[j] <= '0;
+              end else begin
+                result.sec_end[j] <= sec_next[j][SEC_IDX_W-1:0];
+              end
+            end
+          end
+          result.chip_start <= window_start(idx, code_len);
+          result.capture <= window_start(result.idx_end, code_len);
+        end
+        5'd5: begin
+          result.wrap_limit  <= rel_limit(idx, code_len);
+          result.early_limit <= (idx == '0) ? 2'd2 : (idx == CHIP_IDX_W'(1)) ? 2'd1 : 2'd0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // secondary index plus a signed delta, wrapped into [0, len)
+  function automatic logic [SEC_IDX_W-1:0] wrap_sec(input logic [SEC_IDX_W+1:0] sum,
+                                                    input logic [SEC_LEN_W-1:0] len);
+    logic signed [SEC_IDX_W+2:0] value;
+    logic signed [SEC_IDX_W+2:0] modulus;
+    value   = $signed({sum[SEC_IDX_W+1], sum});
+    modulus = $signed({2'b00, len});
+    if (len == '0) begin
+      return '0;
+    end else if (value < 0) begin
+      return SEC_IDX_W'(value + modulus);
+    end else if (value >= modulus) begin
+      return SEC_IDX_W'(value - modulus);
+    end
+    return SEC_IDX_W'(value);
+  endfunction
+
+  // (index - 2) mod len
+  function automatic logic [CHIP_IDX_W-1:0] window_start(input logic [CHIP_IDX_W-1:0] index,
+                                                         input logic [CHIP_IDX_W-1:0] len);
+    if (index >= CHIP_IDX_W'(WINDOW_BACK)) begin
+      return index - CHIP_IDX_W'(WINDOW_BACK);
+    end
+    return index + len - CHIP_IDX_W'(WINDOW_BACK);
+  endfunction
+
+  // window chip at which the prompt enters the next epoch, saturated to the window index width
+  function automatic logic [REL_W-1:0] rel_limit(input logic [CHIP_IDX_W-1:0] index,
+                                                 input logic [CHIP_IDX_W-1:0] len);
+    logic [CHIP_IDX_W:0] limit;
+    limit = {1'b0, len} - {1'b0, index} + (CHIP_IDX_W + 1)'(WINDOW_BACK);
+    if (limit > (CHIP_IDX_W + 1)'(REL_MAX)) begin
+      return REL_W'(REL_MAX);
+    end
+    return limit[REL_W-1:0];
+  endfunction
+
+endmodule
