@@ -44,6 +44,13 @@
 #define RB_L1_DROP_COUNT        0x00050u
 #define RB_E5_DROP_COUNT        0x00054u
 
+#define RB_STREAM_COUNT_LO(s)   (0x000C0u + 0x10u * (s))
+#define RB_STREAM_COUNT_HI(s)   (0x000C4u + 0x10u * (s))
+#define RB_STREAM_COUNT_HI_MASK 0x000003FFu
+#define RB_STREAM_RUNNING       (1u << 31)
+#define RB_STREAM_ORIGIN_LO(s)  (0x000C8u + 0x10u * (s))
+#define RB_STREAM_ORIGIN_HI(s)  (0x000CCu + 0x10u * (s))
+
 #define RB_IRQ_STATUS           0x00080u
 #define RB_IRQ_ENABLE           0x00084u
 #define RB_IRQ_RAW              0x00088u

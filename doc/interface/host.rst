@@ -109,6 +109,10 @@ Offset           Name                Access   Reset
 0x080            IRQ_STATUS          W1C      0
 0x084            IRQ_ENABLE          RW       0
 0x088            IRQ_RAW             RO       0
+0x0C0 + 0x10s    STREAM_COUNT_LO(s)  RO       0
+0x0C4 + 0x10s    STREAM_COUNT_HI(s)  RO       0
+0x0C8 + 0x10s    STREAM_ORIGIN_LO(s) RO       0
+0x0CC + 0x10s    STREAM_ORIGIN_HI(s) RO       0
 0x100 + 0x40r    ring registers               see below
 ===============  ==================  =======  ======================
 
@@ -137,6 +141,11 @@ FE_STATUS         0          CONFIGURED, the front end holds the core's settings
 FE_STATUS         1          MODE, the E5 mode in force in the front end
 L1_DROP_COUNT     31:0       L1 samples discarded at the intake
 E5_DROP_COUNT     31:0       E5 samples discarded at the intake
+STREAM_COUNT_LO   31:0       samples written to stream s since its start, bits 31:0
+STREAM_COUNT_HI   9:0        the same count, bits 41:32
+STREAM_COUNT_HI   31         RUNNING, stream s has started and not stopped
+STREAM_ORIGIN_LO  31:0       receiver tick of the stream's sample 0, bits 31:0
+STREAM_ORIGIN_HI  31:0       the same tick, bits 63:32
 IRQ_*             11:0       one bit per irq_cause_t value
 ================  =========  ==================================================
 

@@ -109,6 +109,8 @@ change for the packers. Until it has received its first pair after its reset
 the front end is closed: it discards samples as above, and its status shows
 it closed. The first pair opens it from the next cycle on, so the samples of
 the cycle in which the first pair arrives are still discarded and counted.
+The front end is open, and ``fe_configured`` is 1, at most 128 fe_clk cycles
+after the later of the two resets has ended.
 
 ``fe_e5_mode`` is the mode of the latest status, E5_FULL_BAND after
 ``core_rst_n``. ``fe_configured`` is 1 while the latest status shows the front

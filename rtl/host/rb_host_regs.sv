@@ -43,6 +43,9 @@ module rb_host_regs
     input  e5_mode_t                                fe_e5_mode,
     input  logic     [         31:0]                l1_drop_count,
     input  logic     [         31:0]                e5_drop_count,
+    input  logic     [N_STREAMS-1:0][SCOUNT_W-1:0]  stream_written,
+    input  logic     [N_STREAMS-1:0][TICK_W-1:0]    stream_origin,
+    input  logic     [N_STREAMS-1:0]                stream_running,
     input  logic     [    N_IRQ-1:0]                irq_event,
     output logic                                    enable,
     output e5_mode_t                                e5_mode,
@@ -209,6 +212,7 @@ module rb_host_regs
     if (index <= 10'd2 || (index >= 10'd4 && index <= 10'd6)) mapped = 1'b1;
     if (index >= 10'd8 && index <= 10'd21) mapped = 1'b1;
     if (index >= 10'd32 && index <= 10'd34) mapped = 1'b1;
+    if (index >= 10'd48 && index <= 10'd63) mapped = 1'b1;
     if (index >= 10'd64 && index <= 10'd127 && index[3:0] <= 4'd8) mapped = 1'b1;
     return mapped;
   endfunction
@@ -371,6 +375,17 @@ module rb_host_regs
         4'd7: global_rdata = ring_drop_count[ring_sel];
         4'd8: global_rdata = ring_record_count[ring_sel];
         default: global_rdata = '0;
+      endcase
+    end else if (global_index >= 10'd48 && global_index <= 10'd63) begin
+      case (global_index[1:0])
+        2'd0: global_rdata = stream_written[global_index[3:2]][31:0];
+        2'd1: global_rdata = {
+          stream_running[global_index[3:2]],
+          21'h0,
+          stream_written[global_index[3:2]][SCOUNT_W-1:32]
+        };
+        2'd2: global_rdata = stream_origin[global_index[3:2]][31:0];
+        default: global_rdata = stream_origin[global_index[3:2]][TICK_W-1:32];
       endcase
     end else if (global_index >= 10'd8 && global_index <= 10'd15) begin
       if (global_index[0]) global_rdata = {16'h0, if_rate_q[global_index[2:1]][47:32]};

@@ -1,0 +1,4 @@
+tb_sample_bfm.sv
+tb_axil_bfm.sv
+tb_axi_mem.sv
+tb_top.sv

@@ -1,0 +1,655 @@
+`ifndef RB_TB_LANES
+`define RB_TB_LANES 1
+`endif
+`ifndef RB_TB_L1_CHANNELS
+`define RB_TB_L1_CHANNELS 4
+`endif
+`ifndef RB_TB_E5_CHANNELS
+`define RB_TB_E5_CHANNELS 4
+`endif
+
+// verilator lint_off ZERODLY
+// clock phases and the time-mark pulse start at random offsets, which may be zero
+module tb_top;
+
+  localparam int unsigned Lanes = `RB_TB_LANES;
+  localparam int unsigned L1Channels = `RB_TB_L1_CHANNELS;
+  localparam int unsigned E5Channels = `RB_TB_E5_CHANNELS;
+  localparam int unsigned MaxRecords = 4096;
+  localparam int unsigned RecordBytes = 128;
+
+  localparam logic [19:0] RegId = 20'h00000;
+  localparam logic [31:0] IdValue = 32'h5242_4753;
+  localparam logic [19:0] RegRingWrIndex = 20'h0010C;
+  localparam logic [19:0] RegRingRdIndex = 20'h00110;
+  localparam logic [19:0] RegRingRecordCount = 20'h00120;
+  localparam logic [19:0] RegRingDropCount = 20'h0011C;
+
+  // clocks: 81.84 MHz and 409.2 MHz with unrelated phases
+  logic fe_clk = 1'b0;
+  logic core_clk = 1'b0;
+  logic fe_rst_n;
+  logic core_rst_n;
+  realtime fe_half = 6.1095ns;
+  realtime core_half = 1.2219ns;
+
+  initial begin
+    #(1ps * $urandom_range(12000));
+    forever #(fe_half) fe_clk = ~fe_clk;
+  end
+
+  initial begin
+    #(1ps * $urandom_range(2400));
+    forever #(core_half) core_clk = ~core_clk;
+  end
+
+  // cycle counts and watchdog
+  longint unsigned core_cycle;
+  longint unsigned fe_cycle;
+  longint unsigned max_cycles = 3_000_000;
+  int errors = 0;
+
+  always @(posedge core_clk) begin
+    core_cycle <= core_cycle + 1;
+    if (core_cycle > max_cycles) begin
+      $display("watchdog: no end after %0d core cycles", core_cycle);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  always @(posedge fe_clk) fe_cycle <= fe_cycle + 1;
+
+  // dut ports
+  logic         l1_valid;
+  logic [  3:0] l1_i;
+  logic [  3:0] l1_q;
+  logic         e5_valid;
+  logic [  3:0] e5_i;
+  logic [  3:0] e5_q;
+  logic         e5_sb;
+  logic [  7:0] agc_l1_gain;
+  logic [  7:0] agc_e5a_gain;
+  logic [  7:0] agc_e5b_gain;
+  logic         pps_out;
+  logic         time_mark = 1'b0;
+  logic         irq;
+
+  logic [ 19:0] s_axil_awaddr;
+  logic [  2:0] s_axil_awprot;
+  logic         s_axil_awvalid;
+  logic         s_axil_awready;
+  logic [ 31:0] s_axil_wdata;
+  logic [  3:0] s_axil_wstrb;
+  logic         s_axil_wvalid;
+  logic         s_axil_wready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready;
+  logic [ 19:0] s_axil_araddr;
+  logic [  2:0] s_axil_arprot;
+  logic         s_axil_arvalid;
+  logic         s_axil_arready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready;
+
+  logic [  3:0] m_axi_awid;
+  logic [ 39:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  3:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+
+  rb_top #(
+      .LANES(Lanes),
+      .L1_CHANNELS(L1Channels),
+      .E5_CHANNELS(E5Channels)
+  ) dut (
+      .fe_clk(fe_clk),
+      .fe_rst_n(fe_rst_n),
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .l1_valid(l1_valid),
+      .l1_i(l1_i),
+      .l1_q(l1_q),
+      .e5_valid(e5_valid),
+      .e5_i(e5_i),
+      .e5_q(e5_q),
+      .e5_sb(e5_sb),
+      .agc_l1_gain(agc_l1_gain),
+      .agc_e5a_gain(agc_e5a_gain),
+      .agc_e5b_gain(agc_e5b_gain),
+      .pps_out(pps_out),
+      .time_mark(time_mark),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .irq(irq)
+  );
+
+  // bus-functional models
+  tb_sample_bfm samples (
+      .fe_clk(fe_clk),
+      .l1_valid(l1_valid),
+      .l1_i(l1_i),
+      .l1_q(l1_q),
+      .e5_valid(e5_valid),
+      .e5_i(e5_i),
+      .e5_q(e5_q),
+      .e5_sb(e5_sb)
+  );
+
+  tb_axil_bfm host (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .awaddr(s_axil_awaddr),
+      .awprot(s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata(s_axil_wdata),
+      .wstrb(s_axil_wstrb),
+      .wvalid(s_axil_wvalid),
+      .wready(s_axil_wready),
+      .bresp(s_axil_bresp),
+      .bvalid(s_axil_bvalid),
+      .bready(s_axil_bready),
+      .araddr(s_axil_araddr),
+      .arprot(s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata(s_axil_rdata),
+      .rresp(s_axil_rresp),
+      .rvalid(s_axil_rvalid),
+      .rready(s_axil_rready)
+  );
+
+  tb_axi_mem memory (
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot(m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready)
+  );
+
+  // time mark, asynchronous to both clocks
+  task automatic pulse_time_mark(input int unsigned width_ns);
+    #(1ps * $urandom_range(5000));
+    time_mark = 1'b1;
+    #(1ns * width_ns);
+    time_mark = 1'b0;
+  endtask
+
+  // front-end outputs while the conditioning chain and time base are not built
+  always @(posedge fe_clk) begin
+    if (fe_rst_n && {agc_l1_gain, agc_e5a_gain, agc_e5b_gain} !== 24'h808080)
+      report($sformatf("AGC gain words %h %h %h, want 80", agc_l1_gain, agc_e5a_gain, agc_e5b_gain
+             ));
+    if (fe_rst_n && $isunknown(pps_out)) report("pps_out unknown");
+  end
+
+  // ports stay closed while their domain is held in reset
+  int unsigned core_reset_cycles;
+
+  always @(posedge core_clk) begin
+    core_reset_cycles <= core_rst_n ? 0 : core_reset_cycles + 1;
+    if (core_reset_cycles >= 4 && core_rst_n == 1'b0) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
+        report("AXI4-Lite slave handshake output high in core reset");
+      if (m_axi_awvalid || m_axi_wvalid) report("AXI4 master valid high in core reset");
+    end
+    if (core_rst_n && (^{s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
+                         s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, irq}) === 1'bx)
+      report("unknown value on a core control output");
+  end
+
+  function automatic void report(input string message);
+    errors++;
+    $error("%0d: %s", core_cycle, message);
+  endfunction
+
+  // expected dump records
+  logic [1023:0] expected[MaxRecords];
+  logic [7:0] expected_flags[MaxRecords];
+  int unsigned expected_count = 0;
+  int unsigned pending[int unsigned][$];
+
+  // host view of the dump ring
+  logic [39:12] ring_base = '0;
+  int unsigned ring_size_log2 = 12;
+  int unsigned ring_read = 0;
+  int unsigned received = 0;
+  int unsigned received_since_reset = 0;
+  int unsigned skipped = 0;
+  int unsigned mismatches = 0;
+  bit allow_drops = 1'b0;
+
+  function automatic int unsigned record_channel(input logic [14:8] record);
+    return int'(record);
+  endfunction
+
+  task automatic load_expected(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/records.txt"}, "r");
+    if (handle == 0) $fatal(1, "no %s/records.txt", dir);
+    found = $fscanf(handle, "%d", expected_count);
+    $fclose(handle);
+    if (found != 1 || expected_count > MaxRecords) $fatal(1, "unreadable records.txt");
+    if (expected_count != 0) begin
+      $readmemh({dir, "/records.hex"}, expected);
+      $readmemh({dir, "/record_flags.hex"}, expected_flags);
+    end
+    for (int unsigned index = 0; index < expected_count; index++)
+      pending[record_channel(expected[index][14:8])].push_back(index);
+  endtask
+
+  function automatic string record_key(input logic [37:8] record);
+    // verilator lint_off UNUSEDSIGNAL
+    // the key names a record by channel, generation and sequence number only
+    logic [21:15] unused = {record[21:18], record[15], 2'b00};
+    // verilator lint_on UNUSEDSIGNAL
+    return $sformatf("ch %0d gen %0d seq %0d", record[14:8], record[17:16], record[37:22]);
+  endfunction
+
+  task automatic check_record(input logic [1023:0] record);
+    int unsigned channel;
+    logic [11:0] index;
+    channel = record_channel(record[14:8]);
+    received++;
+    received_since_reset++;
+    forever begin
+      if (!pending.exists(channel) || pending[channel].size() == 0) begin
+        report($sformatf("unexpected record %s", record_key(record[37:8])));
+        return;
+      end
+      index = 12'(pending[channel].pop_front());
+      if (expected[index][37:16] == record[37:16]) break;
+      if (!allow_drops && !expected_flags[index][0])
+        report($sformatf(
+               "record %s missing before %s",
+               record_key(
+                   expected[index][37:8]
+               ),
+               record_key(
+                   record[37:8]
+               )
+               ));
+      skipped++;
+    end
+    if (record !== expected[index]) begin
+      mismatches++;
+      report($sformatf("record %s differs from the model", record_key(record[37:8])));
+      for (int beat = 0; beat < 8; beat++)
+      if (record[128*beat+:128] !== expected[index][128*beat+:128])
+        $display(
+            "  beat %0d got %h\n         want %h",
+            beat,
+            record[128*beat+:128],
+            expected[index][128*beat+:128]
+        );
+    end
+  endtask
+
+  // software reading the dump ring
+  task automatic drain();
+    logic [31:0] write_index;
+    logic [2:0] resp;
+    logic [1023:0] record;
+    logic [39:4] address;
+    int unsigned moved = 0;
+    host.read(RegRingWrIndex, write_index, resp);
+    if (resp != 0) begin
+      report($sformatf("WR_INDEX read answered %0d", resp));
+      return;
+    end
+    while (ring_read != write_index) begin
+      address = {ring_base, 8'h00} | 36'(ring_read >> 4);
+      for (int beat = 0; beat < 8; beat++) record[128*beat+:128] = memory.peek(address + 36'(beat));
+      check_record(record);
+      ring_read = (ring_read + RecordBytes) % (1 << ring_size_log2);
+      moved++;
+    end
+    if (moved != 0) begin
+      host.write(RegRingRdIndex, ring_read, 4'hf, resp);
+      if (resp != 0) report($sformatf("RD_INDEX write answered %0d", resp));
+    end
+  endtask
+
+  task automatic final_check(input int unsigned settle);
+    logic [31:0] value;
+    logic [2:0] resp;
+    int unsigned trailing = 0;
+    int unsigned optional_left = 0;
+    repeat (settle) @(posedge core_clk);
+    drain();
+    foreach (pending[channel])
+      for (int position = 0; position < pending[channel].size(); position++) begin
+        if (expected_flags[pending[channel][position]][0]) optional_left++;
+        else if (allow_drops) trailing++;
+        else
+          report($sformatf(
+                 "record %s never arrived", record_key(expected[pending[channel][position]][37:8])
+                 ));
+      end
+    host.read(RegRingRecordCount, value, resp);
+    if (resp != 0) report($sformatf("RECORD_COUNT read answered %0d", resp));
+    if (value != received_since_reset)
+      report($sformatf("RECORD_COUNT %0d, %0d records seen", value, received_since_reset));
+    host.read(RegRingDropCount, value, resp);
+    if (resp != 0) report($sformatf("DROP_COUNT read answered %0d", resp));
+    if (!allow_drops && value != 0) report($sformatf("DROP_COUNT %0d", value));
+    if (allow_drops && (value < skipped + trailing || value > skipped + trailing + optional_left))
+      report($sformatf(
+             "DROP_COUNT %0d, %0d records missing and %0d optional",
+             value,
+             skipped + trailing,
+             optional_left
+             ));
+    $display("scoreboard: %0d records checked, %0d missing, %0d mismatches", received,
+             skipped + trailing, mismatches);
+  endtask
+
+  // resets of one domain, with an access and a sample in the first cycle after
+  task automatic reset_core(input int unsigned cycles);
+    logic [31:0] value;
+    logic [ 2:0] resp;
+    @(posedge core_clk);
+    core_rst_n <= 1'b0;
+    repeat (cycles) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    ring_read = 0;
+    received_since_reset = 0;
+    foreach (pending[channel])
+      for (int position = 0; position < pending[channel].size(); position++)
+        expected_flags[pending[channel][position]][0] = 1'b1;
+    host.read(RegId, value, resp);
+    if (resp != 0 || value != IdValue)
+      report($sformatf("first access after core reset: ID %h response %0d", value, resp));
+  endtask
+
+  task automatic reset_fe(input int unsigned cycles);
+    logic [31:0] value;
+    logic [ 2:0] resp;
+    @(posedge fe_clk);
+    fe_rst_n <= 1'b0;
+    repeat (cycles) @(posedge fe_clk);
+    fe_rst_n <= 1'b1;
+    @(posedge core_clk);
+    host.read(RegId, value, resp);
+    if (resp != 0 || value != IdValue)
+      report($sformatf("first access after front-end reset: ID %h response %0d", value, resp));
+  endtask
+
+  // host script
+  task automatic run_script(input string dir);
+    int handle;
+    string line;
+    string command;
+    string word;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+    logic [31:0] d;
+    logic [31:0] value;
+    logic [2:0] resp;
+    int fields;
+    int line_number = 0;
+    longint unsigned limit;
+
+    handle = $fopen({dir, "/script.txt"}, "r");
+    if (handle == 0) $fatal(1, "no %s/script.txt", dir);
+    while ($fgets(
+        line, handle
+    ) != 0) begin
+      line_number++;
+      fields = $sscanf(line, "%s", command);
+      if (fields != 1 || command.substr(0, 0) == "#") continue;
+      a = 0;
+      b = 0;
+      c = 0;
+      d = 0;
+      word = "";
+      case (command)
+        "wr": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          host.write(20'(a), b, 4'hf, resp);
+          if (resp != 3'(c))
+            report($sformatf("line %0d: write %h answered %0d, want %0d", line_number, a, resp, c));
+        end
+        "wrs": begin
+          fields = $sscanf(line, "%s %h %h %h %h", command, a, b, d, c);
+          host.write(20'(a), b, 4'(d), resp);
+          if (resp != 3'(c))
+            report($sformatf("line %0d: write %h answered %0d, want %0d", line_number, a, resp, c));
+        end
+        "rd": begin
+          fields = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+          host.read(20'(a), value, resp);
+          if (resp != 3'(d) || (value & c) != (b & c))
+            report($sformatf(
+                   "line %0d: read %h gave %h response %0d, want %h mask %h response %0d",
+                   line_number,
+                   a,
+                   value,
+                   resp,
+                   b,
+                   c,
+                   d
+                   ));
+        end
+        "poll": begin
+          fields = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+          limit  = core_cycle + 64'(d);
+          do begin
+            host.read(20'(a), value, resp);
+            if ((value & c) == (b & c) && resp == 0) break;
+            repeat (16) @(posedge core_clk);
+          end while (core_cycle < limit);
+          if ((value & c) != (b & c) || resp != 0)
+            report($sformatf(
+                   "line %0d: poll %h ended at %h, want %h mask %h", line_number, a, value, b, c));
+        end
+        "wait": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          repeat (a) @(posedge core_clk);
+        end
+        "samples": begin
+          fields = $sscanf(line, "%s %s %h", command, word, a);
+          case (word)
+            "l1": samples.l1_on = a[0];
+            "e5": begin
+              samples.e5_on = a[0];
+              samples.e5_sideband = 1'b0;
+            end
+            "sb": begin
+              samples.e5_on = a[0];
+              samples.e5_sideband = 1'b1;
+            end
+            default: report($sformatf("line %0d: no stream %s", line_number, word));
+          endcase
+        end
+        "seek": begin
+          fields = $sscanf(line, "%s %s %h", command, word, a);
+          case (word)
+            "l1": samples.l1_sent = a;
+            "e5": samples.e5_sent = a;
+            "e5l": samples.e5l_sent = a;
+            default: samples.e5u_sent = a;
+          endcase
+        end
+        "wait_samples": begin
+          fields = $sscanf(line, "%s %s %h %h", command, word, a, b);
+          limit  = core_cycle + 64'(b);
+          forever begin
+            case (word)
+              "l1": value = samples.l1_sent;
+              "e5": value = samples.e5_sent;
+              "e5l": value = samples.e5l_sent;
+              default: value = samples.e5u_sent;
+            endcase
+            if (value >= a || core_cycle >= limit) break;
+            @(posedge fe_clk);
+          end
+          if (value < a)
+            report($sformatf("line %0d: %s stream stopped at %0d samples", line_number, word, value
+                   ));
+        end
+        "ring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          ring_base = {b[7:0], a[31:12]};
+          ring_size_log2 = c < 12 ? 12 : int'(c);
+          ring_read = 0;
+        end
+        "dumps": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(b);
+          while (received < a && core_cycle < limit) begin
+            drain();
+            if (received < a) repeat (2000) @(posedge core_clk);
+          end
+          if (received < a)
+            report(
+                $sformatf(
+                "line %0d: %0d dump records after %0d cycles, want %0d", line_number, received, b, a
+                ));
+        end
+        "drain": drain();
+        "allow_drops": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          allow_drops = a[0];
+        end
+        "axi_err": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          memory.inject[a] = 2'(b);
+        end
+        "stall": begin
+          fields = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+          memory.aw_stall = a;
+          memory.w_stall = b;
+          memory.b_stall = c;
+          memory.max_b_delay = d;
+        end
+        "reset_core": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          reset_core(a);
+        end
+        "reset_fe": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          reset_fe(a);
+        end
+        "irq": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          @(posedge core_clk);
+          if (irq !== a[0]) report($sformatf("line %0d: irq %b, want %0d", line_number, irq, a[0]));
+        end
+        "time_mark": pulse_time_mark(50);
+        "final": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          final_check(a);
+        end
+        "end": break;
+        default: report($sformatf("line %0d: unknown command %s", line_number, command));
+      endcase
+    end
+    $fclose(handle);
+  endtask
+
+  // test sequence
+  initial begin
+    string dir;
+    if (!$value$plusargs("case=%s", dir)) $fatal(1, "no +case=DIR");
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    samples.load(dir);
+    load_expected(dir);
+
+    // the design state is undefined until each reset has been held for four cycles, so the
+    // bound checkers are held off until then
+    $assertoff(0, dut);
+    fe_rst_n   = 1'b0;
+    core_rst_n = 1'b0;
+    repeat (4) @(posedge fe_clk);
+    repeat (4) @(posedge core_clk);
+    $asserton(0, dut);
+    repeat (4) @(posedge fe_clk);
+    fork
+      begin
+        repeat ($urandom_range(3)) @(posedge fe_clk);
+        fe_rst_n <= 1'b1;
+      end
+      begin
+        repeat ($urandom_range(12)) @(posedge core_clk);
+        core_rst_n <= 1'b1;
+      end
+    join
+
+    run_script(dir);
+    errors += memory.failures;
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "test failed with %0d problems", errors);
+    $finish;
+  end
+
+endmodule
+// verilator lint_on ZERODLY

@@ -1,0 +1,2 @@
++define+RB_TB_LANES=2
+-F tb_top.f
