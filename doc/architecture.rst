@@ -83,9 +83,6 @@ At the ASAP7 slow corner a core cycle is 2.444 ns, a 32-bit add takes about
 1.1 ns and a 16x16 multiply 1.5 ns. A pipeline stage holds at most one of
 either, and wider products are split over stages.
 
-Units
------
-
 .. include:: arch/lib.rst
 .. include:: arch/intake.rst
 .. include:: arch/ring.rst

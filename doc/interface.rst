@@ -708,9 +708,6 @@ following rules already bind them.
   period, and never extends the folded period periodically. The snapshot
   therefore holds one code period more than the folding needs.
 
-Unit sections
--------------
-
 .. include:: interface/intake.rst
 .. include:: interface/ring.rst
 .. include:: interface/sched.rst

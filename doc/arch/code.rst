@@ -1,8 +1,8 @@
 Code generation microarchitecture
-=================================
+---------------------------------
 
 Storage
--------
+~~~~~~~
 
 ==================  =========================  ==================================
 Memory              Instances                  Contents
@@ -31,7 +31,7 @@ cycle ``g`` reads the macro in ``g + 1`` and the data is at the port in
 register, feeds every memory.
 
 Ports
------
+~~~~~
 
 ``rb_code_port`` holds one window. When a request is taken it reads the pilot
 slot and then the data slot, and in parallel forms the wrapped secondary
@@ -47,7 +47,7 @@ Both codes of a port have a RAM generator and an LFSR generator. The slot's
 emits a beat when both codes have one and the secondary chips are in.
 
 RAM generator
--------------
+~~~~~~~~~~~~~
 
 ``rb_code_ram_gen`` plans each beat as one part of up to 32 bits, or as two
 parts when the beat crosses the code end, and queues the parts in a
@@ -63,7 +63,7 @@ one or two more reads. The extract stage shifts the 287-bit window by a
 in the beat.
 
 LFSR generator
---------------
+~~~~~~~~~~~~~~
 
 ``rb_code_lfsr_gen`` steps both registers eight chips a cycle. The chain is
 eight steps of a 14-input parity and a two-way multiplexer, which has not yet
@@ -79,7 +79,7 @@ subtract a cycle for 14 cycles. The capture state is taken from the group
 that holds the capture position.
 
 Budgets
--------
+~~~~~~~
 
 A contiguous 9-beat window reads at most three words per RAM code and two
 more at a wrap, and it takes 36 cycles per LFSR code. Nine ports with two RAM

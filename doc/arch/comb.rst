@@ -1,5 +1,5 @@
 Combiner microarchitecture
-==========================
+--------------------------
 
 ``rb_comb`` is a round-robin lane arbiter in front of a four-entry slot ring
 and a fixed-latency detector pipeline (``rb_comb_calc``). A dump is copied
@@ -11,7 +11,7 @@ record and as a discriminator set at the same time. The slot is released
 when both have been accepted.
 
 Pipeline
---------
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +47,7 @@ Every stage holds at most one carry-propagate add of up to 35 bits or one
 values alone in their stage.
 
 Storage
--------
+~~~~~~~
 
 The per-channel detector state (111 bits) is an ``rb_ram_sp`` of 128 words of
 128 bits, two 128x64 macros. A reset flop per channel marks state written
@@ -60,7 +60,7 @@ only after its update has been written, hundreds of cycles after the write.
 The slot ring holds four dumps of 1,326 bits with their results in flops.
 
 Throughput
-----------
+~~~~~~~~~~
 
 Records leave at one beat per cycle, so the combiner passes one dump per
 eight cycles and takes a burst of four dumps back to back. The loop unit,

@@ -1,12 +1,12 @@
 Host unit microarchitecture
-===========================
+---------------------------
 
 rb_host is split into a register side (rb_host_regs with rb_host_cfg_check)
 and a DMA side (rb_host_dma with one rb_host_ring per record input). The two
 sides meet only through the ring configuration and status signals.
 
 Register side
--------------
+~~~~~~~~~~~~~
 
 The AXI4-Lite slave has one holding register each for AW, W and AR, and a
 sequencer that performs one access at a time. An access passes through a
@@ -50,7 +50,7 @@ per-channel last error are flops. The staging register holds eight 32-bit
 words, the target and the 12-bit word address.
 
 DMA side
---------
+~~~~~~~~
 
 Each ring writer has three parts:
 
@@ -86,7 +86,7 @@ ring number, and B responses are routed by ID, so the responses of one ring
 are in order while rings may complete in any order.
 
 Budgets
--------
+~~~~~~~
 
 =============================  ==============================================
 Item                           Full build

@@ -1,5 +1,5 @@
 Sample intake microarchitecture
-===============================
+-------------------------------
 
 The intake is split at the clock boundary into ``rb_intake_fe`` on fe_clk and
 ``rb_intake_core`` on core_clk, joined by two ``rb_afifo`` instances (one per
@@ -8,7 +8,7 @@ band, 131 bits wide, eight groups deep) and two ``rb_hs_cross`` instances
 connects them.
 
 Front end
----------
+~~~~~~~~~
 
 Each stream packer (``rb_intake_pack``) collects samples into a 64-bit shift
 register with a 3-bit count and the tick of its first sample. The L1 band has
@@ -23,7 +23,7 @@ The tick counter and the drop counters are plain 64-bit and 32-bit
 incrementers, well inside the 12.2 ns fe_clk period.
 
 Configuration crossing
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 Both crossings run continuously. Each side loads its outgoing word into a
 register when the crossing takes the previous one, so the payload never
@@ -34,7 +34,7 @@ The status word is 70 bits: open flag, 4-bit tag, mode and the two 32-bit
 drop counts.
 
 Core side
----------
+~~~~~~~~~
 
 The core side holds the mode register and tag, latches the latest status and
 compares its tag and mode with its own to form ``fe_configured``. A one-bit

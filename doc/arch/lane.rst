@@ -1,5 +1,5 @@
 Lane microarchitecture
-======================
+----------------------
 
 The lane is built from a control block (``rb_lane``), a set-up sequencer
 (``rb_lane_setup``), the correlator datapath (``rb_lane_dp``) and the
@@ -8,7 +8,7 @@ is a flop, the largest being the two job places, the two chip windows and
 the ring word buffer.
 
 Job places and set-up
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 A transferred job is copied whole into one of two job places, used
 alternately. The set-up sequencer then spends 20 cycles on it with one
@@ -24,7 +24,7 @@ one accumulator, because carrier, lobe and offset phases are all linear in
 the sample number modulo 2^32.
 
 Pass pipeline
--------------
+~~~~~~~~~~~~~
 
 Three pointers walk the same pass order: the chip request pointer, the ring
 request pointer and the datapath pointer. Each owes a pass only once its
@@ -65,14 +65,14 @@ because the previous job's outputs are still waiting, the whole datapath
 holds.
 
 Outputs
--------
+~~~~~~~
 
 The output former adds the chunk sums of both lobes to the context sums in
 one cycle (24 saturating 33-bit adds) and forms the writeback and the dump,
 which are registered until their handshakes complete.
 
 Budgets
--------
+~~~~~~~
 
 =====================================  ======================================
 Item                                   Figure

@@ -1,5 +1,5 @@
 Loop unit microarchitecture
-===========================
+---------------------------
 
 ``rb_loop`` handles one request at a time with a 19-step schedule around one
 shared 17 x 17 signed multiplier, which serves the unsigned halves of
@@ -9,7 +9,7 @@ applies the gain shift, so a product issued at step ``n`` is used at step
 ``n + 3``.
 
 Schedule
---------
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +40,7 @@ checked in synthesis. The aiding product is built from 16-bit halves with
 adds of 34 bits.
 
 Storage
--------
+~~~~~~~
 
 Loop state (98 bits: two integrators and the generation) is an
 ``rb_ram_sp`` of 128 words of 128 bits. A reset flop per channel records a
@@ -48,7 +48,7 @@ start initialization since reset, so a dump of a channel without one gets a
 null update and the RAM contents after power-up are never used.
 
 Throughput
-----------
+~~~~~~~~~~
 
 A closed update takes 20 cycles including the take, a null update 4 and a
 start initialization 3, so the unit answers the one dump per 32 cycles of the

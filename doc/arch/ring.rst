@@ -1,8 +1,8 @@
 Ring buffer microarchitecture
-=============================
+-----------------------------
 
 Storage
--------
+~~~~~~~
 
 Four ``rb_ram_sp`` instances of 256 x 256 bits, each one fakeram7_256x256
 macro: L1 even and odd ring words, E5 even and odd ring words. The macro
@@ -10,7 +10,7 @@ index of an access is ``{band, r[0]}`` and its address ``r[8:1]``. The macro
 enables are held low during reset.
 
 Writer
-------
+~~~~~~
 
 ``rb_ring_writer`` takes one group per band per cycle. It has three
 assembly slots of 256 bits (L1, E5 or E5L, E5U), each with a 2-bit group
@@ -24,7 +24,7 @@ at the write (the lower bound only once ``W`` has reached ``D``), so no
 subtraction is needed in the read path. A restart clears both.
 
 Read path
----------
+~~~~~~~~~
 
 ================  ==============================================================
 Stage             Work
@@ -47,7 +47,7 @@ shorter than a 32-bit add because it needs no sum. The overrun count is a
 population count registered in one stage and added in the next.
 
 Budgets
--------
+~~~~~~~
 
 With eight lanes the read demand is 0.30 words a cycle on the L1 ring and
 0.40 on the E5 ring against two macro accesses a cycle per ring, and the

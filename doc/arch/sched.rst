@@ -1,5 +1,5 @@
 Scheduler microarchitecture
-===========================
+---------------------------
 
 rb_sched is built from five modules. ``rb_sched`` holds the per-channel flags,
 the eligibility logic, the dispatch check, the late check and the status
@@ -9,7 +9,7 @@ ports, and ``rb_sched_ctl`` takes the host commands and runs the pending
 commit and the pending start.
 
 Storage
--------
+~~~~~~~
 
 ==================  ==========================  ===============================
 Store               Full build (80 channels)    Layout build (8 channels)
@@ -29,7 +29,7 @@ The loop word (``nco_ctl_t``, 156 bits) is padded to 192 bits so that it
 tiles three 128 x 64 macros. Words 7 and 8 of the context are left unused.
 
 Pipelines
----------
+~~~~~~~~~
 
 Eligibility takes two register stages. The chunk counts of the four streams
 are registered first, then each channel compares its next chunk with the
@@ -56,7 +56,7 @@ payload is written straight from the lane's port, which holds it until
 ``ready``, so the scheduler keeps no copy.
 
 Budgets
--------
+~~~~~~~
 
 A job takes seven cycles from the dispatch decision to ``valid`` at the lane
 when the sequencer is free, and a writeback four. At the worst-case load of
@@ -71,7 +71,7 @@ and one update, up to about 9,300 cycles. A second start waits behind it, while 
 of other channels go ahead.
 
 Timing notes
-------------
+~~~~~~~~~~~~
 
 The start window check and the late check compare 42-bit sample counts. Each
 comparison has a register stage of its own, with the 42-bit limit formed in
@@ -81,7 +81,7 @@ into a register, so the decision cycle holds one 32-bit comparison and the
 one-bit flag multiplexers.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The unit testbench (``dv/unit/sched``) runs lane models that take jobs and
 write back after random delays, a loop model that answers every dump and

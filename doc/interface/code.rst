@@ -1,5 +1,5 @@
 Code generation unit
-====================
+--------------------
 
 rb_code holds the code RAM, the 64 code slot descriptors and the secondary
 memory, and serves chip windows to every lane and to the acquisition engine.
@@ -10,7 +10,7 @@ and the LFSR register states at one chosen chip. The codes themselves are
 defined in the core section on code generation.
 
 Unit parameters
----------------
+~~~~~~~~~~~~~~~
 
 =================  ==============================================================
 Parameter          Meaning
@@ -23,7 +23,7 @@ Chip port ``LANES`` serves the acquisition engine. ``CHIP_PORTS`` is
 ``LANES + 1``.
 
 Ports
------
+~~~~~
 
 =======================  =====  ==============================================
 Port                     Dir    Meaning
@@ -41,7 +41,7 @@ the secondary memory are not cleared by a reset and keep what was last
 written.
 
 Requests
---------
+~~~~~~~~
 
 A request is taken in the cycle in which ``req_valid`` and ``req_ready`` are
 both high. ``req_valid`` must then stay high and the request fields stable
@@ -85,7 +85,7 @@ its length, or a capture index outside the window, gives undefined beats and
 states but never blocks the port or another port.
 
 Beats
------
+~~~~~
 
 The port answers with exactly ``N`` cycles of ``beat_valid``, in beat order,
 and ``beat_last`` is high with the last one. ``beat_valid`` is never stalled,
@@ -99,7 +99,7 @@ Signal                            Meaning
 ``beat_data[j]``, beat ``b``      data code bit of chip
                                   ``(s + 32b + j) mod L_data``, zero when
                                   ``req_data_en`` is low
-``sec_pilot[0]``, ``[1]``, ``[2]``  pilot secondary bits of indices
+``sec_pilot[2:0]``                pilot secondary bits of indices
                                   ``x - 1``, ``x`` and ``x + 1`` wrapped into
                                   ``[0, len)``; valid with the first beat
 ``sec_data[2:0]``                 the same for the data secondary code
@@ -122,7 +122,7 @@ lengths. The port finds the step count of register A at chip ``s`` as ``s mod
 short_len_a`` itself, so the request carries only the register states.
 
 Host writes
------------
+~~~~~~~~~~~
 
 The host writes whole 256-bit words over ``mem_wr``. A word is taken in the
 cycle in which ``valid`` and ``ready`` are both high, and ``ready`` is low in
@@ -144,7 +144,7 @@ Address bits above those listed are ignored. A secondary write of a channel
 at or above ``CHANNELS`` and a write of target 3 are taken and discarded.
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Every memory has one access per cycle. The code RAM is interleaved by word
 over 16 banks, word ``w`` in bank ``w mod 16``, and each bank, the slot
@@ -176,7 +176,7 @@ the same memory or bank, so its latency has no bound while lane traffic
 lasts. Lane traffic is bounded by one window per lane at a time.
 
 Latency
--------
+~~~~~~~
 
 Latency is counted in core cycles from the cycle in which the request is
 taken. An LFSR code delivers one beat every four cycles (eight chips a cycle),

@@ -1,5 +1,5 @@
 Host interface
-==============
+--------------
 
 rb_host is the block's only software-visible unit. It contains an AXI4-Lite
 slave with 32-bit data and a 20-bit byte address, the shadow channel
@@ -10,7 +10,7 @@ reset by core_rst_n. The C register header ``include/rb_regs.h`` carries every
 offset, shift and mask of this section.
 
 Unit parameters
----------------
+~~~~~~~~~~~~~~~
 
 =================  ==============================================================
 Parameter          Meaning
@@ -26,7 +26,7 @@ Parameter          Meaning
 The full build uses FIFO_BEATS = 256 and OUTSTANDING = 4.
 
 AXI4-Lite slave
----------------
+~~~~~~~~~~~~~~~
 
 Write address and write data are taken into two separate holding registers.
 ``s_axil_awready`` is high while the address register is empty and
@@ -54,7 +54,7 @@ While ``rst_n`` is low every ready and valid output is low. The first cycle
 with ``rst_n`` high already accepts AW, W and AR.
 
 Responses
-~~~~~~~~~
+^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -81,40 +81,40 @@ Responses
 An access answered SLVERR changes no state and reads as zero.
 
 Register map
-------------
+~~~~~~~~~~~~
 
 Addresses are byte offsets from the block's base. All registers are 32 bits.
 Undefined bits read as zero and ignore writes.
 
 Global registers
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
-===============  ==================  =======  ======================
-Offset           Name                Access   Reset
-===============  ==================  =======  ======================
-0x000            ID                  RO       0x5242_4753
-0x004            VERSION             RO       0x0001_0000
-0x008            BUILD               RO       parameters, see below
-0x010            CTRL                RW       0
-0x014            E5_MODE             RW       0 (full band)
-0x018            CMD_STATUS          RO       0
-0x020 + 8s       IF_RATE_LO(s)       RW       0
-0x024 + 8s       IF_RATE_HI(s)       RW       0
-0x040            LATE_COUNT          RO       input
-0x044            OVERRUN_COUNT       RO       input
-0x048            REFUSED_COUNT       RO       0
-0x04C            FE_STATUS           RO       0
-0x050            L1_DROP_COUNT       RO       input
-0x054            E5_DROP_COUNT       RO       input
-0x080            IRQ_STATUS          W1C      0
-0x084            IRQ_ENABLE          RW       0
-0x088            IRQ_RAW             RO       0
-0x0C0 + 0x10s    STREAM_COUNT_LO(s)  RO       0
-0x0C4 + 0x10s    STREAM_COUNT_HI(s)  RO       0
-0x0C8 + 0x10s    STREAM_ORIGIN_LO(s) RO       0
-0x0CC + 0x10s    STREAM_ORIGIN_HI(s) RO       0
-0x100 + 0x40r    ring registers               see below
-===============  ==================  =======  ======================
+===============  ====================  =======  ======================
+Offset           Name                  Access   Reset
+===============  ====================  =======  ======================
+0x000            ID                    RO       0x5242_4753
+0x004            VERSION               RO       0x0001_0000
+0x008            BUILD                 RO       parameters, see below
+0x010            CTRL                  RW       0
+0x014            E5_MODE               RW       0 (full band)
+0x018            CMD_STATUS            RO       0
+0x020 + 8s       IF_RATE_LO(s)         RW       0
+0x024 + 8s       IF_RATE_HI(s)         RW       0
+0x040            LATE_COUNT            RO       input
+0x044            OVERRUN_COUNT         RO       input
+0x048            REFUSED_COUNT         RO       0
+0x04C            FE_STATUS             RO       0
+0x050            L1_DROP_COUNT         RO       input
+0x054            E5_DROP_COUNT         RO       input
+0x080            IRQ_STATUS            W1C      0
+0x084            IRQ_ENABLE            RW       0
+0x088            IRQ_RAW               RO       0
+0x0C0 + 0x10s    STREAM_COUNT_LO(s)    RO       0
+0x0C4 + 0x10s    STREAM_COUNT_HI(s)    RO       0
+0x0C8 + 0x10s    STREAM_ORIGIN_LO(s)   RO       0
+0x0CC + 0x10s    STREAM_ORIGIN_HI(s)   RO       0
+0x100 + 0x40r    ring registers                 see below
+===============  ====================  =======  ======================
 
 Stream s is the stream_t value (0 L1, 1 E5, 2 E5L, 3 E5U). Ring r is the
 ring_id_t value (0 dump, 1 measurement, 2 symbol, 3 acquisition).
@@ -162,7 +162,7 @@ E5 mode write and a command answer set CMD_STATUS.ERROR in the same cycle,
 the answer is kept. The counters wrap at 2^32.
 
 Interrupts
-~~~~~~~~~~
+^^^^^^^^^^
 
 IRQ_RAW holds one bit per cause, set by the cause's event whatever
 IRQ_ENABLE holds. IRQ_STATUS reads IRQ_RAW AND IRQ_ENABLE. Writing 1 to an
@@ -187,7 +187,7 @@ Bit  Cause                 Event
 Bits 0 to 5 and 8 of ``irq_event`` are also ORed into their causes.
 
 Host ring registers
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 Ring r occupies 0x100 + 0x40r to 0x13F + 0x40r.
 
@@ -214,10 +214,10 @@ response that stopped the ring, and BUSY is high while a burst of the ring is
 outstanding.
 
 DMA master
-----------
+~~~~~~~~~~
 
 Records
-~~~~~~~
+^^^^^^^
 
 A record arrives on an rb_record_if sink as consecutive beats, beat 0 holding
 the rec_header_t in bits 63:0 and ``last`` on its final beat. Every input has
@@ -237,7 +237,7 @@ zero, is dropped the same way. An admitted record is stored beat for beat and
 becomes visible to the writer when its last beat is stored.
 
 Bursts
-~~~~~~
+^^^^^^
 
 Each ring's writer forms a burst from the whole records at the head of its
 FIFO. Starting with an empty burst it adds the head record, one record per
@@ -267,7 +267,7 @@ the base is aligned to it, a burst that ends at the ring's end leaves P at
 zero.
 
 Write index, errors and accounting
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Responses of one ID come back in order. For each response of ring r, in
 issue order:
@@ -299,7 +299,7 @@ state, or in DROP_COUNT(r), or it is still in the FIFO or in flight. Records
 of one input that are delivered reach their ring in the order they arrived.
 
 Channel registers
------------------
+~~~~~~~~~~~~~~~~~
 
 Channel c occupies 0x10000 + 0x100c to 0x100FF + 0x100c.
 
@@ -341,7 +341,7 @@ NEXT_CHUNK   31:0    next chunk number
 ===========  ======  =========================================================
 
 Commands
-~~~~~~~~
+^^^^^^^^
 
 COMMIT, START and STOP are sent to the scheduler over rb_ctl_if, one at a
 time for the whole block. A command write waits until the previous command
@@ -379,7 +379,7 @@ A commit refused by a check is never pending. START and STOP do not affect
 the shadow, and START parameter writes are always taken.
 
 Memory windows
---------------
+~~~~~~~~~~~~~~
 
 =================  =================  =========  ====================================
 Range              Memory             Target     256-bit word address
@@ -404,7 +404,7 @@ channel at or above L1_CHANNELS + E5_CHANNELS is unmapped. The windows are
 write-only and read as zero.
 
 Reset
------
+~~~~~
 
 A core reset returns every register of this section to its reset value,
 empties the record FIFOs and forgets every burst in flight. The counters
@@ -413,7 +413,7 @@ interconnect is reset with the core, so no response of a burst
 issued before the reset is expected afterwards.
 
 Ports
------
+~~~~~
 
 ======================  =====  =================================================
 Port                    Dir    Meaning

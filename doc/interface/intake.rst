@@ -1,5 +1,5 @@
 Sample intake
-=============
+-------------
 
 rb_intake takes the two sample ports on fe_clk, keeps the receiver time base,
 packs each stream's samples into groups of eight and passes them into the core
@@ -10,7 +10,7 @@ AGC) is placed ahead of the packers when it is built, and does not change any
 port or rule given here.
 
 Ports
------
+~~~~~
 
 =====================  =====  ======  ===========================================
 Port                   Width  Dir     Meaning
@@ -40,14 +40,14 @@ The ports from ``fe_clk`` to ``fe_tick`` are on fe_clk and the rest on
 core_clk. The gain words hold their reset value 0x80 until the AGC is built.
 
 Time base
----------
+~~~~~~~~~
 
 ``fe_tick`` is 0 while ``fe_rst_n`` is low and in the first cycle after it
 rises, and it increases by one every fe_clk cycle after that. It wraps at
 2^64. A sample present in a cycle is stamped with that cycle's ``fe_tick``.
 
 Groups
-------
+~~~~~~
 
 A group is eight consecutive samples of one stream, in ``group_t``. Sample
 ``k`` of the group is in ``samples`` bits ``8k+7`` to ``8k``, I in the low
@@ -69,7 +69,7 @@ So within a run of groups with ``restart`` = 0 no sample of the stream is
 missing, and the sample counts of the core's streams stay exact.
 
 Discarded samples
------------------
+~~~~~~~~~~~~~~~~~
 
 A completed group goes into a holding register of its band, one group deep,
 which writes it into the FIFO as soon as the FIFO accepts it. When a group
@@ -91,7 +91,7 @@ at 2^32. The core's copies ``l1_drop_count`` and ``e5_drop_count`` are reset to
 fe_clk cycles.
 
 Configuration
--------------
+~~~~~~~~~~~~~
 
 The core side holds the E5 mode register, reset to E5_FULL_BAND, and a 4-bit
 request tag, reset to 0. A ``cfg_req`` strobe writes ``cfg_e5_mode`` into the
@@ -126,7 +126,7 @@ A mode request that follows does not close the path again, because the
 restart flags mark the change.
 
 Resets
-------
+~~~~~~
 
 =====================  ==========================================================
 Reset                  Effect on the intake

@@ -1,5 +1,5 @@
 Lane
-====
+----
 
 rb_lane correlates one job at a time, a job being one channel's chunk. It
 runs one lobe pass for a single-lobe channel and two for a split channel,
@@ -15,7 +15,7 @@ drains. When the next job is given early enough, a pass follows the previous
 one with no idle cycle. The table below gives the conditions.
 
 Unit parameters
----------------
+~~~~~~~~~~~~~~~
 
 ==========================  ===================================================
 Parameter                   Meaning
@@ -26,7 +26,7 @@ Parameter                   Meaning
 ==========================  ===================================================
 
 Ports
------
+~~~~~
 
 ===========  ==========  =====================================================
 Port         Modport     Meaning
@@ -46,7 +46,7 @@ reset may arrive after it, which holds because the ring unit and the code
 generator share the core reset and drop such requests.
 
 Job acceptance
---------------
+~~~~~~~~~~~~~~
 
 ``job.ready`` is high when the lane holds fewer than two jobs and its set-up
 stage is free. It falls only after a transfer, so it stays high until a job
@@ -56,7 +56,7 @@ dump have been loaded into the output registers. The ``first`` field of the
 job is not used.
 
 Passes
-------
+~~~~~~
 
 Every pass issues one chip request and 32 ring word requests, in job order
 and, for a split channel, lobe 0 before lobe 1. The stream of each pass
@@ -70,7 +70,7 @@ A pass uses IF rate ``if_rate_lo`` for lobe 0 and ``if_rate_hi`` for lobe 1.
 A single-lobe channel's pass is lobe 0.
 
 Chip requests
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 The chip request of a pass has these fields. ``j`` is the pass's pilot code
 (0 for lobe 0, 2 for lobe 1) and ``j + 1`` its data code.
@@ -110,7 +110,7 @@ buffers is free, and a pass enters the datapath only when all nine beats of
 its window have arrived.
 
 Overrun
-~~~~~~~
+^^^^^^^
 
 A ring word returned with ``resp_overrun`` reads as zero and is correlated
 like any other word. The writeback's ``overrun`` is set when any word of any
@@ -119,7 +119,7 @@ for the old integration when any of its samples lies before the boundary and
 for the new one when any lies at or after it, in either lobe.
 
 Writeback and dump
-------------------
+~~~~~~~~~~~~~~~~~~
 
 The lane loads the writeback, and the dump when the chunk holds a boundary,
 in one cycle, once the job's last pass has completed and both output
@@ -153,7 +153,7 @@ Field               Value
 ==================  ==========================================================
 
 End-of-chunk wrap
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 When ``P + 1023 r`` is below ``L * 2^32`` but ``P + 1024 r`` is not, the
 written-back phase is reduced although no sample of the chunk wraps. The
@@ -165,7 +165,7 @@ back code phase. The integration boundary is then sample 0 of the next
 chunk.
 
 Timing
-------
+~~~~~~
 
 ==============================================  ==============================
 Quantity                                        Cycles
@@ -188,7 +188,7 @@ writeback, the set-up and the chip window of the new job (about 90 cycles
 with a code generator answering in 40).
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 =================================================  ===========================
 Requests                                           Outcome

@@ -1,5 +1,5 @@
 Ring buffers
-============
+------------
 
 rb_ring writes the groups of each band into a ring of 16,384 samples and
 serves ring words to the lanes and to the acquisition snapshot. Each ring is
@@ -8,7 +8,7 @@ and odd ones in macro 1. The unit also keeps every stream's written count and
 origin tick and detects reads of overwritten words.
 
 Unit parameters and ports
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ====================  ======  ===================================================
 Port                  Dir     Meaning
@@ -29,7 +29,7 @@ irq_overrun           out     one-cycle pulse for every cycle with at least
 high whenever ``rst_n`` is high, so a group is never refused out of reset.
 
 Stream words and ring words
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Word position ``p`` of a stream holds its samples ``32p`` to ``32p + 31``,
 sample ``32p + k`` in bits ``8k+7`` to ``8k``. Group ``g`` of the word, the
@@ -49,7 +49,7 @@ E5U         ``256 + (p mod 256)`` of the E5 ring
 Ring word ``r`` is in macro ``r mod 2`` at address ``r div 2``.
 
 Stream state
-------------
+~~~~~~~~~~~~
 
 Per stream the ring keeps a written word count ``W``, the origin tick and a
 running flag. The status port shows them as follows.
@@ -86,7 +86,7 @@ not fixed, and the intake marks every gap with ``restart``, as its section
 describes.
 
 Reads
------
+~~~~~
 
 A request gives a stream and a word position. Every read port holds a queue of
 two requests, and ``req_ready`` is high while ``rst_n`` is high and the queue
@@ -125,7 +125,7 @@ within two cycles of the response, and ``irq_overrun`` pulses two cycles after
 each cycle that has one. Both are cleared by ``rst_n``.
 
 Arbitration
------------
+~~~~~~~~~~~
 
 Each of the four macros serves one access per cycle. A macro write goes
 first, so a read waits while its macro is written. The head requests of the
@@ -140,7 +140,7 @@ lane demand is 0.30 words a cycle on the L1 ring and 0.40 on the E5 ring
 against two accesses a cycle per ring.
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 ==========================================  =======================================
 Requests                                    Outcome

@@ -1,5 +1,5 @@
 Scheduler
-=========
+---------
 
 rb_sched holds the context of every channel and hands one chunk of one
 channel at a time to a lane. It keeps per-channel flags in flops, picks the
@@ -9,7 +9,7 @@ commits and start state back into the context. A channel is never held by
 two lanes, and its chunks are processed in order.
 
 Unit parameters
----------------
+~~~~~~~~~~~~~~~
 
 =================  ==============================================================
 Parameter          Meaning
@@ -20,7 +20,7 @@ Parameter          Meaning
 =================  ==============================================================
 
 Ports
------
+~~~~~
 
 =======================  =====  ==============================================
 Port                     Dir    Meaning
@@ -49,7 +49,7 @@ every writeback ``ready``, the update ``ready`` and every ``valid`` output are
 low.
 
 Channel state
--------------
+~~~~~~~~~~~~~
 
 Each channel has the flags below. All are cleared by reset, and
 ``chan_status`` reports them.
@@ -83,36 +83,36 @@ The scheduler takes ``split`` and ``sideband_sel`` from a commit when it is
 taken, and the E5 mode from ``ring_status`` as it stands.
 
 Context
--------
+~~~~~~~
 
 The context of channel ``c`` is nine 256-bit words in three context RAMs, and
 one loop-owned word in the loop RAM. Word ``w`` is held in RAM ``w / 3`` at row
 ``3c + w mod 3``. Every word has one writer, so no write needs a read first.
 
-====  =======================  ===============================  ===============
-Word  Contents                 Written by                       Read by
-====  =======================  ===============================  ===============
-0     lane_cfg_t (chan_cfg_t   commit                           every job
-      bits 255:0)
-1     loop_cfg_t (chan_cfg_t   commit                           every job
-      bits 511:256)
-2     nco_state_t              writeback, start                 every job
-3     lobe_sums_t bits 255:0   writeback, start (zero)          every job
-4     lobe_sums_t bits 511:256 writeback, start (zero)          every job
-5     lobe_sums_t bits 767:512 writeback, start (zero)          every job
-6     lfsr_states_t in bits    writeback, start                 every job
-      111:0, upper bits zero
-7, 8  unused
-loop  nco_ctl_t                NCO update with the current      every job
-                               generation and ``write`` set
-====  =======================  ===============================  ===============
+=====  ==========================  ===============================  ===============
+Word   Contents                    Written by                       Read by
+=====  ==========================  ===============================  ===============
+0      lane_cfg_t (chan_cfg_t      commit                           every job
+       bits 255:0)
+1      loop_cfg_t (chan_cfg_t      commit                           every job
+       bits 511:256)
+2      nco_state_t                 writeback, start                 every job
+3      lobe_sums_t bits 255:0      writeback, start (zero)          every job
+4      lobe_sums_t bits 511:256    writeback, start (zero)          every job
+5      lobe_sums_t bits 767:512    writeback, start (zero)          every job
+6      lfsr_states_t in bits       writeback, start                 every job
+       111:0, upper bits zero
+7, 8   unused
+loop   nco_ctl_t                   NCO update with the current      every job
+                                   generation and ``write`` set
+=====  ==========================  ===============================  ===============
 
 The RAMs are not cleared by reset. The host must commit a channel's
 configuration before its first start, because a start writes words 2 to 6
 only.
 
 Jobs
-----
+~~~~
 
 A job carries the fields of ``job_t`` as follows.
 
@@ -143,7 +143,7 @@ in either case. ``valid`` then stays high on that lane, with the job stable,
 until ``ready``.
 
 Pick order
-~~~~~~~~~~
+^^^^^^^^^^
 
 Each channel has a dispatch deadline key, computed when its next chunk is
 set (at a start and at each dispatch). For chunk ``k`` of stream ``s``:
@@ -173,7 +173,7 @@ dropped. A job is therefore only ever dispatched for an eligible channel, and
 the ordering holds among channels that stay eligible for the pick's latency.
 
 Late chunks
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 A job is late when, in the cycle of its transfer to the lane, the written
 count of its stream is at least ``1024k + D(s) - J(s)``, or for a split
@@ -182,7 +182,7 @@ Each late job adds one to ``late_count`` and pulses ``irq_late`` two cycles
 after its transfer.
 
 Writebacks
-----------
+~~~~~~~~~~
 
 A lane holds ``valid`` and its writeback until ``ready``. The scheduler
 serves one writeback at a time and takes the lanes round robin. ``ready`` is
@@ -196,7 +196,7 @@ stop or a restart) writes nothing. Either kind clears ``busy``, and a writeback 
 marks the channel update-pending.
 
 NCO updates
------------
+~~~~~~~~~~~
 
 The loop answers every dump, and every initialization, with exactly one
 update. An update writes the loop word only if its ``gen`` equals the
@@ -212,7 +212,7 @@ no longer than the update is owed.
 ``ready`` is low only in the cycle that a job reads the loop RAM.
 
 Commands
---------
+~~~~~~~~
 
 The host sends one command at a time and waits for its answer. ``resp_valid``
 is high for one cycle with the outcome.
@@ -228,7 +228,7 @@ stop       never                                                 next cycle
 All three also wait while a previous command is not yet answered.
 
 Commit
-~~~~~~
+^^^^^^
 
 A commit of a channel whose commit is pending is refused with
 ``CFG_ERR_BUSY``. Otherwise the configuration is captured, the channel
@@ -243,7 +243,7 @@ tap offsets, the AltBOC spacing, ``sym_per_chip``, the secondary code ranges,
 ``split`` with ``lobe_ratio`` and the L1 stream rule. It makes none of them.
 
 Start
-~~~~~
+^^^^^
 
 The start parameters are ``start_t``. The written counts are those of the
 cycle the request is taken. For each stream ``s`` of the channel, with
@@ -275,7 +275,7 @@ channel active (see NCO updates), and the channel's first job carries
 ``first``.
 
 Stop
-~~~~
+^^^^
 
 A stop of a start-pending channel is refused with ``CFG_ERR_BUSY``. A stop of
 an active channel clears ``active`` and advances the generation. A stop of an
@@ -284,7 +284,7 @@ dispatched completes and writes back as stale, so the partial integration is
 discarded, and the update that answers its dump is dropped.
 
 Stream restart
---------------
+~~~~~~~~~~~~~~
 
 A ``restart`` pulse of a band stops every active channel of the band and
 cancels every start-pending one, advancing the generation of each and
@@ -294,7 +294,7 @@ its initialization still writes its words and sends it, and the loop's answer
 is then stale.
 
 Where requests meet
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 ======================================================  =====================================================
 Requests on one channel                                 Outcome
@@ -321,7 +321,7 @@ Context RAM accesses (job reads, writebacks, commit and start writes) are
 served one at a time, in this priority: writeback, job read, commit, start.
 
 Status
-------
+~~~~~~
 
 A ``chan_status`` request is answered in the next cycle with the flags of
 the channel as they stood in the request cycle.

@@ -1,0 +1,265 @@
+Verification
+============
+
+The reference model is a Python 3 and NumPy package in ``dv/model``. It is
+written from the interface specification alone and is imported as
+``dv.model`` with the repository root on the module path. Every random
+choice in it comes from a fixed seed, so every run gives the same signals,
+codes, cases and figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``codes``
+     - team-made random codes, LFSR codes, the code RAM, code slots and
+       secondary memory
+   * - ``signals``
+     - signals, Doppler, noise, streams and the front end's 4-bit
+       quantization
+   * - ``lane``
+     - the bit-exact lane model of one job
+   * - ``refcorr``
+     - the double-precision reference correlator and the correlation-loss
+       measurement
+   * - ``comb``, ``loop``
+     - the bit-exact combiner and loop models
+   * - ``tlm``
+     - the transaction-level model of a channel: ring, jobs, dumps,
+       records and updates
+   * - ``packing``, ``stimulus``, ``cases``
+     - packed structures, hex files and the lane test cases
+
+The model's own tests run from the repository root::
+
+    python3 -m unittest discover -s dv/model/tests -t .
+
+Signals
+-------
+
+Primary codes of the standard lengths (1,023, 4,092 and 10,230 chips) are
+random chip sequences drawn from a seeded generator, so no code of any
+standard is copied. LFSR codes follow the code generation section. The
+model's own LFSR slots use maximal-length registers of 10, 13 or 14 stages,
+the smallest that covers the code, with team-chosen taps and seeded initial
+states.
+
+A signal is a list of lobes, each holding spreading components. A component
+has a primary code, an optional secondary code and data symbols, and sits in
+phase or in quadrature. BPSK and direct BOC signals have one centred lobe,
+and BOC uses a square sine- or cosine-phased subcarrier. AltBOC(15,10) uses
+the two-lobe approximation of the thesis on future satellite navigation
+receivers (section 3.1.1): E5a is a BPSK(10) lobe at -15.345 MHz and E5b one
+at +15.345 MHz, each with its data code in phase and its pilot code in
+quadrature at equal power. The subcarrier phase is tied to the code phase,
+so it follows code Doppler.
+
+Code Doppler is the carrier Doppler scaled by the chip rate over the carrier
+frequency, and a constant Doppler rate can be added. C/N0 is the power of
+the whole signal (every lobe and component) over the noise density. The
+noise is complex white Gaussian noise of unit variance per component, and
+it depends only on the stream seed and the sample number. The front end's
+quantizer scales by ``sigma_levels`` (5 by default) and maps each component
+to the code ``c = clip(floor(x / 2), -8, 7)``, whose level is ``2c + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Rate
+     - Lobes passed
+     - Centre
+   * - L1
+     - 40.92 Msps
+     - all
+     - carrier
+   * - E5
+     - 81.84 Msps
+     - both
+     - E5 centre
+   * - E5L
+     - 40.92 Msps
+     - lower
+     - 15.345 MHz below the E5 centre
+   * - E5U
+     - 40.92 Msps
+     - upper
+     - 15.345 MHz above the E5 centre
+
+Each stream has its own IF and, for the sideband paths, a path phase. The
+lane's IF offset rate for a stream is its IF less its centre offset, so an
+E5L path at IF 2 MHz is programmed with 17.345 MHz. The function
+``true_state`` gives the NCO words that match a signal exactly at a sample.
+
+Lane model
+----------
+
+``lane.run_job`` computes one job from the lane arithmetic section and the
+lane section: the pre and post sums per lobe, tap and component, the
+epoch wrap, the boundary, the dump and the written-back dynamic state. A
+chunk of one or two passes takes about 1 ms. A wrap that falls between the
+chunk's last sample and the next chunk's first is counted in the chunk, as
+the lane section specifies.
+
+The lane section leaves two points open, and the model takes them as
+follows. An alignment clears the saturation and overrun flags together with
+the partial sums. The ``sync_applied`` mark is kept until the next dump in
+a model field ``sync_pending`` of the NCO state, which the shared package
+does not yet have, so it is not packed.
+
+A second rendering of the arithmetic, sample by sample in plain integers, is
+compared with the vector model on random jobs by the model's tests.
+
+Combiner, loop and block
+------------------------
+
+``comb.Combiner`` follows the combiner section: block scaling, the code
+discriminator with its divider, the 16-iteration CORDIC, the carrier and
+frequency discriminators, the C/N0 estimate, the lock indicators, the
+per-channel detector state and the eight-beat dump record. ``loop.Loop``
+follows the loop section: gains, the closed update, null updates and the
+start initialization, which also clears the combiner's state of the channel.
+
+``tlm.Block`` joins them with one ring per stream. Samples are written a
+chunk at a time, and every channel whose next chunk is complete runs it at
+once, so a chunk is never late in the model. Each channel keeps its jobs,
+dumps, discriminator sets, records and updates in order, and an update
+applies from the channel's next chunk. The order of jobs between channels
+is free in the block and is not modelled. A ring word read after it was
+overwritten reads as zero with its overrun flag set.
+
+A closed-loop test runs an L1 channel at 48 dB-Hz through the block for
+250 ms, from a 3 Hz carrier error and an eighth of a chip of code error. It
+expects both lock indicators in the last 50 dumps, a C/N0 estimate within
+2 dB and a code error below 0.05 chip.
+
+Test case files
+---------------
+
+``python3 -m dv.model.cases`` writes the lane cases into
+``dv/tests/cases/lane``, one folder per case (``--only NAME`` selects
+cases, ``--out DIR`` another folder). The files are read with
+``$readmemh``. Every file starts with a comment naming its generator.
+Packed values follow the structures of the shared package bit for bit,
+because the writer reads their layout from ``rb_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+   * - ``count.hex``
+     - the number of jobs
+   * - ``jobs.hex``
+     - one packed ``job_t`` per job
+   * - ``words.hex``
+     - 64 ring words of 256 bits per job: the 32 words of lobe 0's pass,
+       then those of lobe 1's pass (zero for a single-lobe channel). Word
+       ``w`` of a pass is ring position ``32 * chunk + w`` of the pass's
+       stream, and an overwritten word is zero
+   * - ``word_overrun.hex``
+     - one bit per line of ``words.hex``, the ring's ``resp_overrun``
+   * - ``writeback.hex``
+     - one packed ``writeback_t`` per job
+   * - ``dump.hex``
+     - one packed ``dump_t`` per job, zero when the writeback has no
+       boundary
+   * - ``code_ram.hex``
+     - the code RAM as 32-bit window words, sparse (``@`` addresses)
+   * - ``slots.hex``
+     - 64 packed ``code_slot_t``
+   * - ``secondary.hex``
+     - the secondary memory as 32-bit window words, channel ``c`` from word
+       ``64c``, sparse
+   * - ``trace.txt``
+     - per job the wrap, boundary and the pre and post sums, for reading
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Jobs
+     - Contents
+   * - ``l1_bpsk``
+     - 90
+     - BPSK from code RAM, data prompt on a second code, two dumps
+   * - ``last_group``
+     - 12
+     - boundaries on samples 1,020 to 1,023, one at the chunk's end and one
+       before the chunk
+   * - ``e5_altboc``
+     - 90
+     - full-band AltBOC split channel from LFSR codes, secondary codes on
+       all four codes
+   * - ``e5_sideband``
+     - 46
+     - sideband AltBOC, lobes from E5L and E5U with their own IF rates and a
+       path phase, chunk numbers near 5,000,000
+   * - ``boc11``
+     - 8
+     - direct BOC(1,1) with a 25-chip pilot secondary code
+   * - ``saturation``
+     - 3
+     - context sums near full scale, clamping and the saturation flag
+   * - ``sync``
+     - 130
+     - epoch and secondary-index alignment and ``sync_applied``
+   * - ``overrun``
+     - 44
+     - overwritten words before, across and after a boundary
+   * - ``random``
+     - 200
+     - independent jobs with random configuration, state, rates, IF rates,
+       chunk numbers and samples
+
+Correlation loss
+----------------
+
+The correlation loss compares the lane's prompt with a double-precision
+correlator that runs on the same quantized samples. The reference wipes each
+sample with the exact carrier, IF and subcarrier phase of the signal, takes
+the replica from the exact code phase, and integrates over exactly the
+samples of each of the lane's integrations. For ``N`` integrations with
+complex prompts ``P_i`` the SNR is
+
+.. math::
+
+   \mathrm{SNR} = \frac{\left|\overline{P}\right|^2}
+                       {\tfrac{1}{2}\,\overline{\left|P_i - \overline{P}\right|^2}}
+
+and the loss is ``10 log10(SNR_double / SNR_lane)`` in dB. The first,
+partial integration is left out. Because both correlators see the same noise,
+the figure is far steadier than either SNR. Its standard error is
+estimated by a jackknife over 20 groups of integrations. The target is at
+most 0.2 dB at 45 dB-Hz::
+
+    python3 -m dv.model.refcorr --kind l1 --integrations 400 --limit 0.2
+    python3 -m dv.model.refcorr --kind altboc --integrations 400 --limit 0.2
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Integrations
+     - Lane prompt SNR
+     - Loss
+     - Standard error
+   * - L1 BPSK, 1 ms
+     - 400
+     - 17.56 dB
+     - 0.003 dB
+     - 0.019 dB
+   * - E5 AltBOC lobe 0 pilot, 1 ms
+     - 400
+     - 11.90 dB
+     - -0.012 dB
+     - 0.016 dB
+
+The L1 case is a 1,023-chip BPSK code at 40.92 Msps. The AltBOC case is a
+full-band split channel at 81.84 Msps with an IF of 1.5 MHz, measured on the
+E5a pilot in quadrature, whose power is a quarter of the signal's. A
+negative figure lies within its standard error of zero.
+
+These figures measure the lane model. The lane RTL matches them when it
+matches the model bit for bit on the lane cases.
