@@ -57,7 +57,9 @@ is not taken in the cycle that would put its read on top of an older dump's
 write. Same-channel hazards cannot arise, because a channel's next dump comes
 only after its update has been written, hundreds of cycles after the write.
 
-The slot ring holds four dumps of 1,326 bits with their results in flops.
+The slot ring holds four dumps of 1,326 bits with their results in flops. The
+slots are declared as a packed array, because synthesis would take an
+unpacked array of 5,304 bits for a memory and refuse it without a macro.
 
 Throughput
 ~~~~~~~~~~

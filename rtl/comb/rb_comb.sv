@@ -37,7 +37,9 @@ module rb_comb
   end
 
   // slot ring
-  dump_t slot_dump_q[Slots];
+  // the slots stay a packed array, because synthesis takes an unpacked array of this size for a
+  // memory and refuses it without a macro
+  dump_t [Slots-1:0] slot_dump_q;
   result_t slot_result_q[Slots];
   logic [Slots-1:0] slot_done_q;
   logic [SlotW:0] write_ptr_q;

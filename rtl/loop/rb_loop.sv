@@ -11,6 +11,8 @@ module rb_loop
   localparam int StateDepth = 128;
   localparam int StateWidth = 128;
   localparam int Wide = 50;
+  localparam int Low = 25;
+  localparam int High = Wide - Low;
   localparam int StepDone = 18;
   localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
   localparam logic signed [Wide-1:0] Min48 = -Wide'({1'b1, {47{1'b0}}});
@@ -29,10 +31,24 @@ module rb_loop
     logic signed [47:0]     acc;
   } state_t;
 
+  // sum halves
+  function automatic logic [Low:0] low_sum(input logic [Low-1:0] left, input logic [Low-1:0] right);
+    return {1'b0, left} + {1'b0, right};
+  endfunction
+
+  function automatic logic [High-1:0] high_sum(input logic [High-1:0] left,
+                                               input logic [High-1:0] right, input logic carry);
+    return left + right + High'(carry);
+  endfunction
+
+  // a 50-bit sum is outside the 48-bit range when its top three bits differ
+  function automatic logic overflow48(input logic [2:0] top);
+    return top != 3'b000 && top != 3'b111;
+  endfunction
+
   function automatic logic signed [Wide-1:0] sat48(input logic signed [Wide-1:0] value);
-    if (value > Max48) return Max48;
-    if (value < Min48) return Min48;
-    return value;
+    if (!overflow48(value[Wide-1:Wide-3])) return value;
+    return value[Wide-1] ? Min48 : Max48;
   endfunction
 
   // gain product scaled by 2^(12 - shift)
@@ -88,7 +104,7 @@ module rb_loop
   // verilator lint_on UNUSEDSIGNAL
   logic stale_q;
   logic signed [Wide-1:0] acc_new_q;
-  logic signed [Wide-1:0] vel_new_q;
+  logic signed [47:0] vel_new_q;
 
   rb_ram_sp #(
       .DEPTH(StateDepth),
@@ -117,7 +133,7 @@ module rb_loop
       ram_addr = init_ch_q;
     end else if (closed_write) begin
       ram_wdata.gen = job_q.gen;
-      ram_wdata.vel = vel_new_q[47:0];
+      ram_wdata.vel = vel_new_q;
       ram_wdata.acc = acc_new_q[47:0];
       ram_addr = job_q.ch;
     end else begin
@@ -231,52 +247,112 @@ module rb_loop
   end
 
   // loop filter sums
-  logic signed [Wide-1:0] acc_sum_q;
-  logic signed [Wide-1:0] vel_sum_q;
-  logic signed [Wide-1:0] rate_sum_q;
-  logic signed [Wide-1:0] dll_term_q;
+  // sums wider than 32 bits are split at bit Low. The low half and its carry are registered one
+  // step ahead of the high half, which lets a chain of sums still advance one step per add.
+  logic [Low-1:0] acc_low_q;
+  logic acc_carry_q;
+  logic [High-1:0] acc_high_q;
+  logic [Low-1:0] vel_low_q;
+  logic vel_carry_q;
+  logic [High-1:0] vel_high_q;
+  logic [High-1:0] hold_q;
   logic signed [Wide-1:0] pll_term_q;
+  logic signed [Wide-1:0] dll_term_q;
+  logic [High-1:0] vel_top;
+  logic [High-1:0] vel_top_q;
+  logic vel_over_q;
+  logic [Low-1:0] rate_low_q;
+  logic rate_carry_q;
+  logic [Low-1:0] max_low_q;
+  logic max_carry_q;
+  logic signed [Wide-1:0] rate_sum;
+  logic [Low-1:0] base_low_q;
+  logic base_carry_q;
+  logic [High-1:0] base_high_q;
+  logic [Low-1:0] code_low_q;
+  logic code_carry_q;
   logic signed [33:0] cross_q;
   logic signed [33:0] upper_q;
-  logic signed [33:0] aid_q;
-  logic signed [Wide-1:0] code_sum_q;
-  logic signed [Wide-1:0] rate_shifted;
+  logic signed [Wide-1:0] acc_state;
+  logic signed [Wide-1:0] vel_state;
+  logic signed [Wide-1:0] nominal;
+  logic signed [Wide-1:0] product_wide;
+  logic signed [Wide-1:0] upper_shifted;
+  logic signed [Wide-1:0] code_sum;
 
-  logic signed [33:0] aid_total;
+  assign acc_state = Wide'(state_q.acc);
+  assign vel_state = Wide'(state_q.vel);
+  assign nominal = $signed(Wide'({1'b0, job_q.cfg.code_rate_nominal}));
+  assign product_wide = Wide'(product_q);
+  assign upper_shifted = Wide'(upper_q >>> 16);
+  assign vel_top = high_sum(vel_high_q, acc_new_q[Wide-1:Low], vel_carry_q);
 
-  assign rate_shifted = rate_sum_q >>> 16;
-  assign aid_total = aid_q + (upper_q >>> 16);
+  // the carrier sum is formed for each saturation outcome of w', which is settled a step too late
+  always_comb begin
+    if (!vel_over_q) begin
+      rate_sum = {high_sum(vel_top_q, pll_term_q[Wide-1:Low], rate_carry_q), rate_low_q};
+    end else if (!vel_top_q[High-1]) begin
+      rate_sum = {high_sum(Max48[Wide-1:Low], pll_term_q[Wide-1:Low], max_carry_q), max_low_q};
+    end else begin
+      rate_sum = {high_sum(Min48[Wide-1:Low], pll_term_q[Wide-1:Low], 1'b0), pll_term_q[Low-1:0]};
+    end
+  end
+
+  assign code_sum = {high_sum(base_high_q, upper_shifted[Wide-1:Low], code_carry_q), code_low_q};
 
   always_ff @(posedge clk) begin
     unique case (step_q)
-      5'd4: acc_sum_q <= Wide'(state_q.acc) + term_q;
-      5'd5: acc_new_q <= sat48(acc_sum_q + term_q);
-      5'd6: vel_sum_q <= Wide'(state_q.vel) + term_q;
-      5'd7: vel_sum_q <= vel_sum_q + term_q;
+      5'd4: begin
+        {acc_carry_q, acc_low_q} <= low_sum(acc_state[Low-1:0], term_q[Low-1:0]);
+        hold_q <= term_q[Wide-1:Low];
+      end
+      5'd5: begin
+        acc_high_q <= high_sum(acc_state[Wide-1:Low], hold_q, acc_carry_q);
+        {acc_carry_q, acc_low_q} <= low_sum(acc_low_q, term_q[Low-1:0]);
+        hold_q <= term_q[Wide-1:Low];
+      end
+      5'd6: begin
+        acc_new_q <= sat48({high_sum(acc_high_q, hold_q, acc_carry_q), acc_low_q});
+        {vel_carry_q, vel_low_q} <= low_sum(vel_state[Low-1:0], term_q[Low-1:0]);
+        hold_q <= term_q[Wide-1:Low];
+      end
+      5'd7: begin
+        vel_high_q <= high_sum(vel_state[Wide-1:Low], hold_q, vel_carry_q);
+        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, term_q[Low-1:0]);
+        hold_q <= term_q[Wide-1:Low];
+      end
       5'd8: begin
-        vel_new_q  <= sat48(vel_sum_q + acc_new_q);
+        vel_high_q <= high_sum(vel_high_q, hold_q, vel_carry_q);
+        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, acc_new_q[Low-1:0]);
         pll_term_q <= term_q;
       end
       5'd9: begin
-        rate_sum_q <= vel_new_q + pll_term_q;
+        vel_new_q <= 48'(sat48({vel_top, vel_low_q}));
+        vel_top_q <= vel_top;
+        vel_over_q <= overflow48(vel_top[High-1:High-3]);
+        {rate_carry_q, rate_low_q} <= low_sum(vel_low_q, pll_term_q[Low-1:0]);
+        {max_carry_q, max_low_q} <= low_sum(Max48[Low-1:0], pll_term_q[Low-1:0]);
         dll_term_q <= term_q;
       end
       5'd10: begin
-        if (rate_shifted > Wide'(32'sh7fff_ffff)) rate_new_q <= 32'sh7fff_ffff;
-        else if (rate_shifted < -Wide'(33'sh0_8000_0000)) rate_new_q <= 32'sh8000_0000;
-        else rate_new_q <= rate_shifted[31:0];
+        if (!overflow48(rate_sum[Wide-1:Wide-3])) rate_new_q <= rate_sum[47:16];
+        else if (rate_sum[Wide-1]) rate_new_q <= 32'sh8000_0000;
+        else rate_new_q <= 32'sh7fff_ffff;
+        {base_carry_q, base_low_q} <= low_sum(nominal[Low-1:0], dll_term_q[Low-1:0]);
       end
-      5'd13: upper_q <= 34'(product_q[31:16]);
-      5'd14: cross_q <= product_q;
-      5'd15: cross_q <= cross_q + product_q;
+      5'd11:   base_high_q <= high_sum(nominal[Wide-1:Low], dll_term_q[Wide-1:Low], base_carry_q);
+      5'd13:   upper_q <= 34'(product_q[31:16]);
+      5'd14:   cross_q <= product_q;
+      5'd15:   cross_q <= cross_q + product_q;
       5'd16: begin
         upper_q <= upper_q + cross_q;
-        aid_q   <= product_q;
+        {base_carry_q, base_low_q} <= low_sum(base_low_q, product_wide[Low-1:0]);
+        hold_q <= product_wide[Wide-1:Low];
       end
-      5'd17:
-      code_sum_q <= $signed(
-          Wide'({1'b0, job_q.cfg.code_rate_nominal})
-      ) + Wide'(aid_total) + dll_term_q;
+      5'd17: begin
+        base_high_q <= high_sum(base_high_q, hold_q, base_carry_q);
+        {code_carry_q, code_low_q} <= low_sum(base_low_q, upper_shifted[Low-1:0]);
+      end
       default: ;
     endcase
   end
@@ -286,9 +362,9 @@ module rb_loop
   logic [RATE_W-1:0] code_new;
 
   always_comb begin
-    if (code_sum_q < 0) code_new = '0;
-    else if (code_sum_q > Wide'(MaxCodeRate)) code_new = MaxCodeRate;
-    else code_new = code_sum_q[31:0];
+    if (code_sum < 0) code_new = '0;
+    else if (code_sum > Wide'(MaxCodeRate)) code_new = MaxCodeRate;
+    else code_new = code_sum[31:0];
   end
 
   always_ff @(posedge clk) begin
