@@ -11,7 +11,7 @@ Job places and set-up
 ~~~~~~~~~~~~~~~~~~~~~
 
 A transferred job is copied whole into one of two job places, used
-alternately. The set-up sequencer then spends 20 cycles on it with one
+alternately, and its place is freed when its writeback is taken. The set-up sequencer then spends 20 cycles on it with one
 16 x 16 multiplier and a few 32-bit adders, one product or one add per
 register and cycle. It forms the lobe phase and lobe rate from
 ``lobe_ratio`` times the code phase and code rate (five partial products),

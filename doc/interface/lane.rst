@@ -51,9 +51,10 @@ Job acceptance
 ``job.ready`` is high when the lane holds fewer than two jobs and its set-up
 stage is free. It falls only after a transfer, so it stays high until a job
 is given. Set-up takes 21 cycles from the transfer, during which ``ready``
-is low. A job occupies its place from its transfer until its writeback and
-dump have been loaded into the output registers. The ``first`` field of the
-job is not used.
+is low. A job occupies its place from its transfer until its writeback is
+taken, so ``ready`` can rise in the cycle after that handshake. Counted as
+transfers less writebacks taken, a lane therefore never holds more than two
+jobs. The ``first`` field of the job is not used.
 
 Passes
 ~~~~~~
@@ -100,9 +101,10 @@ of the chunk lies in chips ``idx - 2`` to ``idx + 258``. It takes the
 three secondary chips with the first beat, bit 0 for the epoch before
 ``req_*_sec_idx``, bit 1 for that epoch and bit 2 for the epoch after, and
 the LFSR states at ``req_capture`` with the last beat. These states are
-written back for code ``j``, and for code ``j + 1`` when ``data_en`` is set,
+written back for code ``j`` and, when ``data_en`` is set, for code ``j + 1``,
 so a RAM code's state is written back as the zero that the code generator
-returns. The states of codes that a job does not use are written back
+returns. Code ``j + 1`` is written back as zero when ``data_en`` is clear.
+The states of codes 2 and 3 of a single-lobe channel are written back
 unchanged.
 
 The lane issues the chip request of a pass only when one of its two chip

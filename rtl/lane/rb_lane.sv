@@ -31,10 +31,11 @@ module rb_lane
   end
 
   // job slots, filled alternately
-  job_t               slot_job     [2];
-  lane_setup_t        slot_setup   [2];
-  lfsr_states_t       slot_lfsr    [2];
+  job_t               slot_job       [2];
+  lane_setup_t        slot_setup     [2];
+  lfsr_states_t       slot_lfsr      [2];
   logic         [1:0] slot_held;
+  logic               writeback_slot;
   logic               accept_slot;
   logic               accept;
   logic               setup_start;
@@ -169,6 +170,8 @@ module rb_lane
   end
 
   // job slot release
+  // a slot stays held until its writeback is taken, so the scheduler's count of
+  // transfers less writebacks never exceeds the two slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_held <= '0;
@@ -176,7 +179,7 @@ module rb_lane
       for (int s = 0; s < 2; s++) begin
         if (accept && accept_slot == 1'(s)) begin
           slot_held[s] <= 1'b1;
-        end else if (finish && result_slot == 1'(s)) begin
+        end else if (writeback.valid && writeback.ready && writeback_slot == 1'(s)) begin
           slot_held[s] <= 1'b0;
         end
       end
@@ -284,6 +287,8 @@ module rb_lane
       slot_lfsr[beat_pass.slot][{beat_pass.lobe, 1'b0}] <= chip.next_pilot_lfsr;
       if (beat_pass.data_en) begin
         slot_lfsr[beat_pass.slot][{beat_pass.lobe, 1'b1}] <= chip.next_data_lfsr;
+      end else begin
+        slot_lfsr[beat_pass.slot][{beat_pass.lobe, 1'b1}] <= '0;
       end
     end
   end
@@ -490,6 +495,7 @@ module rb_lane
   always_ff @(posedge clk) begin
     if (finish) begin
       writeback.wb <= finish_wb;
+      writeback_slot <= result_slot;
       dump.dump <= finish_dump;
     end
   end

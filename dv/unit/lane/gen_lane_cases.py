@@ -100,7 +100,7 @@ def pack_dump(job, result, loop_cfg):
     if not result.boundary:
         return "0" * ((1326 + 3) // 4)
     _, sec_old, _ = model.aligned_state(job)
-    p.put(job.ch, 7).put(job.gen, 2).put(job.chunk, 32).put(result.offset, 10)
+    p.put(job.ch, 7).put(job.gen, 2).put(result.dump_chunk, 32).put(result.offset, 10)
     p.put(job.cfg.split, 1).put(result.dump_saturated[1], 1).put(result.dump_saturated[0], 1)
     p.put(result.dump_overrun, 1).put(result.sync_applied, 1)
     for j in (3, 2, 1, 0):
@@ -178,7 +178,7 @@ def ring_words(job, lobe, codes_i, codes_q, overrun):
 
 
 def end_of_chunk_wrap(job):
-    """True when only the written-back phase wraps, the case the model does not count yet."""
+    """True when only the written-back phase wraps, at the end of the chunk."""
     modulus = job.cfg.code_len << 32
     start = (job.dyn.nco.code_idx << 32) | job.dyn.nco.code_frac
     rate = job.ctl.code_rate & MASK32
@@ -230,9 +230,9 @@ class Case:
             for bit in words[address][::-1]:
                 value = (value << 1) | int(bit)
             lines.append(Packer().put(0, 2).put(int(address), 12).put(value, 256).hex())
+        # every slot is written, because the slot memory keeps no reset value and a used
+        # slot can equal the model's default descriptor
         for index, slot in enumerate(self.codes.slots):
-            if slot.key() == CodeSlot().key():
-                continue
             p = Packer().put(0, 115).put(slot.source, 1).put(slot.ram_base, 20)
             p.put(slot.length, 14).put(slot.lfsr_len_a, 4).put(slot.lfsr_len_b, 4)
             for value in (slot.taps_a, slot.taps_b, slot.init_a, slot.init_b, slot.out_a,
@@ -296,8 +296,6 @@ def l1_job(case, ch=3, length=1023, rate_chips=1.023e6, fs=40.92e6):
 
 def chain(case, job, count, samples=None, overrun=None):
     for index in range(count):
-        if end_of_chunk_wrap(job):
-            job.dyn.nco.code_frac = (job.dyn.nco.code_frac + (job.ctl.code_rate >> 1)) & MASK32
         result = case.run(job, samples(index) if samples else
                           {lobe: case.random_samples() for lobe in job.passes()},
                           overrun(index) if overrun else None)
@@ -488,8 +486,6 @@ def case_loss(case, chunks):
         job.dyn.nco.carr_cycles = state["carr_cycles"]
         job.dyn.nco.code_idx = state["code_idx"]
         job.dyn.nco.code_frac = state["code_frac"]
-        if end_of_chunk_wrap(job):
-            continue
         codes_i, codes_q = signals.generate(stream, [signal], start, 1024)
         case.run(job, {0: (codes_i.copy(), codes_q.copy())}, loop_cfg=0)
 
@@ -502,6 +498,92 @@ def case_loss(case, chunks):
             -2j * np.pi * np.mod(cycles, 1.0))
         prompt = np.sum(wiped * replica)
         case.loss_ref.append("%.17g %.17g" % (prompt.real, prompt.imag))
+
+
+def case_lfsr_writeback(case):
+    ram_slot(case, 1, 1023, 41, 0)
+    ram_slot(case, 2, 1023, 42, 1024)
+    case.codes.set_slot(8, team_lfsr_slot(10230, 43))
+    stale = [int(value) for value in case.rng.integers(1, 1 << 28, 4)]
+
+    # ram pilot, data code off
+    job = l1_job(case, ch=6)
+    job.cfg.data_en = 0
+    job.dyn.lfsr = list(stale)
+    chain(case, job, 1)
+
+    # ram pilot and data
+    job = l1_job(case, ch=7)
+    job.dyn.lfsr = list(stale)
+    chain(case, job, 1)
+
+    # lfsr pilot, ram data code off
+    cfg = model.LaneCfg(code_len=10230, el_off=200, vel_off=400, pilot_slot0=8, data_slot0=2)
+    ctl = model.NcoCtl(carr_rate=987654321, code_rate=signals.rate_word(10.23e6, 81.84e6))
+    job = model.Job(ch=50, gen=3, band=1, e5_mode=0, chunk=4242, if_rate_lo=3 << 41, cfg=cfg,
+                    ctl=ctl)
+    set_phase(job, phase_before_wrap(10230, ctl.code_rate, 600.0))
+    job.dyn.lfsr = list(stale)
+    job.dyn.lfsr[0] = case.codes.lfsr_state_at(8, (job.dyn.nco.code_idx - 2) % 10230)
+    chain(case, job, 2)
+
+
+def case_if_offset(case):
+    """Sideband channel with a 4 MHz offset on E5L only, at two chunks 2^20 apart."""
+    ram_slot(case, 4, 10230, 51, 0)
+    ram_slot(case, 5, 10230, 52, 16384)
+    case.codes.set_slot(6, team_lfsr_slot(10230, 53))
+    case.codes.set_slot(7, team_lfsr_slot(10230, 54))
+    if_rate = int(round(4.0e6 / 40.92e6 * (1 << 48)))
+    carr_rate = int(case.rng.integers(0, 1 << 32))
+    carr_phase = int(case.rng.integers(0, 1 << 32))
+    samples = {lobe: case.random_samples() for lobe in (0, 1)}
+    lobe_sums = []
+    for split, channel in ((1, 41), (0, 42)):
+        for chunk in (5, (1 << 20) + 5):
+            cfg = model.LaneCfg(split=split, altboc=split, data_en=1, code_len=10230,
+                                el_off=150, vel_off=600, lobe_ratio=3072 if split else 0,
+                                pilot_slot0=4, data_slot0=5, pilot_slot1=6, data_slot1=7)
+            ctl = model.NcoCtl(carr_rate=carr_rate,
+                               code_rate=signals.rate_word(10.23e6 * 1.00001, 40.92e6))
+            job = model.Job(ch=channel, gen=1, band=1, e5_mode=1, chunk=chunk,
+                            if_rate_lo=if_rate, if_rate_hi=0, cfg=cfg, ctl=ctl)
+            job.dyn.nco.carr_phase = carr_phase
+            set_phase(job, 1234 << 32)
+            if split:
+                for j, slot in ((2, 6), (3, 7)):
+                    job.dyn.lfsr[j] = case.codes.lfsr_state_at(slot,
+                                                               (job.dyn.nco.code_idx - 2) % 10230)
+            result = case.run(job, {lobe: (samples[lobe][0].copy(), samples[lobe][1].copy())
+                                    for lobe in job.passes()})
+            lobe_sums.append(result.dyn.sums)
+
+    # the offset phase follows the chunk number, so only the offset lobe differs
+    assert not np.array_equal(lobe_sums[0][0], lobe_sums[1][0])
+    assert np.array_equal(lobe_sums[0][1], lobe_sums[1][1])
+    assert not np.array_equal(lobe_sums[2][0], lobe_sums[3][0])
+
+
+def case_reset(case):
+    """Jobs around a core reset; the testbench resets the lane while job 1 is in flight."""
+    ram_slot(case, 1, 1023, 61, 0)
+    ram_slot(case, 2, 1023, 62, 1024)
+    ram_slot(case, 4, 10230, 63, 4096)
+    ram_slot(case, 5, 10230, 64, 16384)
+    chain(case, l1_job(case, ch=3), 1)
+    chain(case, l1_job(case, ch=5), 1)
+    job = l1_job(case, ch=5)
+    set_phase(job, phase_before_wrap(1023, job.ctl.code_rate, 500.0))
+    chain(case, job, 2)
+    cfg = model.LaneCfg(split=1, altboc=1, data_en=1, code_len=10230, el_off=150, vel_off=600,
+                        lobe_ratio=3072, pilot_slot0=4, data_slot0=5, pilot_slot1=4,
+                        data_slot1=5)
+    ctl = model.NcoCtl(carr_rate=int(case.rng.integers(0, 1 << 32)),
+                       code_rate=signals.rate_word(10.23e6, 81.84e6))
+    job = model.Job(ch=40, gen=2, band=1, chunk=99, if_rate_lo=int(case.rng.integers(0, 1 << 48)),
+                    if_rate_hi=int(case.rng.integers(0, 1 << 48)), cfg=cfg, ctl=ctl)
+    set_phase(job, 5000 << 32)
+    chain(case, job, 1)
 
 
 CASES = {
@@ -518,6 +600,9 @@ CASES = {
     "sync": case_sync,
     "back_to_back": case_back_to_back,
     "loss": lambda case: case_loss(case, 160),
+    "lfsr_writeback": case_lfsr_writeback,
+    "if_offset": case_if_offset,
+    "reset": case_reset,
 }
 
 

@@ -169,6 +169,9 @@ module tb_rb_lane #(
   int                                 chip_latency_max;
   int                                 max_cycles;
   bit                                 measure_idle;
+  int                                 reset_job;
+  int                                 reset_delay;
+  int                                 resume_window;
   int                                 errors;
   longint                             cycle;
 
@@ -270,20 +273,24 @@ module tb_rb_lane #(
     int previous;
     job_port.valid <= 1'b0;
     for (int k = 0; k < job_count; k++) begin
-      if (stall_percent != 0) begin
+      if (stall_percent != 0 && k != reset_job + 1) begin
         repeat ($urandom_range(0, 40)) @(posedge clk);
       end
       previous = -1;
       for (int e = 0; e < k; e++) begin
         if (jobs[e].ch == jobs[k].ch) previous = e;
       end
-      while (wb_seen <= previous) @(posedge clk);
+      while (wb_seen <= previous || (k == reset_job && wb_seen < k)) @(posedge clk);
       job_port.valid <= 1'b1;
       job_port.job   <= jobs[k];
       do @(posedge clk); while (!job_port.ready);
       jobs_sent++;
       job_port.valid <= 1'b0;
       job_port.job   <= job_t'($urandom);
+      if (k == reset_job) begin
+        repeat (reset_delay) @(posedge clk);
+        core_reset(k + 1);
+      end
     end
   endtask
 
@@ -306,8 +313,13 @@ module tb_rb_lane #(
         chip_taken++;
         if (USE_CODE) continue;
         chip_busy <= 1'b1;
-        repeat ($urandom_range(12, chip_latency_max)) @(posedge clk);
-        for (int b = 0; b < int'(line.beats); b++) begin
+        repeat ($urandom_range(
+            12, chip_latency_max
+        )) begin
+          @(posedge clk);
+          if (!rst_n) break;
+        end
+        for (int b = 0; b < int'(line.beats) && rst_n; b++) begin
           if (stall_percent != 0) begin
             while ($urandom_range(
                 0, 99
@@ -328,10 +340,60 @@ module tb_rb_lane #(
                                                                     lfsr_state_t'($urandom);
           @(posedge clk);
         end
+
+        // a reset drops the window
         model_beat_valid <= 1'b0;
         model_beat_last <= 1'b0;
         chip_busy <= 1'b0;
       end
+    end
+  endtask
+
+  // beats of the code generator against the case file
+  int code_window;
+  int code_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_window = resume_window;
+      code_beat   = 0;
+    end else if (USE_CODE && chip_port.beat_valid) begin
+      if (code_window >= chip_count) begin
+        $error("beat of chip window %0d beyond the %0d expected", code_window, chip_count);
+        errors++;
+      end else begin
+        check_beat(chips[code_window], code_window, code_beat);
+      end
+      code_beat++;
+      if (chip_port.beat_last) begin
+        code_window++;
+        code_beat = 0;
+      end
+    end
+  end
+
+  task automatic check_beat(input chip_line_t line, input int window, input int beat);
+    logic [CHIP_BEAT-1:0] want_pilot;
+    logic [CHIP_BEAT-1:0] want_data;
+    want_pilot = line.pilot_window[beat*CHIP_BEAT+:CHIP_BEAT];
+    want_data  = line.data_window[beat*CHIP_BEAT+:CHIP_BEAT];
+    if (chip_port.beat_pilot !== want_pilot || chip_port.beat_data !== want_data) begin
+      $error("chip window %0d beat %0d: pilot %h data %h, expected %h %h", window, beat,
+             chip_port.beat_pilot, chip_port.beat_data, want_pilot, want_data);
+      errors++;
+    end
+    if (beat == 0 && (chip_port.sec_pilot !== line.sec_pilot ||
+                      chip_port.sec_data !== line.sec_data)) begin
+      $error("chip window %0d: secondary %b %b, expected %b %b", window, chip_port.sec_pilot,
+             chip_port.sec_data, line.sec_pilot, line.sec_data);
+      errors++;
+    end
+    if (chip_port.beat_last && (chip_port.next_pilot_lfsr !== line.next_pilot_lfsr ||
+                                chip_port.next_data_lfsr !== line.next_data_lfsr)) begin
+      $error("chip window %0d: LFSR states %h %h, expected %h %h", window,
+             chip_port.next_pilot_lfsr, chip_port.next_data_lfsr, line.next_pilot_lfsr,
+             line.next_data_lfsr);
+      errors++;
     end
   endtask
 
@@ -389,7 +451,10 @@ module tb_rb_lane #(
     ring_port.resp_valid <= 1'b0;
     ring_port.resp_data <= {8{$urandom}};
     ring_port.resp_overrun <= 1'b0;
-    if (resp_queue.size() != 0 && resp_due[0] <= cycle) begin
+    if (!rst_n) begin
+      resp_queue.delete();
+      resp_due.delete();
+    end else if (resp_queue.size() != 0 && resp_due[0] <= cycle) begin
       ring_port.resp_valid <= 1'b1;
       ring_port.resp_data <= words[resp_queue[0]].data;
       ring_port.resp_overrun <= words[resp_queue[0]].overrun;
@@ -540,6 +605,28 @@ module tb_rb_lane #(
     end
   endtask
 
+  // core reset with job `resume - 1` in flight; the next job is offered in the first cycle
+  // after the reset ends
+  int first_word[MAX_JOBS+1];
+  int first_chip[MAX_JOBS+1];
+
+  task automatic core_reset(input int resume);
+    rst_n <= 1'b0;
+    repeat (6) @(posedge clk);
+    if (wb_seen != resume - 1) begin
+      $error("job %0d was not in flight at the reset (%0d writebacks)", resume - 1, wb_seen);
+      errors++;
+    end
+    $display("reset with job %0d in flight, %0d of its ring words and %0d chip windows requested",
+             resume - 1, ring_taken - first_word[resume-1], chip_taken - first_chip[resume-1]);
+    ring_taken = first_word[resume];
+    chip_taken = first_chip[resume];
+    resume_window = first_chip[resume];
+    wb_seen = resume;
+    dump_expected_index = resume;
+    rst_n <= 1'b1;
+  endtask
+
   // watchdog
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400000;
@@ -556,7 +643,16 @@ module tb_rb_lane #(
     if (!$value$plusargs("RING_LATENCY=%d", ring_latency_max)) ring_latency_max = 12;
     if (!$value$plusargs("CHIP_LATENCY=%d", chip_latency_max)) chip_latency_max = 60;
     measure_idle = $test$plusargs("MEASURE_IDLE");
+    if (!$value$plusargs("RESET_JOB=%d", reset_job)) reset_job = -1;
+    if (!$value$plusargs("RESET_DELAY=%d", reset_delay)) reset_delay = 150;
+    resume_window = 0;
     load_case();
+    first_word[0] = 0;
+    first_chip[0] = 0;
+    for (int k = 0; k < job_count; k++) begin
+      first_chip[k+1] = first_chip[k] + (jobs[k].cfg.lane.split ? 2 : 1);
+      first_word[k+1] = first_chip[k+1] * CHUNK_WORDS;
+    end
 
     rst_n = 1'b0;
     job_port.valid = 1'b0;
