@@ -29,7 +29,34 @@ Features not yet built
 Failing tests
 -------------
 
-None listed.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``lane_lfsr_writeback``
+     - the reference model keeps the incoming LFSR states of a RAM code and
+       of a data code with ``data_en`` at 0, where the specification writes
+       zero; the lane follows the specification
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - scheduler per-channel arrays
+     - several 80-entry arrays are read with a 7-bit channel index;
+       synthesis warns that an index past the last channel reads an
+       undefined value. No such index is reachable through the host, which
+       refuses channels past the last, but the netlist and the RTL may
+       differ there, which an equivalence check will report
+   * - loop saturation
+     - the combiner and loop unit tests never drive an integrator into
+       saturation or clamp the carrier rate, so those branches are not
+       exercised
 
 Missed targets
 --------------
