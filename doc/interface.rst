@@ -476,8 +476,10 @@ At the start of a chunk whose loop-owned toggle differs from the toggle in
 the channel's dynamic state, the lane first sets
 ``epoch = (epoch + epoch_delta)`` wrapped into ``[0, int_len)`` and
 ``sec_idx[j] = sec_idx[j] + sec_delta[j]`` wrapped into ``[0, sec[j].len)``,
-discards the partial sums, copies the toggle, and marks the next dump
-``sync_applied``. Each delta's magnitude must be less than its modulus.
+discards the partial sums with their saturation and overrun flags, copies the
+toggle, and marks the next dump ``sync_applied``. The deltas are two's
+complement (8 bits for the epoch, 12 bits for each secondary index), and each
+delta's magnitude must be less than its modulus.
 
 Code generation
 ---------------

@@ -138,11 +138,12 @@ Test case files
 ---------------
 
 ``python3 -m dv.model.cases`` writes the lane cases into
-``dv/tests/cases/lane``, one folder per case (``--only NAME`` selects
-cases, ``--out DIR`` another folder). The files are read with
-``$readmemh``. Every file starts with a comment naming its generator.
-Packed values follow the structures of the shared package bit for bit,
-because the writer reads their layout from ``rb_pkg.sv``.
+``dv/tests/cases/lane``, one folder per case, and the combiner and loop case
+into ``dv/tests/cases/comb_loop`` (``--only NAME`` selects cases, ``--out
+DIR`` another root). The files are read with ``$readmemh``. Every file
+starts with a comment naming its generator. Packed values follow the
+structures of the shared package bit for bit, because the writer reads
+their layout from ``rb_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -263,3 +264,29 @@ negative figure lies within its standard error of zero.
 
 These figures measure the lane model. The lane RTL matches them when it
 matches the model bit for bit on the lane cases.
+
+The combiner and loop case replays the dumps and start initializations of
+four channels taken from the block model. Channel 1 closes its loops,
+channel 2 runs a Costas loop with an unnormalized dot-product DLL over 2 ms,
+channel 3 stays open and channel 48 is a split AltBOC channel. Channel 1 is
+then stopped and started again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+   * - ``events.hex``
+     - one per event in order, 0 for a start initialization and 1 for a
+       dump
+   * - ``init.hex``
+     - one per start initialization, ``{ch, gen, carr_rate, code_rate}``
+       packed from the most significant bit (73 bits)
+   * - ``dumps.hex``
+     - one packed ``dump_t`` per dump
+   * - ``disc.hex``
+     - the expected packed ``disc_t`` per dump
+   * - ``records.hex``
+     - the expected eight 128-bit beats of each dump record, beat 0 first
+   * - ``updates.hex``
+     - the expected packed ``nco_update_t`` per event

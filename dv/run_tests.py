@@ -50,7 +50,8 @@ def load_tests():
         if not isinstance(entries, list):
             sys.exit(f"run_tests: {list_path.relative_to(ROOT)} is not a list of tests")
         for entry in entries:
-            missing = [key for key in ("name", "files", "top", "seed") if key not in entry]
+            needed = ("name", "files", "top", "seed") if "top" in entry else ("name", "gen")
+            missing = [key for key in needed if key not in entry]
             if missing:
                 sys.exit(f"run_tests: {list_path.relative_to(ROOT)}: entry {entry} lacks {missing}")
             if entry["name"] in names:
@@ -112,6 +113,14 @@ def run_test(test, wrapper):
             remaining = test["timeout_s"] - (time.monotonic() - start)
             if remaining <= 0:
                 raise subprocess.TimeoutExpired(test["gen"], test["timeout_s"])
+            if not test.get("top"):
+                # a test with no top is its gen command alone, judged by its exit code
+                seconds = time.monotonic() - start
+                status = "PASS"
+                (build_dir / "result.json").write_text(
+                    json.dumps({"name": test["name"], "status": status, "reason": "", "seconds": seconds})
+                )
+                return status, "", seconds
             lists = ",".join(str(ROOT / name) for name in test["files"])
             command = [str(wrapper), str(build_dir), lists, test["top"], str(test["seed"])]
             command += [str(argument) for argument in test["plusargs"]]

@@ -1,0 +1,1 @@
+"""Reference model of the Rebec-GNSS correlator baseband."""
