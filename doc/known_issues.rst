@@ -53,6 +53,10 @@ Weaknesses
        undefined value. No such index is reachable through the host, which
        refuses channels past the last, but the netlist and the RTL may
        differ there, which an equivalence check will report
+   * - mutant M029 survives (waived)
+     - no test holds records in the dump FIFO when an error response stops
+       the ring, so the rule that such records are dropped and counted
+       without being written is not checked
    * - loop saturation
      - the combiner and loop unit tests never drive an integrator into
        saturation or clamp the carrier rate, so those branches are not

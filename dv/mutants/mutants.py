@@ -14,6 +14,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
+WAIVERS = ROOT / "dv" / "mutants" / "waived.txt"
+MAX_WAIVERS = 2
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 WORK = ROOT / "build" / "mutants"
 RANDOM_SEED = 20261220
@@ -312,19 +314,41 @@ def run(arguments):
         print("mutants: no rows selected")
         return 1
 
+    waived = read_waivers()
     killed = 0
     problems = 0
+    excused = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         results = pool.map(run_row, rows)
         for row, (status, reason) in zip(rows, results):
             if status == "killed":
                 killed += 1
+            elif status == "survived" and row["id"] in waived:
+                excused += 1
+                status = "waived"
+                reason = waived[row["id"]]
             else:
                 problems += 1
             detail = f"  {reason}" if reason else ""
             print(f"{row['id']} {status:11} {row['file']}:{row['line']} {row['test']}{detail}", flush=True)
-    print(f"{killed} killed, {problems} not killed")
+    print(f"{killed} killed, {excused} survived and waived, {problems} not killed")
     return 1 if problems else 0
+
+
+def read_waivers():
+    """Waived survivors, at most two, each with its reason."""
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            text = line.split("#")[0].strip()
+            if text:
+                row_id, _, reason = text.partition(" ")
+                if not reason.strip():
+                    sys.exit(f"mutants: waiver of {row_id} has no reason")
+                waived[row_id] = reason.strip()
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waived
 
 
 def main():

@@ -469,8 +469,14 @@ module tb_rb_lane #(
   real lane_prompt_i[MAX_JOBS];
   real lane_prompt_q[MAX_JOBS];
 
+  // +WB_HOLD=N keeps writeback ready low for N cycles after each valid rises
+  int wb_hold;
+  int wb_wait;
+
   always_ff @(posedge clk) begin
-    wb_port.ready   <= rst_n && (stall_percent == 0 || $urandom_range(0, 99) >= stall_percent);
+    wb_wait <= wb_port.valid && !(wb_port.ready) ? wb_wait + 1 : 0;
+    wb_port.ready <= rst_n && wb_port.valid && wb_wait >= wb_hold &&
+        (stall_percent == 0 || $urandom_range(0, 99) >= stall_percent);
     dump_port.ready <= rst_n && (stall_percent == 0 || $urandom_range(0, 99) >= stall_percent);
   end
 
@@ -640,6 +646,7 @@ module tb_rb_lane #(
     cycle  = 0;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = "cases";
     if (!$value$plusargs("STALL=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("WB_HOLD=%d", wb_hold)) wb_hold = 0;
     if (!$value$plusargs("RING_LATENCY=%d", ring_latency_max)) ring_latency_max = 12;
     if (!$value$plusargs("CHIP_LATENCY=%d", chip_latency_max)) chip_latency_max = 60;
     measure_idle = $test$plusargs("MEASURE_IDLE");
