@@ -28,7 +28,9 @@ First review
      - The dispatch stage rechecks the winner against the live flags and
        the channels dispatched while the tree computed, and drops a stale
        pick.
-     - not yet covered
+     - ``sched_burst_full`` and ``sched_burst_small`` (lanes freeing in
+       consecutive cycles) with the ownership assertions of
+       ``rb_sched_chk``; the formal proof is not yet written
    * - DR2
      - A channel is stopped and restarted with a new satellite while its
        dump is queued. The old dump's update writes the old rates into the
@@ -38,7 +40,9 @@ First review
        updates are dropped. A start waits until no update is pending and
        initializes the loop-owned fields and the combiner's and loop's
        state through the loop.
-     - not yet covered
+     - ``combloop_restart`` (state cleared at start initialization) and
+       ``top_restart`` (stop and restart, generation and sequence checked);
+       whether a dump is queued at the stop is left to timing
    * - DR3
      - A measurement epoch whose channel starts far ahead, is stopped in
        the window, or loses its stream to a front-end reset never
@@ -63,7 +67,9 @@ First review
      - ``core_rst_n`` resets both AXI interfaces. Either reset flushes both
        ends of every sample FIFO and crossing, and their ports stay closed
        until both sides are out of reset.
-     - not yet covered
+     - ``lib_afifo_reset_in_flush``, ``lib_hs_cross_reset_in_flush``,
+       ``ring_resets``, ``code_reset_mid_traffic``, ``lane_reset_mid_pass``,
+       ``combloop_reset`` and ``host_reset``
    * - DR6
      - One lobe-combination rule gives the wrong sign for either sine-phased
        BOC or AltBOC, and sideband paths add their own phase.
@@ -84,7 +90,8 @@ First review
        sideband half ring, so an overwritten chunk would count as on time.
      - serious
      - Each stream's deadline comes from its own ring depth.
-     - not yet covered
+     - ``sched_random_full_sideband`` and ``sched_late_full`` check the
+       per-stream deadline; the full-load slack run is not built
    * - DR9
      - The full-load run and the loop trials do not fit the test time.
      - serious
@@ -104,21 +111,24 @@ First review
      - minor
      - Dispatch against the deadline less 544 cycles, and refuse starts
        within one chunk period of that point.
-     - not yet covered
+     - ``sched_window_small``, ``sched_window_small_sideband`` and
+       ``top_start_window``
    * - DR12
      - The context does not fit two macros, and owners sharing a word need
        read-modify-write.
      - minor
      - Three 256x256 macros laid out by owner, loop fields in their own
        RAM.
-     - not yet covered
+     - unit synthesis of ``rb_sched``: three fakeram7_256x256 context
+       macros and the loop-owned RAM in two fakeram7_128x64
    * - DR13
      - A deferred commit races the next dispatch, and a shadow rewrite
        during the wait tears it.
      - minor
      - Commit-pending blocks eligibility, the shadow is captured at the
        commit, and shadow writes are refused while a commit is pending.
-     - not yet covered
+     - ``sched_commit_inflight_full``, ``sched_commit_inflight_small`` and
+       ``host_shadow``
    * - DR14
      - With three bursts outstanding, the first answered SLVERR and the
        others OKAY, two bursts' records are neither delivered nor counted.
@@ -126,7 +136,7 @@ First review
      - The write index advances only over OKAY responses in order; the
        failed and later bursts count as dropped, and re-arming resumes at
        the failed burst.
-     - not yet covered
+     - ``host_dma_error``
    * - DR15
      - Full-load codes do not all fit the code RAM, so a test would share
        codes and miss a lane reading another channel's code.
@@ -164,7 +174,8 @@ Second review
      - serious
      - The loop-owned word carries a toggle with epoch and secondary-index
        deltas, which the lane applies at the start of the next chunk.
-     - not yet covered
+     - ``lane_sync_toggle`` applies the deltas; the synchronization that
+       produces them is not built
    * - R3
      - An AltBOC channel starts half a chip off. The coherent split prompt
        is then zero, so a C/N0 formed from it shows no signal, the monitor
@@ -180,7 +191,7 @@ Second review
      - serious
      - A 48-bit IF offset rate per stream, with the offset phase derived
        from the chunk number, so it depends on receiver time only.
-     - not yet covered
+     - ``lane_sideband_if_offset``
    * - R5
      - After a reset of one domain the front end and the core registers
        hold different settings, and the intake runs in another E5 mode
@@ -189,7 +200,7 @@ Second review
      - After either reset the core resends all front-end configuration
        from its registers and opens the sample path only when the front
        end has acknowledged it.
-     - not yet covered
+     - ``ring_resets``
    * - R6
      - In sideband mode two RF paths share one DC estimate, notch state,
        histogram and gain word, so one path clips or the other drops to
