@@ -50,6 +50,10 @@ module tb_axi_mem (
   // responses other than OKAY, by burst number since the start of the test
   logic [1:0] inject[int unsigned];
 
+  // address and length of every burst taken, by burst number
+  logic [39:0] burst_address[int unsigned];
+  int unsigned burst_beats[int unsigned];
+
   int unsigned bursts;
   int unsigned beats_taken;
   int unsigned responses;
@@ -125,6 +129,8 @@ module tb_axi_mem (
         burst.beats = 32'(awlen) + 1;
         burst.index = bursts;
         address_queue.push_back(burst);
+        burst_address[bursts] = awaddr;
+        burst_beats[bursts]   = burst.beats;
         bursts <= bursts + 1;
       end
       if (aw_held && !(awvalid && aw_id_held == awid && aw_addr_held == awaddr &&

@@ -24,6 +24,10 @@ module tb_top;
   localparam logic [19:0] RegRingRdIndex = 20'h00110;
   localparam logic [19:0] RegRingRecordCount = 20'h00120;
   localparam logic [19:0] RegRingDropCount = 20'h0011C;
+  localparam logic [19:0] RegRingStatus = 20'h00118;
+  localparam logic [19:0] RegIrqRaw = 20'h00088;
+  localparam int unsigned IrqAxiError = 5;
+  localparam logic [19:0] RegStreamCountL1 = 20'h000C0;
 
   // clocks: 81.84 MHz and 409.2 MHz with unrelated phases
   logic fe_clk = 1'b0;
@@ -284,6 +288,8 @@ module tb_top;
   int unsigned skipped = 0;
   int unsigned mismatches = 0;
   bit allow_drops = 1'b0;
+  bit exact_drops = 1'b0;
+  int unsigned first_gap = 0;
 
   function automatic int unsigned record_channel(input logic [14:8] record);
     return int'(record);
@@ -336,6 +342,18 @@ module tb_top;
                    record[37:8]
                )
                ));
+      if (skipped == 0) first_gap = received;
+      if (allow_drops)
+        $display(
+            "%0d: record %s missing before %s",
+            core_cycle,
+            record_key(
+                expected[index][37:8]
+            ),
+            record_key(
+                record[37:8]
+            )
+        );
       skipped++;
     end
     if (record !== expected[index]) begin
@@ -351,6 +369,16 @@ module tb_top;
         );
     end
   endtask
+
+  // required records among the first `limit` expected ones that have not arrived
+  function automatic int unsigned mandatory_left(input int unsigned limit);
+    int unsigned count = 0;
+    foreach (pending[channel])
+    for (int position = 0; position < pending[channel].size(); position++)
+    if (pending[channel][position] < limit && !expected_flags[pending[channel][position]][0])
+      count++;
+    return count;
+  endfunction
 
   // software reading the dump ring
   task automatic drain();
@@ -387,8 +415,11 @@ module tb_top;
     foreach (pending[channel])
       for (int position = 0; position < pending[channel].size(); position++) begin
         if (expected_flags[pending[channel][position]][0]) optional_left++;
-        else if (allow_drops) trailing++;
-        else
+        else if (allow_drops) begin
+          trailing++;
+          $display("record %s never arrived", record_key(expected[pending[channel][position]][37:8]
+                   ));
+        end else
           report($sformatf(
                  "record %s never arrived", record_key(expected[pending[channel][position]][37:8])
                  ));
@@ -400,6 +431,8 @@ module tb_top;
     host.read(RegRingDropCount, value, resp);
     if (resp != 0) report($sformatf("DROP_COUNT read answered %0d", resp));
     if (!allow_drops && value != 0) report($sformatf("DROP_COUNT %0d", value));
+    if (exact_drops && value != skipped + trailing)
+      report($sformatf("DROP_COUNT %0d, %0d records missing", value, skipped + trailing));
     if (allow_drops && (value < skipped + trailing || value > skipped + trailing + optional_left))
       report($sformatf(
              "DROP_COUNT %0d, %0d records missing and %0d optional",
@@ -411,8 +444,94 @@ module tb_top;
              skipped + trailing, mismatches);
   endtask
 
+  // a register read that must be answered OKAY
+  task automatic checked_read(input logic [19:0] address, output logic [31:0] value);
+    logic [2:0] resp;
+    host.read(address, value, resp);
+    if (resp != 0) report($sformatf("read %h answered %0d", address, resp));
+  endtask
+
+  // a ring stopped by the error response of burst `failed`: every earlier record delivered,
+  // the failed burst and every later one counted dropped
+  task automatic ring_stopped(input int unsigned failed, input logic [1:0] response,
+                              input longint unsigned timeout);
+    logic [31:0] value;
+    longint unsigned limit;
+    int unsigned lost = 0;
+    limit = core_cycle + timeout;
+    do begin
+      checked_read(RegRingStatus, value);
+      if (value[0] && !value[3]) break;
+      repeat (16) @(posedge core_clk);
+    end while (core_cycle < limit);
+    if (value[3:0] != {1'b0, response, 1'b1}) begin
+      report(
+          $sformatf(
+          "ring STATUS %h after error on burst %0d, want stopped with %0d", value, failed, response
+          ));
+      return;
+    end
+    if (!memory.burst_address.exists(failed)) begin
+      report($sformatf("burst %0d was never issued", failed));
+      return;
+    end
+    if (memory.bursts <= failed + 1)
+      report($sformatf("no burst was issued after failed burst %0d", failed));
+    checked_read(RegRingWrIndex, value);
+    if (value != (32'(memory.burst_address[failed]) & ((32'd1 << ring_size_log2) - 1)))
+      report($sformatf("WR_INDEX %h, failed burst at %h", value, memory.burst_address[failed]));
+    drain();
+    checked_read(RegRingRecordCount, value);
+    if (value != received_since_reset)
+      report($sformatf("RECORD_COUNT %0d at the stop, %0d records seen", value, received_since_reset
+             ));
+    for (int unsigned index = failed; index < memory.bursts; index++)
+      lost += memory.burst_beats[index] * 16 / RecordBytes;
+    checked_read(RegRingDropCount, value);
+    if (value < lost)
+      report($sformatf(
+             "DROP_COUNT %0d at the stop, %0d records in bursts %0d to %0d",
+             value,
+             lost,
+             failed,
+             memory.bursts - 1
+             ));
+    checked_read(RegIrqRaw, value);
+    if (!value[IrqAxiError]) report("IRQ_AXI_ERROR not raised at the stop");
+    $display(
+        "ring stopped at burst %0d of %0d: %0d records delivered, %0d in failed and later bursts",
+        failed, memory.bursts, received_since_reset, lost);
+  endtask
+
+  // Line the L1 file up with the stream numbering: with the samples held, single samples are
+  // sent until the count steps by a ring word, and the file is then moved to the stream index.
+  task automatic align_l1(input int unsigned limit);
+    logic [31:0] initial_count;
+    logic [31:0] count;
+    int unsigned sent;
+    samples.l1_on = 1'b0;
+    repeat (600) @(posedge core_clk);
+    checked_read(RegStreamCountL1, initial_count);
+    count = initial_count;
+    for (int step = 0; step < 40 && count == initial_count; step++) begin
+      sent = samples.l1_sent;
+      samples.l1_on = 1'b1;
+      wait (samples.l1_sent != sent);
+      samples.l1_on = 1'b0;
+      repeat (600) @(posedge core_clk);
+      checked_read(RegStreamCountL1, count);
+    end
+    if (count != initial_count + 32)
+      report($sformatf(
+             "L1 STREAM_COUNT went from %0d to %0d over single samples", initial_count, count));
+    if (count > limit)
+      report($sformatf("L1 STREAM_COUNT %0d after the restart, want %0d or less", count, limit));
+    $display("L1 stream lined up at sample %0d", count);
+    samples.l1_sent = count;
+  endtask
+
   // resets of one domain, with an access and a sample in the first cycle after
-  task automatic reset_core(input int unsigned cycles);
+  task automatic reset_core(input int unsigned cycles, input int unsigned limit);
     logic [31:0] value;
     logic [ 2:0] resp;
     @(posedge core_clk);
@@ -423,7 +542,8 @@ module tb_top;
     received_since_reset = 0;
     foreach (pending[channel])
       for (int position = 0; position < pending[channel].size(); position++)
-        expected_flags[pending[channel][position]][0] = 1'b1;
+        if (pending[channel][position] < limit)
+          expected_flags[pending[channel][position]][0] = 1'b1;
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
       report($sformatf("first access after core reset: ID %h response %0d", value, resp));
@@ -435,6 +555,10 @@ module tb_top;
     @(posedge fe_clk);
     fe_rst_n <= 1'b0;
     repeat (cycles) @(posedge fe_clk);
+    // release on the edge that presents an L1 sample, so the first cycle out of reset has one
+    @(negedge fe_clk);
+    if (!samples.l1_phase) @(negedge fe_clk);
+    @(posedge fe_clk);
     fe_rst_n <= 1'b1;
     @(posedge core_clk);
     host.read(RegId, value, resp);
@@ -575,6 +699,25 @@ module tb_top;
                 "line %0d: %0d dump records after %0d cycles, want %0d", line_number, received, b, a
                 ));
         end
+        "records": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(a);
+          while (mandatory_left(
+              b
+          ) != 0 && core_cycle < limit) begin
+            drain();
+            if (mandatory_left(b) != 0) repeat (2000) @(posedge core_clk);
+          end
+          if (mandatory_left(b) != 0)
+            report($sformatf(
+                   "line %0d: %0d required dump records missing after %0d cycles",
+                   line_number,
+                   mandatory_left(
+                       b
+                   ),
+                   a
+                   ));
+        end
         "drain": drain();
         "allow_drops": begin
           fields = $sscanf(line, "%s %h", command, a);
@@ -591,9 +734,50 @@ module tb_top;
           memory.b_stall = c;
           memory.max_b_delay = d;
         end
-        "reset_core": begin
+        "ring_stopped": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          ring_stopped(a, 2'(b), 64'(c));
+        end
+        "exact_drops": begin
           fields = $sscanf(line, "%s %h", command, a);
-          reset_core(a);
+          exact_drops = a[0];
+        end
+        "first_gap": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          if (skipped == 0 || first_gap < a)
+            report($sformatf(
+                   "line %0d: first gap after %0d records, %0d skipped, want %0d or more",
+                   line_number,
+                   first_gap,
+                   skipped,
+                   a
+                   ));
+        end
+        "show": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          host.read(20'(a), value, resp);
+          $display("%0d: register %h reads %h, response %0d", core_cycle, a, value, resp);
+        end
+        "rd_min": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          host.read(20'(a), value, resp);
+          if (resp != 0 || value < b)
+            report($sformatf(
+                   "line %0d: read %h gave %0d response %0d, want %0d or more",
+                   line_number,
+                   a,
+                   value,
+                   resp,
+                   b
+                   ));
+        end
+        "align": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          align_l1(a);
+        end
+        "reset_core": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          reset_core(a, b);
         end
         "reset_fe": begin
           fields = $sscanf(line, "%s %h", command, a);

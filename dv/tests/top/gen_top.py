@@ -2,6 +2,7 @@
 """Case folders for tb_top: sample streams, host script and expected dump records."""
 
 import argparse
+import copy
 import importlib.util
 import os
 import sys
@@ -13,7 +14,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
 from dv.model import signals  # noqa: E402
-from dv.model.codes import CodeSlot, CodeStore, random_code  # noqa: E402
+from dv.model.codes import CodeSlot, CodeStore, random_code, team_lfsr_slot  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, DynState, Job, LaneCfg, NcoCtl, run_job, signed  # noqa: E402
 from dv.model.packing import Package  # noqa: E402
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
@@ -31,7 +32,8 @@ RATES = {STREAM_L1: signals.FS_HALF, STREAM_E5: signals.FS_FULL, STREAM_E5L: sig
 
 # registers
 REG_ID, REG_VERSION, REG_BUILD, REG_CTRL, REG_E5_MODE, REG_CMD_STATUS = 0x0, 0x4, 0x8, 0x10, 0x14, 0x18
-REG_LATE, REG_OVERRUN, REG_REFUSED = 0x40, 0x44, 0x48
+REG_LATE, REG_OVERRUN, REG_REFUSED, REG_FE_STATUS = 0x40, 0x44, 0x48, 0x4C
+REG_L1_DROPS = 0x50
 REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_RAW = 0x80, 0x84, 0x88
 
 
@@ -151,13 +153,17 @@ class Case:
     def load_codes(self):
         script = self.script
         script.note("code RAM, code slots and secondary memory")
+        # the code RAM and slot memory keep no reset value, so every slot and
+        # every RAM word that a RAM code covers is written, zero or not
         words = self.codes.ram_window_words()
-        for word in sorted({index // 8 for index in np.flatnonzero(words)}):
+        used = {index // 8 for index in np.flatnonzero(words)}
+        for slot in self.codes.slots:
+            if slot.source == 0 and slot.length:
+                used.update(range(slot.ram_base // 256, (slot.ram_base + slot.length - 1) // 256 + 1))
+        for word in sorted(used):
             for k in range(8):
                 script.wr(CODE_WINDOW + 32 * word + 4 * k, int(words[8 * word + k]))
         for index, slot in enumerate(self.codes.slots):
-            if slot == CodeSlot():
-                continue
             value = PACKAGE.pack("code_slot_t", slot.__dict__)
             for k in range(8):
                 script.wr(SLOT_WINDOW + 0x20 * index + 4 * k, (value >> (32 * k)) & MASK32)
@@ -199,6 +205,11 @@ class Case:
         self.gen[ch] = (self.gen.get(ch, 0) + 1) & 3
         script.poll(reg_chan(ch, CHAN_STATUS), ST_ACTIVE, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
                     0x8000)
+
+    def stop(self, ch):
+        """Stop an active channel, which advances its generation."""
+        self.script.wr(reg_chan(ch, CHAN_STOP), 0)
+        self.gen[ch] = (self.gen.get(ch, 0) + 1) & 3
 
     # expected records
     def track(self, ch, cfg, loop_cfg, start_chunk, state, chunks, mandatory, e5_mode=0):
@@ -370,8 +381,648 @@ def case_smoke():
     return case
 
 
+CARRIERS = {STREAM_L1: signals.F_L1, STREAM_E5: signals.F_E5, STREAM_E5L: signals.F_E5,
+            STREAM_E5U: signals.F_E5}
+
+
+def ends_on_wrap(state, cfg, first_chunk, chunks):
+    """True when a chunk of the run ends exactly on an epoch wrap (open loop, fixed rate)."""
+    modulus = cfg.code_len << 32
+    phase = (state["code_idx"] << 32) | state["code_frac"]
+    rate = state["code_rate"]
+    for _ in range(chunks):
+        last = phase + (CHUNK - 1) * rate
+        if last < modulus <= last + rate:
+            return True
+        phase = (phase + CHUNK * rate) % modulus
+    return False
+
+
+def wrap_offsets(state, cfg, chunks):
+    """Sample offsets of the epoch wraps in each chunk of a run (open loop, fixed rate)."""
+    modulus = cfg.code_len << 32
+    phase = (state["code_idx"] << 32) | state["code_frac"]
+    rate = state["code_rate"]
+    offsets = []
+    for _ in range(chunks):
+        if phase + (CHUNK - 1) * rate >= modulus:
+            offsets.append(-(-(modulus - phase) // rate))
+        phase = (phase + CHUNK * rate) % modulus
+    return offsets
+
+
+class Channel:
+    """One open-loop channel of a scenario, started exactly on its own signal."""
+
+    def __init__(self, case, ch, stream_id, stream, slot, seed, start_chunk, dumps, doppler,
+                 code_len=511, chip_rate=10.2e6, int_len=1, source=0, sym_per_chip=1,
+                 secondary=0, sec_base=0, code_phase=17.25, extra=4, sideband_sel=0):
+        self.ch = ch
+        self.stream_id = stream_id
+        self.start_chunk = start_chunk
+        self.dumps = dumps
+        self.e5_mode = 0 if stream_id in (STREAM_L1, STREAM_E5) else 1
+        if source == 0:
+            bits = random_code(code_len, seed)
+            base = slot * 16384
+            case.codes.load_ram(base, bits)
+            case.codes.set_slot(slot, CodeSlot(source=0, ram_base=base, length=code_len))
+        else:
+            case.codes.set_slot(slot, team_lfsr_slot(code_len, seed))
+            bits = case.codes.code_bits(slot)
+        sec_bits = None
+        sec_len = [0, 0, 0, 0]
+        sec_bases = [0, 0, 0, 0]
+        if secondary:
+            sec_bits = random_code(secondary, seed + 1000)
+            case.codes.load_secondary(ch, sec_base, sec_bits)
+            sec_len[0] = secondary
+            sec_bases[0] = sec_base
+        carrier = CARRIERS[stream_id]
+        self.cfg = LaneCfg(int_len=int_len, code_len=code_len, el_off=512, vel_off=1024,
+                           sym_per_chip=sym_per_chip, pilot_slot0=slot, sec_base=sec_bases,
+                           sec_len=sec_len, sideband_sel=sideband_sel)
+        # nudge the delay until no chunk of the run ends on an epoch wrap
+        for attempt in range(64):
+            phase = code_len * 3 + code_phase + 0.37 * attempt
+            if sym_per_chip == 1:
+                self.signal = signals.bpsk_signal(bits, secondary_bits=sec_bits,
+                                                  chip_rate=chip_rate, carrier=carrier,
+                                                  doppler=doppler, code_phase=phase,
+                                                  cn0_dbhz=55.0)
+            else:
+                self.signal = signals.boc_signal(bits, sym_per_chip, secondary_bits=sec_bits,
+                                                 chip_rate=chip_rate, carrier=carrier,
+                                                 doppler=doppler, code_phase=phase,
+                                                 cn0_dbhz=55.0)
+            self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+            self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
+            if not ends_on_wrap(self.state, self.cfg, start_chunk, self.chunks):
+                break
+        else:
+            raise SystemExit("channel %d: no delay avoids an epoch wrap at a chunk end" % ch)
+        self.lfsr = [0, 0, 0, 0]
+        if source == 1:
+            self.lfsr[0] = case.codes.lfsr_state_at(slot, (self.nco["code_idx"] - 2) % code_len)
+        self.state["lfsr"] = list(self.lfsr)
+        self.loop_cfg = default_loop_cfg()
+
+    def last_chunk(self):
+        return self.start_chunk + self.chunks
+
+
+class SplitChannel(Channel):
+    """An open-loop AltBOC channel tracked as two lobe passes, on RAM codes."""
+
+    # pylint: disable=super-init-not-called
+    def __init__(self, case, ch, stream, slot, seed, start_chunk, dumps, doppler, e5_mode=0,
+                 code_len=1023, secondary=(4, 5), code_phase=29.5, extra=4):
+        self.ch = ch
+        self.stream_id = STREAM_E5 if e5_mode == 0 else STREAM_E5L
+        self.start_chunk = start_chunk
+        self.dumps = dumps
+        self.e5_mode = e5_mode
+        bits = []
+        for k in range(4):
+            code = random_code(code_len, seed + k)
+            base = (slot + k) * 16384
+            case.codes.load_ram(base, code)
+            case.codes.set_slot(slot + k, CodeSlot(source=0, ram_base=base, length=code_len))
+            bits.append(code)
+        sec_a = random_code(secondary[0], seed + 1000)
+        sec_b = random_code(secondary[1], seed + 1001)
+        case.codes.load_secondary(ch, 0, sec_a)
+        case.codes.load_secondary(ch, 64, sec_b)
+        # code slots: a data, a pilot, b data, b pilot
+        self.cfg = LaneCfg(split=1, altboc=1, data_en=1, int_len=1, code_len=code_len,
+                           el_off=128, vel_off=256, lobe_ratio=3072, pilot_slot0=slot + 1,
+                           data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2,
+                           sec_base=[0, 0, 64, 0], sec_len=[secondary[0], 0, secondary[1], 0])
+        for attempt in range(64):
+            self.signal = signals.altboc_signal(bits, secondaries=(None, sec_a, None, sec_b),
+                                                doppler=doppler,
+                                                code_phase=code_len * 2 + code_phase
+                                                + 0.41 * attempt, cn0_dbhz=55.0)
+            self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+            self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
+            if not ends_on_wrap(self.state, self.cfg, start_chunk, self.chunks):
+                break
+        else:
+            raise SystemExit("channel %d: no delay avoids an epoch wrap at a chunk end" % ch)
+        self.lfsr = [0, 0, 0, 0]
+        self.state["lfsr"] = list(self.lfsr)
+        self.loop_cfg = default_loop_cfg()
+
+
+def build_streams(case, streams, channels, margin=3, extra=4):
+    """Bring every channel to the same end time, so none outruns its expected records while
+    the slowest one finishes, then generate the streams."""
+    ticks = {STREAM_L1: 2, STREAM_E5: 1, STREAM_E5L: 2, STREAM_E5U: 2}
+    horizon = max(channel.last_chunk() * CHUNK * ticks[channel.stream_id]
+                  for channel in channels)
+    for channel in channels:
+        end = -(-horizon // (CHUNK * ticks[channel.stream_id])) + extra
+        channel.chunks = end - channel.start_chunk
+        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
+            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap"
+                             % (case.name, channel.ch))
+    for stream_id, stream in streams.items():
+        members = [channel for channel in channels if channel.stream_id == stream_id]
+        chunks = max(channel.last_chunk() for channel in members) + margin
+        case.add_stream(stream_id, stream, [channel.signal for channel in members], chunks)
+
+
+def start_all(case, channels):
+    for channel in channels:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+    for channel in channels:
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+                   channel.chunks, channel.dumps, e5_mode=channel.e5_mode)
+
+
+def stop_all(case, channels):
+    for channel in channels:
+        case.stop(channel.ch)
+        case.script.poll(reg_chan(channel.ch, CHAN_STATUS), 0,
+                         ST_ACTIVE | ST_BUSY | ST_UPDATE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+
+
+def await_records(case, timeout=0x100000):
+    """Wait for every required record expected so far."""
+    case.script.add("records", "%x" % timeout, "%x" % len(case.records))
+
+
+def closing_checks(case):
+    script = case.script
+    script.add("final", "%x" % 0x8000)
+    script.rd(REG_LATE, 0)
+    script.rd(REG_OVERRUN, 0)
+    script.rd(REG_REFUSED, 0)
+    script.rd(reg_ring(0, RING_STATUS), 0, 0x7)
+
+
+def case_split():
+    """AltBOC as two lobe passes with raw lobe sums, first on the full E5 band and then, after
+    a mode change, on the two sideband streams."""
+    case = Case("split")
+    e5 = signals.e5_stream(seed=51)
+    e5l = signals.e5l_stream(seed=52)
+    e5u = signals.e5u_stream(seed=53)
+    full = [SplitChannel(case, 4, e5, 0, 201, 4, 4, 1200.0),
+            Channel(case, 5, STREAM_E5, e5, 8, 205, 4, 4, -600.0, chip_rate=10.23e6)]
+    sideband = [SplitChannel(case, 4, e5l, 4, 211, 3, 4, -800.0, e5_mode=1),
+                Channel(case, 6, STREAM_E5U, e5u, 9, 215, 3, 4, 300.0, sideband_sel=1)]
+    build_streams(case, {STREAM_E5: e5}, full)
+    build_streams(case, {STREAM_E5L: e5l, STREAM_E5U: e5u}, sideband)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    for channel in full + sideband[1:]:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "e5", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, full)
+    await_records(case)
+    stop_all(case, full)
+
+    script.note("sideband mode")
+    script.add("samples", "e5", "0")
+    script.wait(0x100)
+    script.wr(REG_E5_MODE, 1)
+    script.rd(REG_CMD_STATUS, 0, 0xF000)
+    script.rd(REG_E5_MODE, 1)
+    script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    case.commit(4, sideband[0].cfg, sideband[0].loop_cfg)
+    script.add("samples", "sb", "1")
+    script.add("wait_samples", "e5u", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, sideband)
+    await_records(case)
+    stop_all(case, sideband)
+    closing_checks(case)
+    return case
+
+
+def late_wrap_channel(case, ch, stream_id, stream, slot, seed, start_chunk, dumps, rate):
+    """A channel whose epochs last one sample less than two chunks, so its boundaries step
+    down through the last four-sample group of a chunk, from 1,023 on."""
+    chip_rate = rate * 511 / 2047
+    target = -chip_rate * (start_chunk * CHUNK + 1022.5) / rate
+    for step in range(16):
+        code_phase = target % 511 - 511 * 3 + 0.01 * step
+        channel = Channel(case, ch, stream_id, stream, slot, seed, start_chunk, dumps, 0.0,
+                          chip_rate=chip_rate, code_phase=code_phase)
+        offsets = wrap_offsets(channel.state, channel.cfg, channel.chunks)
+        if offsets and offsets[0] == 1023:
+            return channel
+    raise SystemExit("%s: no delay puts channel %d's first boundary at sample 1023"
+                     % (case.name, ch))
+
+
+def case_late_boundary():
+    """Integration boundaries at samples 1,023 down to 1,020 of a chunk, on both bands."""
+    case = Case("late_boundary")
+    l1 = signals.l1_stream(seed=61)
+    e5 = signals.e5_stream(seed=62)
+    channels = [late_wrap_channel(case, 0, STREAM_L1, l1, 0, 301, 3, 5, signals.FS_HALF),
+                late_wrap_channel(case, 4, STREAM_E5, e5, 1, 302, 4, 5, signals.FS_FULL)]
+    build_streams(case, {STREAM_L1: l1, STREAM_E5: e5}, channels)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, channels)
+    offsets = [(record >> 64) % CHUNK for record, flags in case.records if not flags & 1]
+    for wanted in (1020, 1021, 1022, 1023):
+        if offsets.count(wanted) < 2:
+            raise SystemExit("%s: required dumps %s miss offset %d" % (case.name, offsets, wanted))
+    await_records(case)
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
+def case_start_window():
+    """Start chunks at both edges of the start window and just outside, and an E5 mode change
+    refused while an E5 channel is active."""
+    case = Case("start_window")
+    l1 = signals.l1_stream(seed=71)
+    e5 = signals.e5_stream(seed=72)
+    near = Channel(case, 0, STREAM_L1, l1, 0, 401, 11, 1, 800.0)
+    far = Channel(case, 0, STREAM_L1, l1, 0, 401, 23 + (1 << 20) - 1, 1, 800.0)
+    e5_channel = Channel(case, 4, STREAM_E5, e5, 1, 402, 51, 1, -400.0, chip_rate=10.23e6)
+    case.add_stream(STREAM_L1, l1, [near.signal], 44)
+    case.add_stream(STREAM_E5, e5, [e5_channel.signal], 80)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(0, near.cfg, near.loop_cfg)
+    case.commit(4, e5_channel.cfg, e5_channel.loop_cfg)
+
+    # the written count sits near the middle of chunk m when each start is taken, so its
+    # window holds chunks m - 10 to m + 2^20 - 1
+    script.note("near edge")
+    script.add("wait_samples", "l1", "%x" % (20 * CHUNK + 512), "%x" % 0x80000)
+    case.start(0, 9, near.nco, near.state["carr_rate"], near.state["code_rate"], error=8)
+    script.add("wait_samples", "l1", "%x" % (21 * CHUNK + 512), "%x" % 0x80000)
+    case.start(0, 11, near.nco, near.state["carr_rate"], near.state["code_rate"])
+    case.track(0, near.cfg, near.loop_cfg, 11, near.state, 30, 0)
+    stop_all(case, [near])
+
+    script.note("far edge")
+    script.add("wait_samples", "l1", "%x" % (23 * CHUNK + 512), "%x" % 0x80000)
+    case.start(0, 23 + (1 << 20), far.nco, far.state["carr_rate"], far.state["code_rate"],
+               error=8)
+    case.start(0, 23 + (1 << 20) - 1, far.nco, far.state["carr_rate"], far.state["code_rate"])
+    script.rd(reg_chan(0, CHAN_NEXT), 23 + (1 << 20) - 1)
+    stop_all(case, [far])
+
+    script.note("mode change refused while an E5 channel is active")
+    script.add("wait_samples", "e5", "%x" % (50 * CHUNK + 512), "%x" % 0x80000)
+    start_all(case, [e5_channel])
+    await_records(case)
+    script.wr(REG_IRQ_STATUS, IRQ_CFG_ERROR)
+    script.wr(REG_E5_MODE, 1)
+    script.rd(REG_E5_MODE, 0)
+    script.rd(REG_CMD_STATUS, 9 << 12, 0xF000)
+    script.rd(REG_IRQ_RAW, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
+    script.rd(REG_FE_STATUS, 1, 3)
+    stop_all(case, [e5_channel])
+    script.wr(REG_E5_MODE, 1)
+    script.rd(REG_E5_MODE, 1)
+    script.rd(REG_CMD_STATUS, 0, 0xF000)
+    script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    script.add("final", "%x" % 0x8000)
+    script.rd(REG_LATE, 0)
+    script.rd(REG_OVERRUN, 0)
+    script.rd(REG_REFUSED, 3)
+    script.rd(reg_ring(0, RING_STATUS), 0, 0x7)
+    return case
+
+
+def case_restart():
+    """Stop and restart of channels with dumps still queued behind a stalling memory, and a
+    commit that reprograms unused codes while chunks are in flight."""
+    case = Case("restart", lanes=2)
+    l1 = signals.l1_stream(seed=81)
+    e5 = signals.e5_stream(seed=82)
+    first = [Channel(case, 1, STREAM_L1, l1, 0, 501, 4, 3, 1100.0, secondary=6),
+             Channel(case, 5, STREAM_E5, e5, 1, 502, 6, 3, -900.0, chip_rate=10.23e6)]
+    again = []
+    for channel, chunk in zip(first, (40, 80)):
+        stream = l1 if channel.stream_id == STREAM_L1 else e5
+        follow = copy.copy(channel)
+        follow.start_chunk = chunk
+        follow.nco, follow.state = start_state(channel.signal, stream, chunk, channel.cfg)
+        follow.state["lfsr"] = [0, 0, 0, 0]
+        follow.chunks = 16
+        if ends_on_wrap(follow.state, follow.cfg, chunk, follow.chunks):
+            raise SystemExit("restart: channel %d ends a chunk on an epoch wrap" % channel.ch)
+        again.append(follow)
+    case.add_stream(STREAM_L1, l1, [first[0].signal], 60)
+    case.add_stream(STREAM_E5, e5, [first[1].signal], 110)
+    for channel in first:
+        channel.chunks = 30 if channel.stream_id == STREAM_L1 else 70
+        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
+            raise SystemExit("restart: channel %d ends a chunk on an epoch wrap" % channel.ch)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    script.add("stall", "28", "28", "3c", "c8")
+    case.load_codes()
+    for channel in first:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, first)
+    await_records(case)
+
+    script.note("reprogram the codes of the unused lobe while chunks run")
+    for channel in first:
+        changed = copy.deepcopy(channel.cfg)
+        changed.sec_base = [changed.sec_base[0], 0, 100, 200]
+        changed.sec_len = [changed.sec_len[0], 0, 7, 9]
+        changed.pilot_slot1 = 9
+        case.commit(channel.ch, changed, channel.loop_cfg)
+        channel.cfg = changed
+
+    script.note("stop and restart at once, dumps still queued")
+    for channel, follow in zip(first, again):
+        follow.cfg = channel.cfg
+        case.stop(channel.ch)
+        case.start(follow.ch, follow.start_chunk, follow.nco, follow.state["carr_rate"],
+                   follow.state["code_rate"])
+        case.track(follow.ch, follow.cfg, follow.loop_cfg, follow.start_chunk, follow.state,
+                   follow.chunks, 3)
+    await_records(case)
+    script.add("stall", "0", "0", "0", "0")
+    stop_all(case, again)
+    closing_checks(case)
+    return case
+
+
+def case_two_lane():
+    """Two lanes and both bands, six open-loop channels of mixed code types."""
+    case = Case("two_lane", lanes=2)
+    l1 = signals.l1_stream(seed=41)
+    e5 = signals.e5_stream(seed=42)
+    start_chunk = 4
+    channels = [
+        Channel(case, 0, STREAM_L1, l1, 0, 101, start_chunk, 6, 1500.0, secondary=10),
+        Channel(case, 1, STREAM_L1, l1, 1, 102, start_chunk, 6, -2200.0, code_len=1023,
+                sym_per_chip=2),
+        Channel(case, 2, STREAM_L1, l1, 2, 103, start_chunk, 4, 700.0, source=1, int_len=2,
+                secondary=5, sec_base=300),
+        Channel(case, 4, STREAM_E5, e5, 3, 104, start_chunk + 1, 6, 900.0, source=1,
+                code_len=1023, secondary=20),
+        Channel(case, 5, STREAM_E5, e5, 4, 105, start_chunk + 1, 6, -3100.0, chip_rate=10.23e6),
+        Channel(case, 6, STREAM_E5, e5, 5, 106, start_chunk + 1, 5, 2500.0, sym_per_chip=2,
+                secondary=4, sec_base=2044),
+    ]
+    build_streams(case, {STREAM_L1: l1, STREAM_E5: e5}, channels)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    for channel in channels:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+    for channel in channels:
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+                   channel.chunks, channel.dumps)
+    await_records(case)
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
+def six_channels(case, l1, e5, start_chunk, dumps):
+    return [
+        Channel(case, 0, STREAM_L1, l1, 0, 101, start_chunk, dumps, 1530.0, secondary=10,
+                chip_rate=10.25e6),
+        Channel(case, 1, STREAM_L1, l1, 1, 102, start_chunk, dumps, -2200.0, code_len=1023,
+                sym_per_chip=2, chip_rate=10.17e6),
+        Channel(case, 2, STREAM_L1, l1, 2, 103, start_chunk, dumps // 2, 700.0, source=1,
+                int_len=2, secondary=5, sec_base=300, chip_rate=10.13e6),
+        Channel(case, 4, STREAM_E5, e5, 3, 104, start_chunk + 1, dumps, 900.0, source=1,
+                code_len=1023, secondary=20, chip_rate=10.27e6),
+        Channel(case, 5, STREAM_E5, e5, 4, 105, start_chunk + 1, dumps, -3100.0,
+                chip_rate=10.21e6),
+        Channel(case, 6, STREAM_E5, e5, 5, 106, start_chunk + 1, dumps, 2500.0, sym_per_chip=2,
+                secondary=4, sec_base=2044, chip_rate=10.19e6),
+    ]
+
+
+def case_dma_error():
+    """A slave error on one burst among several outstanding: the ring stops, the failed and
+    later bursts are counted dropped, and a re-arm resumes at the failed burst."""
+    case = Case("dma_error", lanes=2)
+    l1 = signals.l1_stream(seed=91)
+    e5 = signals.e5_stream(seed=92)
+    channels = six_channels(case, l1, e5, 4, 16)
+    build_streams(case, {STREAM_L1: l1, STREAM_E5: e5}, channels)
+    failed = 9
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    script.add("stall", "1e", "1e", "0", "1800")
+    script.add("axi_err", "%x" % failed, "2")
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, channels)
+    script.add("ring_stopped", "%x" % failed, "2", "%x" % 0x80000)
+    script.add("irq", "1")
+    script.add("allow_drops", "1")
+    script.add("exact_drops", "1")
+
+    script.note("re-arm with the records of the stop still dropped")
+    script.wait(0x2000)
+    script.wr(reg_ring(0, RING_CTRL), 3)
+    script.rd(reg_ring(0, RING_STATUS), 0, 0x7)
+    script.rd(reg_ring(0, RING_CTRL), 1)
+    script.wr(REG_IRQ_STATUS, 1 << 5)
+    script.rd(REG_IRQ_RAW, 0, 1 << 5)
+    await_records(case)
+    script.add("stall", "0", "0", "0", "0")
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
+def case_ring_full():
+    """A 4 KB ring that software leaves unread: records wait, the record FIFO fills and later
+    records are dropped whole and counted, then reading lets writing resume."""
+    case = Case("ring_full", lanes=2)
+    l1 = signals.l1_stream(seed=93)
+    e5 = signals.e5_stream(seed=94)
+    channels = six_channels(case, l1, e5, 4, 36)
+    build_streams(case, {STREAM_L1: l1, STREAM_E5: e5}, channels)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup(ring_size_log2=12)
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, channels)
+
+    script.note("ring left unread")
+    script.wait(0x70000)
+    script.rd(reg_ring(0, RING_WR), 31 * 128)
+    script.rd(reg_ring(0, RING_RECORDS), 31)
+    script.rd(REG_IRQ_RAW, 1 << 4, 1 << 4)
+    script.rd(reg_ring(0, RING_STATUS), 0, 0x1)
+    script.add("allow_drops", "1")
+    script.add("exact_drops", "1")
+    script.add("drain")
+    await_records(case, 0x200000)
+    script.add("first_gap", "%x" % 60)
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
+def reset_case(name, domain):
+    """A reset of one clock domain while two L1 channels dump, then the same channels run
+    again on the new stream numbering."""
+    case = Case(name)
+    l1 = signals.l1_stream(seed=95 if domain == "core" else 97)
+    first = [Channel(case, 0, STREAM_L1, l1, 0, 601, 4, 3, 1250.0, chip_rate=10.25e6),
+             Channel(case, 2, STREAM_L1, l1, 1, 602, 4, 3, -1750.0, chip_rate=10.17e6,
+                     secondary=8)]
+    restart_chunk = 6
+    again = []
+    for channel in first:
+        follow = copy.copy(channel)
+        follow.start_chunk = restart_chunk
+        follow.nco, follow.state = start_state(channel.signal, l1, restart_chunk, channel.cfg)
+        follow.state["lfsr"] = [0, 0, 0, 0]
+        follow.dumps = 4
+        follow.chunks = chunks_for(4, channel.cfg, follow.state["code_rate"], 4)
+        if ends_on_wrap(follow.state, follow.cfg, restart_chunk, follow.chunks):
+            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap" % (name, channel.ch))
+        again.append(follow)
+    for channel in first:
+        channel.chunks = 40
+        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
+            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap" % (name, channel.ch))
+    case.add_stream(STREAM_L1, l1, [channel.signal for channel in first],
+                    max(channel.last_chunk() for channel in first + again) + 3)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    if domain == "fe":
+        script.wr(REG_E5_MODE, 1)
+        script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    case.load_codes()
+    for channel in first:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, first)
+    await_records(case)
+
+    if domain == "core":
+        script.note("core reset with samples and records flowing")
+        script.add("reset_core", "8", "%x" % len(case.records))
+        script.add("samples", "l1", "0")
+        for address in (REG_CTRL, REG_E5_MODE, REG_CMD_STATUS, REG_LATE, REG_OVERRUN,
+                        REG_REFUSED, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_RAW):
+            script.rd(address, 0)
+        for stream_id in (STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U):
+            script.rd(reg_if_rate(stream_id), 0)
+            script.rd(reg_if_rate(stream_id) + 4, 0)
+        for offset, value in ((RING_BASE_LO, 0), (RING_BASE_HI, 0), (RING_SIZE, 12),
+                              (RING_WR, 0), (RING_RD, 0), (RING_CTRL, 0), (RING_STATUS, 0),
+                              (RING_DROPS, 0), (RING_RECORDS, 0)):
+            script.rd(reg_ring(0, offset), value)
+        for channel in first:
+            script.rd(reg_chan(channel.ch, CHAN_STATUS), 0)
+        script.poll(REG_FE_STATUS, 1, 3, 0x4000)
+        case.gen = {}
+        script.add("align", "%x" % (restart_chunk * CHUNK))
+        case.setup()
+        case.load_codes()
+        for channel in again:
+            case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    else:
+        script.note("front-end reset with samples and records flowing")
+        script.add("reset_fe", "8")
+        script.poll(REG_IRQ_RAW, IRQ_STREAM_RESTART, IRQ_STREAM_RESTART, 0x4000)
+        for channel in first:
+            case.gen[channel.ch] = (case.gen[channel.ch] + 1) & 3
+            script.poll(reg_chan(channel.ch, CHAN_STATUS), case.gen[channel.ch] << 5,
+                        ST_ACTIVE | ST_BUSY | ST_START | 0x60, 0x4000)
+        script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+        script.rd(REG_E5_MODE, 1)
+        script.add("rd_min", "%x" % REG_L1_DROPS, "1")
+        script.wr(REG_IRQ_STATUS, IRQ_STREAM_RESTART)
+        script.add("align", "%x" % (restart_chunk * CHUNK))
+        script.rd(REG_IRQ_RAW, 0, IRQ_STREAM_RESTART)
+        script.rd(0xC4, 1 << 31, 1 << 31)
+
+    script.note("the same channels on the new numbering")
+    for channel in again:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"])
+    script.add("samples", "l1", "1")
+    for channel in again:
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                   channel.state, channel.chunks, channel.dumps)
+    await_records(case)
+    stop_all(case, again)
+    closing_checks(case)
+    return case
+
+
+def case_core_reset():
+    return reset_case("core_reset", "core")
+
+
+def case_fe_reset():
+    return reset_case("fe_reset", "fe")
+
+
 CASES = {
+    "core_reset": case_core_reset,
+    "fe_reset": case_fe_reset,
+    "ring_full": case_ring_full,
+    "dma_error": case_dma_error,
     "smoke": case_smoke,
+    "two_lane": case_two_lane,
+    "split": case_split,
+    "late_boundary": case_late_boundary,
+    "start_window": case_start_window,
+    "restart": case_restart,
 }
 
 
