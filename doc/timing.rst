@@ -1,0 +1,268 @@
+Synthesis and timing
+====================
+
+The block is synthesized at the ASAP7 slow corner with RVT cells. Arrays over
+4,096 bits are fakeram macros, which synthesis keeps as black boxes timed by
+their own Liberty models. The core clock runs at 409.2 MHz (2,444 ps) and the
+front-end clock at 81.84 MHz (12,219 ps). A pipeline stage holds at most one
+32-bit add or one 16 x 16 multiply, and a path that misses the clock is fixed
+in the RTL, never by relaxing the clock.
+
+Constraints
+-----------
+
+``syn/rb_top.sdc`` constrains the whole block. Its times are in picoseconds,
+the unit of the cell libraries. The two clocks are asynchronous clock groups,
+because all paths between them run through the asynchronous FIFOs, the
+handshake crossings or a bit synchronizer. Port delays are fractions of the
+period of the clock that launches or captures the port.
+
+================================================  ==========  ================  ================
+Ports                                             Clock       Maximum delay     Minimum delay
+================================================  ==========  ================  ================
+AXI4-Lite and AXI4 inputs                         core_clk    733 ps (30%)      122 ps (5%)
+AXI4-Lite and AXI4 outputs, ``irq``               core_clk    733 ps (30%)      -49 ps (-2%)
+``l1_*``, ``e5_*`` sample inputs                  fe_clk      3,666 ps (30%)    611 ps (5%)
+``agc_l1_gain``, ``agc_e5a_gain``,                fe_clk      3,666 ps (30%)    -244 ps (-2%)
+``agc_e5b_gain``, ``pps_out``
+``core_rst_n``                                    core_clk    733 ps            122 ps
+``fe_rst_n``, ``time_mark``                       fe_clk      3,666 ps          611 ps
+================================================  ==========  ================  ================
+
+The reset pins and ``time_mark`` change with no relation to either clock.
+Each reset passes through its reset synchronizer, and the time mark is taken
+through a bit synchronizer once the measurement unit reads it (no logic reads
+it yet). Their delays therefore describe the driver only, and all paths from
+these three ports are false paths. These are the only exceptions besides the
+clock groups.
+
+Measurement
+-----------
+
+``make synth`` synthesizes the full build (``rb_top`` with 8 lanes, 48 L1/E1
+and 32 L5/E5 channels) against ``syn/rb_top.sdc`` and fails when the clock is
+missed. The layout build (``rb_top_layout`` from ``rtl/rb_layout.f``, 2 lanes
+and 4 + 4 channels) was synthesized against the same constraints. Each unit
+was also synthesized alone with the same script (``tools/synth.sh``) from the
+package, interface, wrapper and unit file lists, with default parameters (the
+full-build sizes). The clock was placed on the unit's ``clk`` port and all
+other ports got 733 ps of input or output delay.
+``rb_intake`` had both clocks, as asynchronous groups, with 30% delays on the
+ports of each domain.
+
+The slack is the synthesis estimate of the laid-out design, which counts
+wires, the clock tree and port buffers. Synthesis trades spare time
+for area, so a unit that meets its clock shows only a few picoseconds of
+slack. The shortest period shows the real margin. It comes from a second run
+of the same script with ``SYNTH_TRADEOFF=0.2``, which frees the period.
+
+Results
+-------
+
+==============  ========  =========  ===================================  ===========  ===============
+Unit            Cells     Registers  Macros                               Slack (ps)   Shortest period
+==============  ========  =========  ===================================  ===========  ===============
+rb_intake       10,761    3,267      none                                 +618         815 ps
+rb_ring         20,678    5,071      4 x 256x256                          +21          1,051 ps
+rb_sched        80,992    15,918     3 x 256x256, 3 x 128x64              +1           1,038 ps
+rb_code         146,255   24,863     19 x 256x256, 1 x 64x256             +11          1,351 ps
+rb_lane         62,573    15,553     none                                 +28          1,893 ps
+rb_comb         48,755    14,332     2 x 128x64                           +11          1,791 ps
+rb_loop         6,123     1,509      2 x 128x64                           +26          1,277 ps
+rb_host         15,283    3,552      2 x 256x256, 4 x 128x64              +8           895 ps
+rb_top (full)   752,982   182,323    28 x 256x256, 11 x 128x64,           -139         not run
+                                     1 x 64x256
+rb_top_layout   246,538   67,760     20 x 256x256, 6 x 64x256,            +14          not run
+                                     8 x 128x64
+==============  ========  =========  ===================================  ===========  ===============
+
+Every unit meets 2,444 ps alone, and so does the layout build. The full build
+misses it by 139 ps, and the late paths that the estimate reports all lie
+inside the lanes. A full build with ``rb_lane`` kept as a black box meets the
+clock.
+
+Worst paths
+-----------
+
+The three worst paths of each unit alone follow, then those of the full
+build. Where the same path runs to neighbouring bits it is listed once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 30 30 30
+
+   * - Unit
+     - Slack (ps)
+     - Start
+     - End
+     - Logic
+   * - rb_intake
+     - +618
+     - ``core_rst_n``
+     - ``e5_group.valid``
+     - reset gating of the port valid
+   * - rb_intake
+     - +639
+     - ``core_rst_n``
+     - ``l1_group.valid``
+     - reset gating of the port valid
+   * - rb_intake
+     - +821
+     - ``u_e5_fifo.read_bin_q``
+     - ``e5_group.group``
+     - FIFO read pointer to the output data
+   * - rb_ring
+     - +21
+     - ``u_writer.write_stream_q``
+     - ``u_writer.words_q``
+     - stream select of the 37-bit write counters and their increment
+   * - rb_ring
+     - +77
+     - ``e5_group.group``
+     - ``u_writer.write_word_q``
+     - input port into the word assembly
+   * - rb_ring
+     - +303
+     - ``rst_n``
+     - ``lane_rd[5].req_ready``
+     - reset gating of the port ready
+   * - rb_sched
+     - +1
+     - ``ring_status.e5_mode``
+     - ``chunk_ready_q``
+     - input port, stream select and the chunk-available compare
+   * - rb_sched
+     - +14
+     - ``u_ctl.check_chunk_q``
+     - ``u_ctl.check_limit_q``
+     - start-window limit add
+   * - rb_sched
+     - +14
+     - ``rst_n``
+     - ``nco_update.ready``
+     - reset gating of the port ready
+   * - rb_code
+     - +11
+     - ``g_port[6].u_port.u_data_lfsr.to_wrap_q``
+     - ``g_port[6].u_port.u_data_lfsr.to_short_q``
+     - eight-chip restart chain, then the short-cycle distance add
+   * - rb_code
+     - +15
+     - ``g_port[1].u_port.u_pilot_ram.part_read_q``
+     - ``g_port[1].u_port.u_pilot_ram.extract_bits_q``
+     - part select, window offset add and the code window shifter
+   * - rb_code
+     - +77
+     - ``rst_n``
+     - ``chip[6].req_ready``
+     - reset gating of the port ready
+   * - rb_lane
+     - +28
+     - ``result_slot``
+     - ``writeback.wb``
+     - job slot select, then the saturating integration-sum add
+   * - rb_lane
+     - +28
+     - ``u_setup.step``
+     - ``u_setup.product``
+     - operand select into the set-up multiply
+   * - rb_lane
+     - +30
+     - ``result_slot``
+     - ``dump.dump``
+     - job slot select into the dump fields
+   * - rb_comb
+     - +11
+     - ``beat_q``
+     - ``record.data``
+     - record beat select to the output port
+   * - rb_comb
+     - +17
+     - ``u_calc.ctx_q``
+     - ``u_calc.code_op_q``
+     - early-minus-late difference
+   * - rb_comb
+     - +42
+     - ``u_calc.u_pli_div.remainder_q``
+     - ``u_calc.u_pli_div.remainder_q``
+     - one divider step
+   * - rb_loop
+     - +26
+     - ``mul_b_q``
+     - ``product_q``
+     - shared multiplier
+   * - rb_loop
+     - +34
+     - ``step_q``
+     - ``vel_low_q``
+     - step select and the velocity add
+   * - rb_loop
+     - +34
+     - ``vel_over_q``
+     - ``rate_new_q``
+     - rate saturation and add
+   * - rb_host
+     - +9
+     - ``rst_n``
+     - ``records[0].ready``
+     - reset gating of the port ready
+   * - rb_host
+     - +73
+     - ``u_dma.g_ring[0].g_used.u_ring.length_head_q``
+     - ``u_dma.g_ring[0].g_used.u_ring.read_ptr_q``
+     - record length into the FIFO read pointer
+   * - rb_host
+     - +74
+     - ``rst_n``
+     - ``s_axil_rvalid``
+     - reset gating of the port valid
+   * - rb_top (full)
+     - -139
+     - ``g_lane[6].u_lane.result_slot``
+     - ``g_lane[6].u_lane.writeback.wb``
+     - job slot select, then the saturating integration-sum add
+   * - rb_top (full)
+     - -125
+     - ``g_lane[6].u_lane.result_slot``
+     - ``g_lane[6].u_lane.dump.dump``
+     - job slot select into the dump fields
+   * - rb_top (full)
+     - +52
+     - ``u_core_rst.u_assert_sync.stage_q``
+     - ``s_axil_rvalid``
+     - reset gating of the port valid
+
+The late lane paths start at the register that selects one of the two job
+slots. In the full build the saturating add behind that select is built as a
+ripple of full adders, and the select and the add no longer fit one cycle.
+
+Memories
+--------
+
+The full build holds 40 macros. The scheduler keeps the channel contexts in
+three 256x256 macros and the loop-owned word (NCO rates, subcarrier-delay
+offset and loop mode) in a 128 x 192 RAM of its own, which is three 128x64
+macros.
+
+=================================================  ===================  ======
+Instance                                           Macro                Count
+=================================================  ===================  ======
+``u_ring.g_macro[0..3].u_ram``                     fakeram7_256x256     4
+``u_sched.u_ctx.g_ctx_ram[0..2].u_ram``            fakeram7_256x256     3
+``u_sched.u_ctx.u_loop_ram``                       fakeram7_128x64      3
+``u_code.g_bank[0..15].u_bank``                    fakeram7_256x256     16
+``u_code.u_secondary``                             fakeram7_256x256     3
+``u_code.u_slots``                                 fakeram7_64x256      1
+``u_comb.u_calc.u_state``                          fakeram7_128x64      2
+``u_loop.u_state``                                 fakeram7_128x64      2
+``u_host.u_regs.u_shadow``                         fakeram7_256x256     2
+``u_host.u_dma.g_ring[0].g_used.u_ring.g_bank``    fakeram7_128x64      4
+=================================================  ===================  ======
+
+Remaining failures
+------------------
+
+The full build misses the core clock by 139 ps on the lane slot-select paths
+above, so ``make synth`` fails. All other units meet the clock alone and in
+the full build. Hold was not timed, because synthesis does not time it, and
+no layout was run for these figures.
