@@ -65,4 +65,41 @@ Weaknesses
 Missed targets
 --------------
 
-None listed.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Best figure and reason
+   * - core clock of the full build at the slow corner, 2,444 ps
+     - missed by 139 ps in synthesis (``make synth``): the lane's
+       job-slot select feeds the saturating integration-sum add and the
+       dump fields in one stage. Every unit alone and the layout build meet
+       the clock
+   * - at full load no chunk lost or late over 10 ms, ring slack above 25%,
+       boundary to applied update within 20 us
+     - not measured: the full-load run is not built
+   * - AltBOC code jitter within 15% of theory; settling on the main peak
+       in 98 of 100 trials
+     - not measured: the split-lobe combination and subcarrier loop are not
+       built
+
+Checks not yet run
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reason
+   * - coverage, formal proofs
+     - they join once every unit runs at the top level
+   * - layout (``make pnr``), equivalence of the netlists, gate-level
+       simulation
+     - not set up yet
+   * - closed single-lobe loops at the top level against model loop states
+     - the loop model exists in the reference model, but no top-level test
+       compares loop states yet; the combiner and loop are checked against
+       their own reference in the ``combloop_*`` unit tests
+   * - shadow write during a pending commit from the host port
+     - checked in ``host_shadow`` at unit level only, because the pending
+       window is too short to hit reliably from the top
