@@ -290,3 +290,37 @@ then stopped and started again.
      - the expected eight 128-bit beats of each dump record, beat 0 first
    * - ``updates.hex``
      - the expected packed ``nco_update_t`` per event
+
+Test plan for later units
+-------------------------
+
+The cases below bind units that are not built yet. Each becomes a directed
+test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Case
+     - Check
+   * - acquisition
+     - a pilot with a secondary code whose epoch starts half a code period
+       into the snapshot, folded over two periods under every sign
+       hypothesis
+     - the correct hypothesis gives the full peak at the true lag, and
+       folding never extends the folded period periodically
+   * - split-lobe combination and loop
+     - an AltBOC channel started half a chip off, and one started a sixth
+       of a chip off, in code-only mode
+     - C/N0, FLL and lock indicators come from the per-lobe sums and show
+       the signal, and the channel pulls in
+   * - conditioning chain
+     - sideband mode with a DC offset of +2 on E5L and -2 on E5U, and E5L
+       12 dB stronger than E5U
+     - each path's DC is removed, and ``agc_e5a_gain`` and
+       ``agc_e5b_gain`` settle on their own path's level
+   * - bit and secondary-code synchronization
+     - a GPS L1 C/A channel on one-epoch integrations whose bit edge is
+       found at epoch 7 of 20
+     - the loop sends the epoch delta, the lane applies it at the next
+       chunk, and 20-epoch integrations then start on bit edges
