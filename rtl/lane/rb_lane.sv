@@ -459,16 +459,30 @@ module rb_lane
   end
 
   // writeback and dump
-  writeback_t finish_wb;
-  dump_t      finish_dump;
-  logic       finish_boundary;
+  writeback_t   finish_wb;
+  dump_t        finish_dump;
+  logic         finish_boundary;
+  job_t         finish_job;
+  lane_setup_t  finish_setup;
+  lfsr_states_t finish_lfsr;
+
+  // the finished job's words are copied when its last pass ends, so the slot
+  // select stays off the saturating sum path; the slot is held until its
+  // writeback is taken, so the copy cannot go stale
+  always_ff @(posedge clk) begin
+    if (out_accept && out_pass.job_last) begin
+      finish_job   <= slot_job[out_pass.slot];
+      finish_setup <= slot_setup[out_pass.slot];
+      finish_lfsr  <= slot_lfsr[out_pass.slot];
+    end
+  end
 
   rb_lane_finish u_finish (
-      .job     (slot_job[result_slot]),
-      .setup   (slot_setup[result_slot]),
+      .job     (finish_job),
+      .setup   (finish_setup),
       .lobe0   (result[0]),
       .lobe1   (result[1]),
-      .lfsr    (slot_lfsr[result_slot]),
+      .lfsr    (finish_lfsr),
       .wb      (finish_wb),
       .dump    (finish_dump),
       .boundary(finish_boundary)

@@ -13,9 +13,10 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 
-from dv.model import signals  # noqa: E402
+from dv.model import signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, CodeStore, random_code, team_lfsr_slot  # noqa: E402
-from dv.model.lane import CHUNK, MASK32, DynState, Job, LaneCfg, NcoCtl, run_job, signed  # noqa: E402
+from dv.model.lane import (CHUNK, MASK32, DynState, Job, LaneCfg, NcoCtl, NcoState,  # noqa: E402
+                           run_job, signed)
 from dv.model.packing import Package  # noqa: E402
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                lane_cfg_value, pass_stream)
@@ -1012,6 +1013,91 @@ def case_fe_reset():
     return reset_case("fe_reset", "fe")
 
 
+def gain_field(value):
+    """Gain field (shift, mantissa) closest to `value`."""
+    for shift in range(32):
+        mantissa = round(value * 2.0 ** (shift - 12))
+        if 1024 <= mantissa < 2048:
+            return (shift << 11) | mantissa
+    raise ValueError(value)
+
+
+def case_closed_loop(seed=1):
+    """One L1 BPSK channel with its carrier and code loops closed, started a few hertz and a
+    fraction of a chip off the signal, with records from the model's own combiner and loop."""
+    case = Case("closed_loop")
+    stream = signals.l1_stream(seed=700 + seed)
+    rate = stream.rate
+    ch, slot, code_len, chip_rate, doppler = 2, 0, 511, 5.11e6, 1200.0 + 100.0 * seed
+    start_chunk, dumps, chunks = 3, 20, 100
+    bits = random_code(code_len, 710 + seed)
+    case.codes.load_ram(0, bits)
+    case.codes.set_slot(slot, CodeSlot(source=0, ram_base=0, length=code_len))
+    cfg = LaneCfg(int_len=1, code_len=code_len, el_off=512, vel_off=1024, pilot_slot0=slot)
+
+    # loop gains for the 100 us epoch of this code
+    period = code_len / chip_rate
+    unit = 2.0 ** 32 / rate
+    omega = 60.0 / 0.7845
+    loop_cfg = default_loop_cfg(
+        loop_closed=1, pll_type=0, dump_ms_log2=0, cn0_threshold=35,
+        pll_k1=gain_field(2.4 * omega * unit), pll_k2=gain_field(1.1 * omega ** 2 * period * unit),
+        pll_k3=gain_field(omega ** 3 * period ** 2 * unit),
+        fll_k1=gain_field(0.5 * unit / period), fll_k2=gain_field(0.05 * unit / period),
+        dll_k1=gain_field(0.8),
+        code_rate_nominal=round(chip_rate / rate * 2 ** 32),
+        carrier_to_code=round(chip_rate / signals.F_L1 * 2 ** 32),
+        pli_threshold=int(0.6 * 32768))
+
+    # nudge the delay until no chunk of the closed-loop run ends on an epoch wrap
+    for attempt in range(64):
+        signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
+                                     doppler=doppler, code_phase=code_len * 3 + 211.25
+                                     + 0.37 * attempt, cn0_dbhz=55.0)
+        nco, state = start_state(signal, stream, start_chunk, cfg)
+        phase = ((nco["code_idx"] << 32) | nco["code_frac"]) + (1 << 32) // 6
+        nco["code_idx"], nco["code_frac"] = phase >> 32, phase & MASK32
+        carr_rate = signals.rate_word(doppler + 15.0, rate)
+        code_rate = state["code_rate"] + (state["code_rate"] >> 16)
+        block = tlm.Block(case.codes, if_rates=dict(case.if_rates))
+        block.if_rates[STREAM_L1] = signals.rate_word(stream.offset_frequency(), rate, 48)
+        channel = block.start(ch, 0, cfg, loop_cfg, start_chunk, NcoState(**nco), carr_rate,
+                              code_rate)
+        codes_i, codes_q = signals.generate(stream, [signal], 0, chunks * CHUNK)
+        block.write(STREAM_L1, codes_i, codes_q)
+        if not any(result.end_wrap for _, result in channel.jobs):
+            break
+    else:
+        raise SystemExit("closed_loop: no delay avoids an epoch wrap at a chunk end")
+    if len(channel.records) < dumps + 2:
+        raise SystemExit("closed_loop: %d dumps, %d wanted" % (len(channel.records), dumps + 2))
+    rates = {(update["ctl"]["carr_rate"], update["ctl"]["code_rate"])
+             for update in channel.updates[:dumps]}
+    if len(rates) < dumps // 2:
+        raise SystemExit("closed_loop: the loop changed the rates only %d times" % len(rates))
+
+    case.streams[STREAM_L1] = (codes_i, codes_q)
+    case.if_rates[STREAM_L1] = block.if_rates[STREAM_L1]
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(ch, cfg, loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    case.start(ch, start_chunk, nco, carr_rate, code_rate)
+    for index, beats in enumerate(channel.records):
+        word = 0
+        for position, beat in enumerate(beats):
+            word |= beat << (128 * position)
+        case.records.append((word, 0 if index < dumps else 1))
+    script.add("dumps", "%x" % dumps, "%x" % 0x400000)
+    script.wr(reg_chan(ch, CHAN_STOP), 0)
+    script.poll(reg_chan(ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
     "core_reset": case_core_reset,
     "fe_reset": case_fe_reset,
@@ -1023,6 +1109,7 @@ CASES = {
     "late_boundary": case_late_boundary,
     "start_window": case_start_window,
     "restart": case_restart,
+    "closed_loop": case_closed_loop,
 }
 
 
@@ -1030,10 +1117,18 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True, choices=sorted(CASES))
     parser.add_argument("--out", default=None)
+    parser.add_argument("--seed", type=int, default=None, help="stimulus seed of closed_loop")
     args = parser.parse_args(argv)
     out = args.out or str(ROOT / "dv" / "tests" / "cases" / "top" / args.case)
-    case = CASES[args.case]()
-    case.write(out, "dv/tests/top/gen_top.py --case %s" % args.case)
+    command = "dv/tests/top/gen_top.py --case %s" % args.case
+    if args.seed is not None:
+        if args.case != "closed_loop":
+            parser.error("--seed applies to closed_loop only")
+        case = CASES[args.case](args.seed)
+        command += " --seed %d" % args.seed
+    else:
+        case = CASES[args.case]()
+    case.write(out, command)
     mandatory = sum(1 for _, flags in case.records if not flags & 1)
     print("%s: %d expected dump records, %d mandatory" % (args.case, len(case.records), mandatory))
     return 0
