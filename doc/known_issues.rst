@@ -71,10 +71,10 @@ Missed targets
    * - Target
      - Best figure and reason
    * - core clock of the full build at the slow corner, 2,444 ps
-     - missed by 139 ps in synthesis (``make synth``): the lane's
-       job-slot select feeds the saturating integration-sum add and the
-       dump fields in one stage. Every unit alone and the layout build meet
-       the clock
+     - missed by 291 ps in synthesis (``make synth``) on the combiner's
+       early-minus-late difference, and by 95 ps on the reset-gated
+       ``m_axi_awvalid``. An earlier miss of 139 ps on the lane's job-slot
+       select is fixed. Every unit alone and the layout build meet the clock
    * - at full load no chunk lost or late over 10 ms, ring slack above 25%,
        boundary to applied update within 20 us
      - not measured: the full-load run is not built

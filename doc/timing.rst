@@ -70,7 +70,7 @@ rb_lane         62,573    15,553     none                                 +28   
 rb_comb         48,755    14,332     2 x 128x64                           +11          1,791 ps
 rb_loop         6,123     1,509      2 x 128x64                           +26          1,277 ps
 rb_host         15,283    3,552      2 x 256x256, 4 x 128x64              +8           895 ps
-rb_top (full)   752,982   182,323    28 x 256x256, 11 x 128x64,           -139         not run
+rb_top (full)   773,307   194,539    28 x 256x256, 11 x 128x64,           -291         not run
                                      1 x 64x256
 rb_top_layout   246,538   67,760     20 x 256x256, 6 x 64x256,            +14          not run
                                      8 x 128x64
@@ -217,24 +217,28 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``s_axil_rvalid``
      - reset gating of the port valid
    * - rb_top (full)
-     - -139
-     - ``g_lane[6].u_lane.result_slot``
-     - ``g_lane[6].u_lane.writeback.wb``
-     - job slot select, then the saturating integration-sum add
+     - -291
+     - ``u_comb.u_calc.ctx_q``
+     - ``u_comb.u_calc.code_op_q``
+     - early-minus-late difference, built as a ripple of full adders
    * - rb_top (full)
-     - -125
-     - ``g_lane[6].u_lane.result_slot``
-     - ``g_lane[6].u_lane.dump.dump``
-     - job slot select into the dump fields
-   * - rb_top (full)
-     - +52
+     - -95
      - ``u_core_rst.u_assert_sync.stage_q``
-     - ``s_axil_rvalid``
+     - ``m_axi_awvalid``
      - reset gating of the port valid
+   * - rb_top (full)
+     - +27
+     - ``u_core_rst.u_assert_sync.stage_q``
+     - ``s_axil_arready``
+     - reset gating of the port ready
 
-The late lane paths start at the register that selects one of the two job
-slots. In the full build the saturating add behind that select is built as a
-ripple of full adders, and the select and the add no longer fit one cycle.
+The full-build figures are those of the last ``make synth`` run. An earlier
+run missed the clock by 139 ps on the lane's job-slot select in front of the
+saturating integration-sum add. The lane now copies the finished job's words
+out of their slot when its last pass ends, and no lane path is among the late
+ones since. In the full build synthesis then built the combiner's 33-bit
+early-minus-late difference as a ripple of full adders, which rb_comb alone
+does not do.
 
 Memories
 --------
@@ -262,7 +266,8 @@ Instance                                           Macro                Count
 Remaining failures
 ------------------
 
-The full build misses the core clock by 139 ps on the lane slot-select paths
-above, so ``make synth`` fails. All other units meet the clock alone and in
-the full build. Hold was not timed, because synthesis does not time it, and
-no layout was run for these figures.
+The full build misses the core clock by 291 ps on the combiner's
+early-minus-late difference and by 95 ps on the reset-gated ``m_axi_awvalid``,
+so ``make synth`` fails. All units meet the clock alone, and so does the
+layout build. Hold was not timed, because synthesis does not time it, and no
+layout was run for these figures.

@@ -67,7 +67,9 @@ holds.
 Outputs
 ~~~~~~~
 
-The output former adds the chunk sums of both lobes to the context sums in
+When a job's last pass ends, its job, set-up and LFSR words are copied out
+of their slot, so the slot select does not sit in front of the adds. The
+output former then adds the chunk sums of both lobes to the context sums in
 one cycle (24 saturating 33-bit adds) and forms the writeback and the dump,
 which are registered until their handshakes complete.
 
