@@ -96,10 +96,6 @@ Checks not yet run
    * - layout (``make pnr``), equivalence of the netlists, gate-level
        simulation
      - not set up yet
-   * - closed single-lobe loops at the top level against model loop states
-     - the loop model exists in the reference model, but no top-level test
-       compares loop states yet; the combiner and loop are checked against
-       their own reference in the ``combloop_*`` unit tests
    * - shadow write during a pending commit from the host port
      - checked in ``host_shadow`` at unit level only, because the pending
        window is too short to hit reliably from the top
