@@ -29,15 +29,7 @@ Features not yet built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``lane_lfsr_writeback``
-     - the reference model keeps the incoming LFSR states of a RAM code and
-       of a data code with ``data_en`` at 0, where the specification writes
-       zero; the lane follows the specification
+None listed.
 
 Weaknesses
 ----------
@@ -53,10 +45,6 @@ Weaknesses
        undefined value. No such index is reachable through the host, which
        refuses channels past the last, but the netlist and the RTL may
        differ there, which an equivalence check will report
-   * - mutant M029 survives (waived)
-     - no test holds records in the dump FIFO when an error response stops
-       the ring, so the rule that such records are dropped and counted
-       without being written is not checked
    * - loop saturation
      - the combiner and loop unit tests never drive an integrator into
        saturation or clamp the carrier rate, so those branches are not

@@ -99,17 +99,40 @@ Lane model
 lane section: the pre and post sums per lobe, tap and component, the
 epoch wrap, the boundary, the dump and the written-back dynamic state. A
 chunk of one or two passes takes about 1 ms. A wrap that falls between the
-chunk's last sample and the next chunk's first is counted in the chunk, as
-the lane section specifies.
-
-The lane section leaves two points open, and the model takes them as
-follows. An alignment clears the saturation and overrun flags together with
-the partial sums. The ``sync_applied`` mark is kept until the next dump in
-a model field ``sync_pending`` of the NCO state, which the shared package
-does not yet have, so it is not packed.
+chunk's last sample and the next chunk's first is counted in the chunk, and
+its boundary is reported as sample 0 of the next chunk. The ``sync_applied``
+mark waits in ``sync_pending`` of the NCO state until the next dump. LFSR
+states are written back for the codes of the job's passes, as zero for a RAM
+code and for a data code with ``data_en`` at 0. A single-lobe channel keeps
+the states of codes 2 and 3.
 
 A second rendering of the arithmetic, sample by sample in plain integers, is
-compared with the vector model on random jobs by the model's tests.
+compared with the vector model on random jobs by the model's tests. Because
+both renderings were written from one reading of the specification, further
+tests check single rules against values worked out by hand:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked
+   * - end-of-chunk wrap
+     - every sample is ``pre`` with the old secondary index, the epoch and
+       indices advance, and a boundary there is dumped as sample 0 of the
+       next chunk with the written-back code phase
+   * - alignment
+     - negative and positive two's complement deltas, sums and flags
+       discarded, the toggle copied, the new epoch counted before the
+       chunk's own wrap, and ``sync_applied`` on the next dump only
+   * - stream offset phase
+     - the same phase for any channel state at one chunk, ``if_rate_hi``
+       for lobe 1 alone, and a step of at most 1,024 units between chunks
+   * - LFSR writeback
+     - RAM codes and unused data codes as zero, codes 2 and 3 kept for a
+       single-lobe channel
+   * - integration flags
+     - overwritten words before, across and after a boundary, and the
+       saturation flag of each lobe
 
 Combiner, loop and block
 ------------------------
@@ -128,6 +151,12 @@ dumps, discriminator sets, records and updates in order, and an update
 applies from the channel's next chunk. The order of jobs between channels
 is free in the block and is not modelled. A ring word read after it was
 overwritten reads as zero with its overrun flag set.
+
+The top-level generator feeds ``tlm.Block`` one chunk at a time with the
+samples of each channel's passes, from the same streams that the testbench
+plays, and takes the expected dump records from the block's combiner. Runs
+whose chunks end on an epoch wrap are accepted, and the ``end_wrap`` case
+places two channels' first boundaries there.
 
 A closed-loop test runs an L1 channel at 48 dB-Hz through the block for
 250 ms, from a 3 Hz carrier error and an eighth of a chip of code error. It

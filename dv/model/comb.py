@@ -190,3 +190,11 @@ def record_beats(dump, out, seq):
         for pair in range(3):
             beats.append(taps[2 * pair] | (taps[2 * pair + 1] << 64))
     return beats
+
+
+def record_word(beats):
+    """A record's beats as one integer, beat 0 in the low bits."""
+    word = 0
+    for position, beat in enumerate(beats):
+        word |= beat << (128 * position)
+    return word

@@ -335,11 +335,14 @@ def run_job(job, samples, codes, word_overrun=None):
     dyn.nco.sec_idx = sec_idx_new
     dyn.nco.sync_toggle = job.ctl.sync_toggle & 1
 
+    # codes 2 and 3 of a single-lobe channel keep their states
     capture = (dyn.nco.code_idx - 2) % cfg.code_len
-    for j in codes_in_use(cfg):
-        slot = (cfg.pilot_slot0, cfg.data_slot0, cfg.pilot_slot1, cfg.data_slot1)[j]
-        if codes.slots[slot].source == 1:
-            dyn.lfsr[j] = codes.lfsr_state_at(slot, capture)
+    used = codes_in_use(cfg)
+    for lobe in job.passes():
+        for j in pass_codes(lobe):
+            slot = (cfg.pilot_slot0, cfg.data_slot0, cfg.pilot_slot1, cfg.data_slot1)[j]
+            lfsr = j in used and codes.slots[slot].source == 1
+            dyn.lfsr[j] = codes.lfsr_state_at(slot, capture) if lfsr else 0
 
     # a wrap between the chunk's last sample and the next chunk's first is counted in this
     # chunk, and its boundary is reported as sample 0 of the next chunk

@@ -61,6 +61,19 @@ def default_loop_cfg(**overrides):
     return cfg
 
 
+def dump_of(job, result, loop_cfg):
+    """Dump fields of a job whose chunk closed an integration."""
+    sums = [[[int(result.dump_sums[lobe, tap, 0]), int(result.dump_sums[lobe, tap, 1])]
+             for tap in range(6)] for lobe in range(2)]
+    return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
+            "split": job.cfg.split, "saturated": list(result.dump_saturated),
+            "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
+            "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,
+            "code_frac": result.boundary_frac,
+            "ctl": {**job.ctl.__dict__, "sec_delta": list(job.ctl.sec_delta)},
+            "cfg": loop_cfg, "sums": sums}
+
+
 @dataclass
 class Channel:
     ch: int
@@ -98,9 +111,11 @@ class Block:
         self.keep_jobs = True
         self.events = []
 
-    def start(self, ch, band, cfg, loop_cfg, chunk, nco, carr_rate, code_rate, lfsr=None):
+    def start(self, ch, band, cfg, loop_cfg, chunk, nco, carr_rate, code_rate, lfsr=None,
+              gen=None):
         channel = self.channels.get(ch)
-        gen = (channel.gen + 1) & 3 if channel else 1
+        if gen is None:
+            gen = (channel.gen + 1) & 3 if channel else 1
         channel = Channel(ch=ch, band=band, cfg=cfg, loop_cfg=loop_cfg, gen=gen, chunk=chunk)
         update = self.loop.start(ch, gen, carr_rate, code_rate)
         self.events.append(("init", {"ch": ch, "gen": gen, "carr_rate": carr_rate & 0xFFFFFFFF,
@@ -146,12 +161,16 @@ class Block:
                     self.step(channel)
                     progress = True
 
-    def step(self, channel):
+    def step(self, channel, samples=None):
+        """Run the channel's next chunk, from its rings or from `samples[lobe]` given whole."""
         job = self.job_for(channel)
-        samples = [None, None]
-        flags = [None, None]
-        for lobe in job.passes():
-            samples[lobe], flags[lobe] = self.rings[pass_stream(job, lobe)].chunk_samples(job.chunk)
+        flags = None
+        if samples is None:
+            samples = [None, None]
+            flags = [None, None]
+            for lobe in job.passes():
+                samples[lobe], flags[lobe] = \
+                    self.rings[pass_stream(job, lobe)].chunk_samples(job.chunk)
         result = run_job(job, samples, self.codes, flags)
         if self.keep_jobs:
             channel.jobs.append((job, result))
@@ -159,15 +178,7 @@ class Block:
         channel.chunk += 1
         if not result.boundary:
             return result
-        dump = {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
-                "split": job.cfg.split, "saturated": list(result.dump_saturated),
-                "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
-                "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,
-                "code_frac": result.boundary_frac,
-                "ctl": {**job.ctl.__dict__, "sec_delta": list(job.ctl.sec_delta)},
-                "cfg": channel.loop_cfg,
-                "sums": [[[int(result.dump_sums[lobe, tap, 0]), int(result.dump_sums[lobe, tap, 1])]
-                          for tap in range(6)] for lobe in range(2)]}
+        dump = dump_of(job, result, channel.loop_cfg)
         self.events.append(("dump", dump))
         disc, beats = self.combiner.process(dump)
         update = self.loop.update(disc)
