@@ -45,10 +45,6 @@ Weaknesses
        undefined value. No such index is reachable through the host, which
        refuses channels past the last, but the netlist and the RTL may
        differ there, which an equivalence check will report
-   * - loop saturation
-     - the combiner and loop unit tests never drive an integrator into
-       saturation or clamp the carrier rate, so those branches are not
-       exercised
 
 Missed targets
 --------------

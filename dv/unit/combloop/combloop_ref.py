@@ -2,6 +2,8 @@
 """Stimulus and expected records and updates for tb_combloop, one folder per case."""
 
 import argparse
+import collections
+import copy
 import math
 import os
 import random
@@ -15,6 +17,12 @@ MODE_PLL = 3
 ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
 
 TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP = range(6)
+
+SUM_MIN = -(1 << 31)
+SUM_MAX = (1 << 31) - 1
+
+# limits and clamps reached by the generated dumps, checked per case
+hits = collections.Counter()
 
 
 def wrap(value, bits):
@@ -52,10 +60,12 @@ def block_shift(values):
     return max(0, top - 14)
 
 
-def divide(numerator, denominator):
+def divide(numerator, denominator, label="div"):
     if denominator == 0:
         return 0
     magnitude = min((abs(numerator) << 15) // denominator, 32767)
+    if magnitude == 32767 and abs(numerator) >= denominator:
+        hits[label + "_full_scale"] += 1
     return -magnitude if numerator < 0 else magnitude
 
 
@@ -125,19 +135,34 @@ def comb_dump(state, dump):
         group = [early[0], early[1], late[0], late[1]]
     shift = block_shift(group) if cfg["dll_norm"] else 9 + k
     c0, c1, c2, c3 = [sat16(value >> shift) for value in group]
+    if cfg["dll_type"] and not SUM_MIN <= group[0] <= SUM_MAX:
+        hits["dot_difference_33_bits"] += 1
+    if any(sat16(value >> shift) != value >> shift for value in group):
+        hits["code_operand_sat16"] += 1
     if cfg["dll_type"]:
         numerator, denominator = c0 * c2 + c1 * c3, c2 * c2 + c3 * c3
     else:
         numerator = c0 * c0 + c1 * c1 - c2 * c2 - c3 * c3
         denominator = c0 * c0 + c1 * c1 + c2 * c2 + c3 * c3
-    out["code"] = divide(numerator, denominator) if cfg["dll_norm"] else sat16(numerator >> 15)
+        if denominator == 1 << 32:
+            hits["nemlp_denominator_2_32"] += 1
+    if cfg["dll_norm"]:
+        out["code"] = divide(numerator, denominator, "code_div")
+    else:
+        out["code"] = sat16(numerator >> 15)
+        if out["code"] != numerator >> 15:
+            hits["code_disc_sat16"] += 1
 
     # prompt angle, envelope and lock quotient
     prompt_shift = block_shift(prompt)
     p0, p1 = [value >> prompt_shift for value in prompt]
     theta, magnitude = cordic(p0, p1)
     envelope = min(65535, (magnitude << prompt_shift) >> (9 + k))
-    lock_raw = divide(p0 * p0 - p1 * p1, p0 * p0 + p1 * p1)
+    lock_raw = divide(p0 * p0 - p1 * p1, p0 * p0 + p1 * p1, "lock_div")
+    if prompt_shift == 16 and p0 == -32768:
+        hits["cordic_full_scale_left"] += 1
+    if envelope == 65535:
+        hits["envelope_clamp"] += 1
 
     restart = first or state.count == 0
     four_quad = cfg["pll_type"]
@@ -155,9 +180,13 @@ def comb_dump(state, dump):
     difference = envelope * 256 - mean
     mean = mean + (difference >> 4)
     deviation = sat16(difference >> 4)
+    if deviation != difference >> 4:
+        hits["deviation_sat16"] += 1
     variance = variance + ((deviation * deviation - variance) >> 4)
     ratio = 2 * log_approx(mean) - log_approx(variance) - 256 * (9 + k)
     cn0 = clamp(((ratio * 49321) >> 14) + 7680, 0, 65535)
+    if cn0 == 0:
+        hits["cn0_zero"] += 1
 
     # lock indicators
     lock = lock + ((lock_raw - lock) >> 4)
@@ -186,6 +215,7 @@ class LoopChannel:
         self.gen = 0
         self.acc = 0
         self.vel = 0
+        self.carrier_sum = 0
 
 
 def loop_init(state, gen, carr, code):
@@ -204,13 +234,24 @@ def loop_update(state, dump, disc):
         return ctl
     e_p, e_f, e_c = disc["pll"], disc["fll"], disc["code"]
     limit = 1 << 47
-    acc = clamp(state.acc + gain_term(cfg["pll_k3"], e_p) + gain_term(cfg["fll_k2"], e_f),
-                -limit, limit - 1)
-    vel = clamp(state.vel + acc + gain_term(cfg["pll_k2"], e_p) + gain_term(cfg["fll_k1"], e_f),
-                -limit, limit - 1)
-    carr = clamp((vel + gain_term(cfg["pll_k1"], e_p)) >> 16, -(1 << 31), (1 << 31) - 1)
+    acc_sum = state.acc + gain_term(cfg["pll_k3"], e_p) + gain_term(cfg["fll_k2"], e_f)
+    acc = clamp(acc_sum, -limit, limit - 1)
+    vel_sum = state.vel + acc + gain_term(cfg["pll_k2"], e_p) + gain_term(cfg["fll_k1"], e_f)
+    vel = clamp(vel_sum, -limit, limit - 1)
+    state.carrier_sum = vel + gain_term(cfg["pll_k1"], e_p)
+    carr_sum = state.carrier_sum >> 16
+    carr = clamp(carr_sum, -(1 << 31), (1 << 31) - 1)
     aid = (carr * cfg["carrier_to_code"]) >> 32
-    code = clamp(cfg["code_rate_nominal"] + aid + gain_term(cfg["dll_k1"], e_c), 0, 1 << 30)
+    code_sum = cfg["code_rate_nominal"] + aid + gain_term(cfg["dll_k1"], e_c)
+    code = clamp(code_sum, 0, 1 << 30)
+    for name, exact, value, held in (("a", acc_sum, acc, state.acc), ("w", vel_sum, vel, state.vel),
+                                     ("carr", carr_sum, carr, None), ("code", code_sum, code, None)):
+        if exact != value:
+            hits["%s_%s" % (name, "high" if exact > value else "low")] += 1
+            if held == value:
+                hits["%s_held_%s" % (name, "high" if exact > value else "low")] += 1
+    if abs(vel_sum) >= 1 << 48:
+        hits["w_sum_past_49_bits"] += 1
     state.acc, state.vel = acc, vel
     ctl.update(mode=MODE_PLL, carr_rate=carr, code_rate=code)
     return ctl
@@ -337,6 +378,95 @@ class Signal:
         return [lobe, other]
 
 
+class Steer:
+    """Sums that hold the discriminators at one end of their range, per script step.
+
+    A step is (kind, direction, code_sign, dumps). "phase" holds the prompt near
+    the largest angle the carrier discriminator reports, "spin" turns it by
+    nearly the largest step the frequency discriminator reports.
+    """
+
+    def __init__(self, rng, four_quad, script):
+        self.rng = rng
+        self.half = 32768 if four_quad else 16384
+        self.script = [list(step) for step in script]
+        self.angle = rng.uniform(-1000, 1000)
+        self.amplitude = 2.0 ** rng.uniform(26, 30.5)
+
+    def remaining(self):
+        return sum(step[3] for step in self.script)
+
+    def sums(self):
+        rng = self.rng
+        kind, direction, code_sign, _ = self.script[0]
+        self.script[0][3] -= 1
+        if self.script[0][3] == 0:
+            self.script.pop(0)
+        margin = rng.uniform(30, 60)
+        if kind == "phase":
+            self.angle = direction * (self.half - margin)
+        else:
+            self.angle += direction * (self.half - 8 * margin)
+        turn = 2 * math.pi * self.angle / 65536
+        prompt = tuple(int(clamp(round(self.amplitude * part), SUM_MIN, SUM_MAX))
+                       for part in (math.cos(turn), math.sin(turn)))
+        half = (prompt[0] >> 1, prompt[1] >> 1)
+        if code_sign > 0:
+            early, late = prompt, (0, 0)
+        elif code_sign < 0:
+            early, late = (0, 0), prompt
+        else:
+            early, late = half, half
+        lobe = [half, early, prompt, late, half, prompt]
+        other = [(rng.getrandbits(16) - 32768, rng.getrandbits(16) - 32768) for _ in range(6)]
+        return [lobe, other]
+
+
+class FullScale:
+    """Lobe sums taken from the ends of the 32-bit range, prompt pairs in turn."""
+
+    VALUES = [SUM_MIN, SUM_MAX, 0, -1, 1]
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.prompts = [(i_sum, q_sum) for i_sum in self.VALUES for q_sum in self.VALUES]
+        rng.shuffle(self.prompts)
+        self.index = 0
+
+    def sums(self):
+        rng = self.rng
+        prompt = self.prompts[self.index % len(self.prompts)]
+        self.index += 1
+        extreme = [SUM_MIN, SUM_MAX, SUM_MAX, SUM_MIN, 0]
+        pick = rng.random()
+        if pick < 0.2:
+            early, late = (SUM_MAX, SUM_MAX), (SUM_MIN, SUM_MIN)
+        elif pick < 0.4:
+            early, late = (SUM_MIN, SUM_MIN), (SUM_MAX, SUM_MAX)
+        elif pick < 0.5:
+            early, late = prompt, (0, 0)
+        else:
+            early = (rng.choice(extreme), rng.choice(extreme))
+            late = (rng.choice(extreme), rng.choice(extreme))
+        lobes = []
+        for _ in range(2):
+            taps = [(rng.choice(extreme), rng.choice(extreme)) for _ in range(6)]
+            lobes.append(taps)
+        lobes[0][TAP_E], lobes[0][TAP_P], lobes[0][TAP_L] = early, prompt, late
+        return lobes
+
+
+FULL_GAIN = 0x07FF
+
+
+class Fixed:
+    def __init__(self, sums):
+        self.value = sums
+
+    def sums(self):
+        return self.value
+
+
 class Case:
     def __init__(self, seed, lanes):
         self.rng = random.Random(seed)
@@ -348,21 +478,25 @@ class Case:
         self.dumps = []
         self.chunk = {}
 
-    def init(self, ch, gen):
+    def init(self, ch, gen, carr=None, code=None):
         rng = self.rng
-        carr = wrap(rng.getrandbits(32), 32) >> rng.randint(0, 12)
-        code = rng.getrandbits(30)
+        if carr is None:
+            carr = wrap(rng.getrandbits(32), 32) >> rng.randint(0, 12)
+        if code is None:
+            code = rng.getrandbits(30)
         ctl = loop_init(self.loop.setdefault(ch, LoopChannel()), gen, carr, code)
         self.comb.setdefault(ch, CombChannel()).cleared = True
         word, _ = update_word(ch, gen, ctl)
         self.events.append((0, 0, len(self.inits)))
         self.inits.append((pack([(ch, 7), (gen, 2), (carr, 32), (code, 32)]), word))
 
-    def dump(self, ch, gen, cfg, signal, lane, split=0):
+    def dump(self, ch, gen, cfg, signal, lane, split=0, saturated=None):
         rng = self.rng
         self.chunk[ch] = self.chunk.get(ch, rng.getrandbits(20)) + rng.randint(1, 40)
+        if saturated is None:
+            saturated = rng.choice([0, 0, 0, 1, 2, 3])
         dump = dict(ch=ch, gen=gen, chunk=self.chunk[ch], offset=rng.getrandbits(10),
-                    split=split, saturated=rng.choice([0, 0, 0, 1, 2, 3]),
+                    split=split, saturated=saturated,
                     overrun=int(rng.random() < 0.1), sync_applied=int(rng.random() < 0.1),
                     sec_idx=rng.getrandbits(44), code_idx=rng.getrandbits(14),
                     code_frac=rng.getrandbits(32), ctl=random_ctl(rng), cfg=cfg,
@@ -374,6 +508,49 @@ class Case:
         self.events.append((1, lane, len(self.dumps)))
         self.dumps.append((word, record_beats(dump, disc), update_word(ch, gen, ctl)[0]))
         return bits
+
+    def probe(self, ch, gen, cfg, lane, fraction):
+        """A dump whose carrier sum has the given low 16 bits before the shift to the rate.
+
+        With the fraction at 0 (or 0xFFFF) an integrator that is one unit low (or high)
+        moves the carrier rate by one, which the truncated rate would otherwise hide.
+        Only pll_k1 of this dump is changed, because it alone does not reach the state.
+        """
+        rng = self.rng
+        saved = hits.copy()
+        for _ in range(2000):
+            angle = rng.choice([1, -1]) * rng.uniform(300, 30000)
+            turn = 2 * math.pi * angle / 65536
+            amplitude = 2.0 ** rng.uniform(26, 30)
+            prompt = (int(round(amplitude * math.cos(turn))), int(round(amplitude * math.sin(turn))))
+            lobe = [prompt] * 6
+            sums = [lobe, [(0, 0)] * 6]
+            trial_cfg = dict(cfg, pll_k1=13 << 11)
+            dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums)
+            disc = comb_dump(copy.deepcopy(self.comb[ch]), dump)
+            state = copy.deepcopy(self.loop[ch])
+            loop_update(state, dump, disc)
+            base, error = state.carrier_sum, disc["pll"]
+            # every angle is even, so the term is halved to reach odd fractions
+            half = error // 2
+            if half == 0:
+                continue
+            target = (fraction - base) & 0xFFFF
+            zeros = (half & -half).bit_length() - 1
+            if zeros > 15 or target & ((1 << zeros) - 1):
+                continue
+            modulus = 1 << (16 - zeros)
+            odd = (half >> zeros) % modulus
+            lowest = ((target >> zeros) * pow(odd, -1, modulus)) % modulus
+            for mantissa in range(lowest or modulus, 2048, modulus):
+                total = base + gain_term((13 << 11) | mantissa, error)
+                if total & 0xFFFF == fraction and -(1 << 47) <= total < 1 << 47:
+                    hits.clear()
+                    hits.update(saved)
+                    hits["probe"] += 1
+                    probe_cfg = dict(cfg, pll_k1=(13 << 11) | mantissa)
+                    return self.dump(ch, gen, probe_cfg, Fixed(sums), lane)
+        raise SystemExit("no probe found for channel %d" % ch)
 
     def barrier(self):
         self.events.append((2, 0, 0))
@@ -408,6 +585,7 @@ def build(name, seed, lanes):
     rng = case.rng
     gens = {}
     mode = 0
+    required = []
 
     if name in ("basic", "restart"):
         channels = list(range(0, 80, 7)) + [127]
@@ -476,8 +654,81 @@ def build(name, seed, lanes):
             for round_index in range(4):
                 for index, ch in enumerate(rng.sample(channels, len(channels))):
                     case.dump(ch, gens[ch], cfgs[ch], signals[ch], index % lanes)
+    elif name == "saturate":
+        # per channel: four-quadrant, gains, start rate, script, then an optional restart
+        plans = [
+            (5, 1, dict(pll_k1=FULL_GAIN, pll_k2=FULL_GAIN, pll_k3=FULL_GAIN, fll_k1=0, fll_k2=0,
+                        dll_k1=FULL_GAIN),
+             0, [("phase", 1, 1, 560), ("phase", -1, -1, 1100), ("phase", 1, 1, 600)], None),
+            (17, 1, dict(pll_k1=0, pll_k2=0, pll_k3=0, fll_k1=FULL_GAIN, fll_k2=FULL_GAIN,
+                         dll_k1=0, carrier_to_code=MASK32, code_rate_nominal=1 << 29),
+             0, [("spin", 1, 1, 580), ("spin", -1, -1, 1150)], None),
+            (42, 0, dict(pll_k1=FULL_GAIN, pll_k2=FULL_GAIN, pll_k3=FULL_GAIN, fll_k1=FULL_GAIN,
+                         fll_k2=FULL_GAIN, dll_k1=(1 << 11) | 2047),
+             0, [("phase", -1, -1, 1100)], ((1 << 31) - 1, [("phase", 1, 1, 100)])),
+            (79, 1, dict(pll_k1=FULL_GAIN, pll_k2=(6 << 11) | 1000, pll_k3=(14 << 11) | 500,
+                         fll_k1=0, fll_k2=0, dll_k1=(4 << 11) | 1500),
+             -(1 << 31), [("phase", -1, -1, 40), ("phase", 1, 1, 80)], None),
+            (64, 1, dict(pll_k1=(2 << 11) | 1800, pll_k2=(1 << 11) | 2047, pll_k3=(3 << 11) | 1900,
+                         fll_k1=(2 << 11) | 1024, fll_k2=(4 << 11) | 2000,
+                         dll_k1=(3 << 11) | 700),
+             rng.getrandbits(20), [("phase", 1, 1, 300), ("spin", -1, -1, 300),
+                                   ("phase", 1, -1, 200)], None),
+            (100, 0, dict(pll_k1=0, pll_k2=0, pll_k3=0, fll_k1=FULL_GAIN, fll_k2=FULL_GAIN,
+                          dll_k1=FULL_GAIN, carrier_to_code=MASK32),
+             0, [("spin", 1, 1, 1150)], None),
+        ]
+        steers, cfgs, restarts = {}, {}, {}
+        # carrier sums on a step of the rate, so a clamp one unit off shows
+        probed = (5, 42, 79, 64)
+        clamped = set()
+        for ch, four_quad, gains, carr, script, restart in plans:
+            cfgs[ch] = dict(random_cfg(rng, closed=1), pll_type=four_quad, **gains)
+            steers[ch] = Steer(rng, four_quad, script)
+            restarts[ch] = restart
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch], carr=carr, code=1 << 29)
+        while any(steer.remaining() for steer in steers.values()):
+            for ch in rng.sample(sorted(steers), len(steers)):
+                if not steers[ch].remaining() and restarts[ch]:
+                    carr, script = restarts[ch]
+                    restarts[ch] = None
+                    gens[ch] = (gens[ch] + 1) & 3
+                    case.init(ch, gens[ch], carr=carr, code=1 << 29)
+                    steers[ch] = Steer(rng, cfgs[ch]["pll_type"], script)
+                if steers[ch].remaining():
+                    case.dump(ch, gens[ch], cfgs[ch], steers[ch], rng.randrange(lanes))
+                    state = case.loop[ch]
+                    if abs(state.acc) >= (1 << 47) - (1 << 20):
+                        clamped.add(ch)
+                    inside = -(1 << 47) < state.vel < (1 << 47) - 1
+                    if ch in probed and (steers[ch].remaining() % 10 == 0 or
+                                         ch in clamped and inside):
+                        case.probe(ch, gens[ch], cfgs[ch], rng.randrange(lanes),
+                                   rng.choice([0, 0xFFFF]))
+        required = ["%s_%s" % (name, side) for name in ("a", "w", "carr", "code")
+                    for side in ("high", "low")]
+        required += ["%s_held_%s" % (name, side) for name in ("a", "w") for side in ("high", "low")]
+        required += ["w_sum_past_49_bits", "probe"]
+    elif name == "full_scale":
+        channels = list(range(3, 128, 8))
+        for index, ch in enumerate(channels):
+            cfg = random_cfg(rng, closed=1)
+            cfg.update(dll_type=index & 1, dll_norm=(index >> 1) & 1, pll_type=(index >> 2) & 1,
+                       dump_ms_log2=15 if index & 8 else rng.choice([0, 1]))
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+            signal = FullScale(rng)
+            for _ in range(50):
+                case.dump(ch, gens[ch], cfg, signal, rng.randrange(lanes), saturated=3)
+        required = ["code_div_full_scale", "lock_div_full_scale", "dot_difference_33_bits",
+                    "code_operand_sat16", "nemlp_denominator_2_32", "code_disc_sat16",
+                    "cordic_full_scale_left", "envelope_clamp", "deviation_sat16", "cn0_zero"]
     else:
         raise SystemExit("unknown case " + name)
+    missing = [label for label in required if hits[label] == 0]
+    if missing:
+        raise SystemExit("case %s never reaches %s" % (name, ", ".join(missing)))
     return case, mode
 
 
@@ -490,6 +741,7 @@ def main():
     args = parser.parse_args()
     case, mode = build(args.case, args.seed, args.lanes)
     case.write(args.out, mode)
+    print(" ".join("%s=%d" % item for item in sorted(hits.items())))
 
 
 if __name__ == "__main__":
