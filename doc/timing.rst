@@ -64,22 +64,22 @@ Unit            Cells     Registers  Macros                               Slack 
 ==============  ========  =========  ===================================  ===========  ===============
 rb_intake       10,761    3,267      none                                 +618         815 ps
 rb_ring         20,678    5,071      4 x 256x256                          +21          1,051 ps
-rb_sched        80,992    15,918     3 x 256x256, 3 x 128x64              +1           1,038 ps
+rb_sched        80,660    15,918     3 x 256x256, 3 x 128x64              +18          1,075 ps
 rb_code         146,255   24,863     19 x 256x256, 1 x 64x256             +11          1,351 ps
-rb_lane         62,573    15,553     none                                 +28          1,893 ps
-rb_comb         48,755    14,332     2 x 128x64                           +11          1,791 ps
+rb_lane         64,054    17,333     none                                 +3           1,932 ps
+rb_comb         48,361    14,396     2 x 128x64                           +3           1,780 ps
 rb_loop         6,123     1,509      2 x 128x64                           +26          1,277 ps
-rb_host         15,283    3,552      2 x 256x256, 4 x 128x64              +8           895 ps
-rb_top (full)   773,307   194,539    28 x 256x256, 11 x 128x64,           -291         not run
+rb_host         15,276    3,552      2 x 256x256, 4 x 128x64              +34          966 ps
+rb_top (full)   766,920   195,659    28 x 256x256, 11 x 128x64,           +34          not run
                                      1 x 64x256
 rb_top_layout   246,538   67,760     20 x 256x256, 6 x 64x256,            +14          not run
                                      8 x 128x64
 ==============  ========  =========  ===================================  ===========  ===============
 
-Every unit meets 2,444 ps alone, and so does the layout build. The full build
-misses it by 139 ps, and the late paths that the estimate reports all lie
-inside the lanes. A full build with ``rb_lane`` kept as a black box meets the
-clock.
+Every unit meets 2,444 ps alone, and so do the full build and the layout
+build. The rows of ``rb_sched``, ``rb_lane``, ``rb_comb``, ``rb_host`` and
+the full build come from runs after the changes described under worst paths.
+The other rows, and the layout build, were measured before them.
 
 Worst paths
 -----------
@@ -127,20 +127,20 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``lane_rd[5].req_ready``
      - reset gating of the port ready
    * - rb_sched
-     - +1
-     - ``ring_status.e5_mode``
-     - ``chunk_ready_q``
-     - input port, stream select and the chunk-available compare
-   * - rb_sched
-     - +14
+     - +18
      - ``u_ctl.check_chunk_q``
      - ``u_ctl.check_limit_q``
      - start-window limit add
    * - rb_sched
-     - +14
-     - ``rst_n``
-     - ``nco_update.ready``
-     - reset gating of the port ready
+     - +23
+     - ``ring_status.e5_mode``
+     - ``refused_start_count``
+     - input port through the start check into the counter
+   * - rb_sched
+     - +24
+     - ``ring_status.e5_mode``
+     - ``chunk_ready_q``
+     - input port, stream select and the chunk-available compare
    * - rb_code
      - +11
      - ``g_port[6].u_port.u_data_lfsr.to_wrap_q``
@@ -157,35 +157,30 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``chip[6].req_ready``
      - reset gating of the port ready
    * - rb_lane
-     - +28
-     - ``result_slot``
-     - ``writeback.wb``
-     - job slot select, then the saturating integration-sum add
+     - +3
+     - ``setup_slot``
+     - ``u_setup.base_hi``
+     - slot select into the set-up phase add
    * - rb_lane
-     - +28
+     - +12
      - ``u_setup.step``
-     - ``u_setup.product``
-     - operand select into the set-up multiply
-   * - rb_lane
-     - +30
-     - ``result_slot``
-     - ``dump.dump``
-     - job slot select into the dump fields
+     - ``u_setup.result``
+     - step decode into the set-up results
    * - rb_comb
-     - +11
-     - ``beat_q``
-     - ``record.data``
-     - record beat select to the output port
-   * - rb_comb
-     - +17
-     - ``u_calc.ctx_q``
-     - ``u_calc.code_op_q``
-     - early-minus-late difference
-   * - rb_comb
-     - +42
+     - +3
      - ``u_calc.u_pli_div.remainder_q``
      - ``u_calc.u_pli_div.remainder_q``
      - one divider step
+   * - rb_comb
+     - +3
+     - ``u_calc.u_pli_div.remainder_q``
+     - ``u_calc.u_pli_div.remainder_q``
+     - the same step, other bits
+   * - rb_comb
+     - +3
+     - ``u_calc.u_pli_div.remainder_q``
+     - ``u_calc.u_pli_div.remainder_q``
+     - the same step, other bits
    * - rb_loop
      - +26
      - ``mul_b_q``
@@ -202,43 +197,58 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``rate_new_q``
      - rate saturation and add
    * - rb_host
-     - +9
+     - +34
      - ``rst_n``
-     - ``records[0].ready``
+     - ``s_axil_wready``
      - reset gating of the port ready
    * - rb_host
-     - +73
+     - +39
+     - ``rst_n``
+     - ``s_axil_awready``
+     - reset gating of the port ready
+   * - rb_host
+     - +41
      - ``u_dma.g_ring[0].g_used.u_ring.length_head_q``
      - ``u_dma.g_ring[0].g_used.u_ring.read_ptr_q``
      - record length into the FIFO read pointer
-   * - rb_host
-     - +74
-     - ``rst_n``
-     - ``s_axil_rvalid``
-     - reset gating of the port valid
    * - rb_top (full)
-     - -291
-     - ``u_comb.u_calc.ctx_q``
-     - ``u_comb.u_calc.code_op_q``
-     - early-minus-late difference, built as a ripple of full adders
+     - +34
+     - ``g_lane[3].u_lane.setup_slot``
+     - ``g_lane[3].u_lane.u_setup.product``
+     - slot select into the set-up multiply
    * - rb_top (full)
-     - -95
-     - ``u_core_rst.u_assert_sync.stage_q``
-     - ``m_axi_awvalid``
-     - reset gating of the port valid
+     - +38
+     - ``g_lane[6].u_lane.setup_slot``
+     - ``g_lane[6].u_lane.u_setup.product``
+     - the same path in another lane
    * - rb_top (full)
-     - +27
+     - +137
      - ``u_core_rst.u_assert_sync.stage_q``
      - ``s_axil_arready``
      - reset gating of the port ready
 
-The full-build figures are those of the last ``make synth`` run. An earlier
-run missed the clock by 139 ps on the lane's job-slot select in front of the
-saturating integration-sum add. The lane now copies the finished job's words
-out of their slot when its last pass ends, and no lane path is among the late
-ones since. In the full build synthesis then built the combiner's 33-bit
-early-minus-late difference as a ripple of full adders, which rb_comb alone
-does not do.
+The full-build figures are those of the last ``make synth`` run. In the full
+build, synthesis builds an add as a ripple of full adders where its own
+timing sees room, and the estimate of the layout then finds the path late.
+This hit every add whose operand came through a select in the same stage.
+Such adds were changed in the RTL, each run of ``make synth`` showing the
+next one:
+
+==========================================================  ===========  ==============================================
+Path                                                        Slack (ps)   Change
+==========================================================  ===========  ==============================================
+``u_comb.u_calc.ctx_q`` to ``code_op_q``                    -291         E - L difference formed for every dump, and
+                                                                         the operand select moved to the next stage
+``u_core_rst.u_assert_sync.stage_q`` to ``m_axi_awvalid``   -95          AXI valid outputs driven from reset
+                                                                         registers, with no gating by ``rst_n``
+``dp_bank`` to ``u_dp.phi_group`` and ``u_dp.code_lo``      -101, -172   pass steps held in registers from group 0
+``finish_setup`` to ``writeback.wb``                        -70          sums of an aligned job cleared at the copy
+``setup_slot`` to ``u_setup.rate_hi``                       -50          rate sums split over two set-up steps
+==========================================================  ===========  ==============================================
+
+The AXI4 and AXI4-Lite valid outputs are therefore low from the first cycle
+after the first clock edge at which the synchronized core reset is low, one
+cycle later than before. The ready outputs are still gated by it.
 
 Memories
 --------
@@ -263,11 +273,11 @@ Instance                                           Macro                Count
 ``u_host.u_dma.g_ring[0].g_used.u_ring.g_bank``    fakeram7_128x64      4
 =================================================  ===================  ======
 
-Remaining failures
-------------------
+Remaining margins
+-----------------
 
-The full build misses the core clock by 291 ps on the combiner's
-early-minus-late difference and by 95 ps on the reset-gated ``m_axi_awvalid``,
-so ``make synth`` fails. All units meet the clock alone, and so does the
-layout build. Hold was not timed, because synthesis does not time it, and no
-layout was run for these figures.
+The full build meets the core clock by 34 ps, so ``make synth`` passes. The
+latest paths are the set-up multiply behind the slot select in every lane
+(+34 ps), and the same kind of add or multiply is the next candidate should
+the margin shrink. Hold was not timed, because synthesis does not time it,
+and no layout was run for these figures.

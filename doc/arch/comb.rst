@@ -21,9 +21,10 @@ Pipeline
    * - 0
      - sums registered
    * - 1
-     - code operand group (E - L differences for the dot product)
+     - E - L differences, formed for every dump
    * - 2
-     - one's complement OR and leading-one search, block shifts
+     - code operand group (the differences for the dot product), one's
+       complement OR and leading-one search, block shifts
    * - 3
      - scaled 16-bit operands
    * - 4
@@ -44,7 +45,9 @@ Pipeline
 
 Every stage holds at most one carry-propagate add of up to 35 bits or one
 16 x 16 (at most 20 x 16) multiply. The divider iterations compare 36-bit
-values alone in their stage.
+values alone in their stage. The E - L subtract has no select in front of
+it, because synthesis of the full build turned a select by the discriminator
+type into the carry-in of a ripple-carry subtract.
 
 Storage
 ~~~~~~~

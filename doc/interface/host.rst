@@ -410,7 +410,11 @@ A core reset returns every register of this section to its reset value,
 empties the record FIFOs and forgets every burst in flight. The counters
 restart at zero, so records held at the reset are not counted. The AXI
 interconnect is reset with the core, so no response of a burst
-issued before the reset is expected afterwards.
+issued before the reset is expected afterwards. The ready outputs of both
+AXI ports are low in every cycle in which the synchronized core reset is
+low. The valid outputs come from reset registers, so they are low from the
+cycle after the first core clock edge at which that reset is low until the
+reset ends.
 
 Ports
 ~~~~~

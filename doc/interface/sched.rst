@@ -26,10 +26,10 @@ Ports
 Port                     Dir    Meaning
 =======================  =====  ==============================================
 clk, rst_n               in     core clock and synchronous reset
-job[LANES]               sched  rb_job_if to each lane
-writeback[LANES]         sched  rb_writeback_if from each lane
-update                   sched  rb_nco_update_if from the loop
-init                     sched  rb_init_if to the loop
+lane_job[LANES]          sched  rb_job_if to each lane
+lane_wb[LANES]           sched  rb_writeback_if from each lane
+nco_update               sched  rb_nco_update_if from the loop
+loop_init                sched  rb_init_if to the loop
 ctl                      sched  rb_ctl_if from the host
 chan_status              sched  rb_chan_status_if from the host
 ring_status              user   rb_ring_status_if from the ring unit
@@ -324,7 +324,8 @@ Status
 ~~~~~~
 
 A ``chan_status`` request is answered in the next cycle with the flags of
-the channel as they stood in the request cycle.
+the channel as they stood in the request cycle. A request for a channel at or
+above L1_CHANNELS + E5_CHANNELS is answered with every field zero.
 
 ``e5_active`` is high while any E5 channel is active, start-pending or busy,
 so the host can refuse an E5 mode change while a channel could still read

@@ -41,12 +41,19 @@ module rb_host_chk
 );
 
   // ports closed in reset
+  // the ready outputs are gated with rst_n itself, and the valid outputs come from reset registers,
+  // so they fall one cycle after the first reset edge
   a_slave_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |->
-      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  a_slave_resp_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
 
   a_master_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_bready);
+
+  a_master_valid_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
   // slave responses held until taken
   a_b_held :

@@ -152,27 +152,27 @@ module rb_comb_calc
     late_q   <= in_late;
   end
 
-  // stage 1: operand groups
-  logic signed [33:0] code_op_q  [4];
+  // stage 1: early-minus-late differences
+  // the differences are formed whatever the discriminator type and selected a stage later, because
+  // a select folded into the subtract becomes its carry-in and synthesis may then build a ripple
+  logic signed [33:0] diff_q     [2];
+  logic signed [33:0] early_op_q [2];
+  logic signed [33:0] late_op_q  [2];
   logic signed [33:0] prompt_op_q[2];
 
   always_ff @(posedge clk) begin
-    if (ctx_q[0].dot) begin
-      code_op_q[0] <= 34'(early_q.i) - 34'(late_q.i);
-      code_op_q[1] <= 34'(early_q.q) - 34'(late_q.q);
-      code_op_q[2] <= 34'(prompt_q.i);
-      code_op_q[3] <= 34'(prompt_q.q);
-    end else begin
-      code_op_q[0] <= 34'(early_q.i);
-      code_op_q[1] <= 34'(early_q.q);
-      code_op_q[2] <= 34'(late_q.i);
-      code_op_q[3] <= 34'(late_q.q);
-    end
+    diff_q[0]      <= 34'(early_q.i) - 34'(late_q.i);
+    diff_q[1]      <= 34'(early_q.q) - 34'(late_q.q);
+    early_op_q[0]  <= 34'(early_q.i);
+    early_op_q[1]  <= 34'(early_q.q);
+    late_op_q[0]   <= 34'(late_q.i);
+    late_op_q[1]   <= 34'(late_q.q);
     prompt_op_q[0] <= 34'(prompt_q.i);
     prompt_op_q[1] <= 34'(prompt_q.q);
   end
 
-  // stage 2: block shifts
+  // stage 2: operand groups and block shifts
+  logic signed [33:0] code_op[4];
   logic signed [33:0] code_op2_q[4];
   logic signed [33:0] prompt_op2_q[2];
   logic [4:0] code_shift_q;
@@ -183,15 +183,26 @@ module rb_comb_calc
   int prompt_top;
 
   always_comb begin
+    if (ctx_q[1].dot) begin
+      code_op[0] = diff_q[0];
+      code_op[1] = diff_q[1];
+      code_op[2] = prompt_op_q[0];
+      code_op[3] = prompt_op_q[1];
+    end else begin
+      code_op[0] = early_op_q[0];
+      code_op[1] = early_op_q[1];
+      code_op[2] = late_op_q[0];
+      code_op[3] = late_op_q[1];
+    end
     code_mask = '0;
-    for (int index = 0; index < 4; index++) code_mask |= ones_magnitude(code_op_q[index]);
+    for (int index = 0; index < 4; index++) code_mask |= ones_magnitude(code_op[index]);
     prompt_mask = ones_magnitude(prompt_op_q[0]) | ones_magnitude(prompt_op_q[1]);
     code_top = highest_bit(code_mask);
     prompt_top = highest_bit(prompt_mask);
   end
 
   always_ff @(posedge clk) begin
-    code_op2_q   <= code_op_q;
+    code_op2_q   <= code_op;
     prompt_op2_q <= prompt_op_q;
     if (!ctx_q[1].norm) code_shift_q <= 5'd9 + 5'(ctx_q[1].ms_log2);
     else if (code_top > 14) code_shift_q <= 5'(code_top - 14);

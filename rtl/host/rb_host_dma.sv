@@ -203,7 +203,9 @@ module rb_host_dma
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot = 3'b000;
-  assign m_axi_awvalid = aw_valid_q && rst_n;
+  // the valid outputs come from reset registers alone, so the reset tree stays off the output path
+  // and they are low from the first cycle after the first reset edge
+  assign m_axi_awvalid = aw_valid_q;
 
   always_ff @(posedge clk) begin
     if (job_push) begin
@@ -287,7 +289,7 @@ module rb_host_dma
     end
   end
 
-  assign m_axi_wvalid = prefetch_count != '0 && rst_n;
+  assign m_axi_wvalid = prefetch_head_q != prefetch_tail_q;
   assign m_axi_wdata  = prefetch_data_q[prefetch_head_q[PrefetchPtrW-2:0]];
   assign m_axi_wlast  = prefetch_last_q[prefetch_head_q[PrefetchPtrW-2:0]];
   assign m_axi_wstrb  = '1;

@@ -344,9 +344,11 @@ module rb_host_regs
   logic [1:0] resp_code_q;
   logic [31:0] resp_data_q;
 
-  assign s_axil_bvalid = rst_n && state_q == ST_RESP && acc_write_q;
+  // the state register is reset, so the responses need no gating with rst_n, which would put the
+  // reset tree on an output path
+  assign s_axil_bvalid = state_q == ST_RESP && acc_write_q;
   assign s_axil_bresp  = resp_code_q;
-  assign s_axil_rvalid = rst_n && state_q == ST_RESP && !acc_write_q;
+  assign s_axil_rvalid = state_q == ST_RESP && !acc_write_q;
   assign s_axil_rresp  = resp_code_q;
   assign s_axil_rdata  = resp_data_q;
 

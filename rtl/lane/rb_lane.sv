@@ -474,6 +474,8 @@ module rb_lane
       finish_job   <= slot_job[out_pass.slot];
       finish_setup <= slot_setup[out_pass.slot];
       finish_lfsr  <= slot_lfsr[out_pass.slot];
+      // an alignment discards the partial integration here, off the saturating sum path
+      if (slot_setup[out_pass.slot].aligned) finish_job.dyn.sums <= '0;
     end
   end
 

@@ -67,44 +67,47 @@ module rb_lane_dp
   // stage 1: per-group phase accumulators
   // verilator lint_off UNUSEDSIGNAL
   // each stage reads only its own fields of the pass constants
-  lane_pass_t                   issue_pass;
+  lane_pass_t                                issue_pass;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [    PHASE_W-1:0] phi_group;
-  logic       [CHIP_FRAC_W-1:0] code_lo;
-  logic                         code_carry;
-  logic       [     Q_HI_W-1:0] code_hi_part;
-  csample_t   [          S-1:0] samples_1;
+  logic       [            3:0][PHASE_W-1:0] pass_phi_step;
+  logic       [            3:0][ RATE_W-1:0] pass_code_step;
+  logic       [            1:0]              pass_code_step4_hi;
+  logic       [    PHASE_W-1:0]              phi_group;
+  logic       [CHIP_FRAC_W-1:0]              code_lo;
+  logic                                      code_carry;
+  logic       [     Q_HI_W-1:0]              code_hi_part;
+  csample_t   [          S-1:0]              samples_1;
 
   assign issue_pass = bank[issue_bank];
 
+  // the steps of a pass are taken from its bank at group 0 and read from these registers by
+  // stages 1 and 2, so the bank select stays off the phase and code adds
   always_ff @(posedge clk) begin
     if (!stall && issue_valid) begin
       samples_1 <= issue_samples;
       if (issue_group == '0) begin
-        phi_group    <= issue_pass.phi0;
-        code_lo      <= issue_pass.frac0;
-        code_carry   <= 1'b0;
-        code_hi_part <= '0;
+        pass_phi_step      <= issue_pass.phi_step;
+        pass_code_step     <= issue_pass.code_step;
+        pass_code_step4_hi <= issue_pass.code_step4_hi;
+        phi_group          <= issue_pass.phi0;
+        code_lo            <= issue_pass.frac0;
+        code_carry         <= 1'b0;
+        code_hi_part       <= '0;
       end else begin
-        phi_group <= phi_group + issue_pass.phi_step[3];
-        {code_carry, code_lo} <= {1'b0, code_lo} + {1'b0, issue_pass.code_step[3]};
-        code_hi_part <= code_hi_part + {{(Q_HI_W - 2) {1'b0}}, issue_pass.code_step4_hi} +
+        phi_group <= phi_group + pass_phi_step[3];
+        {code_carry, code_lo} <= {1'b0, code_lo} + {1'b0, pass_code_step[3]};
+        code_hi_part <= code_hi_part + {{(Q_HI_W - 2) {1'b0}}, pass_code_step4_hi} +
                         {{(Q_HI_W - 1) {1'b0}}, code_carry};
       end
     end
   end
 
   // stage 2: per-sample phases
-  // verilator lint_off UNUSEDSIGNAL
-  lane_pass_t                               pass_1;
-  // verilator lint_on UNUSEDSIGNAL
-  logic       [     S-1:0][    PHASE_W-1:0] phi_2;
-  logic       [     S-1:0][CHIP_FRAC_W-1:0] lo_2;
-  logic       [     S-1:0]                  carry_2;
-  logic       [Q_HI_W-1:0]                  hi_2;
-  csample_t   [     S-1:0]                  samples_2;
-
-  assign pass_1 = bank[stage_bank[1]];
+  logic     [     S-1:0][    PHASE_W-1:0] phi_2;
+  logic     [     S-1:0][CHIP_FRAC_W-1:0] lo_2;
+  logic     [     S-1:0]                  carry_2;
+  logic     [Q_HI_W-1:0]                  hi_2;
+  csample_t [     S-1:0]                  samples_2;
 
   always_ff @(posedge clk) begin
     if (!stall) begin
@@ -114,8 +117,8 @@ module rb_lane_dp
       lo_2[0] <= code_lo;
       carry_2[0] <= 1'b0;
       for (int s = 1; s < S; s++) begin
-        phi_2[s] <= phi_group + pass_1.phi_step[s-1];
-        {carry_2[s], lo_2[s]} <= {1'b0, code_lo} + {1'b0, pass_1.code_step[s-1]};
+        phi_2[s] <= phi_group + pass_phi_step[s-1];
+        {carry_2[s], lo_2[s]} <= {1'b0, code_lo} + {1'b0, pass_code_step[s-1]};
       end
     end
   end

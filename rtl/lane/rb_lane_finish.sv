@@ -34,8 +34,9 @@ module rb_lane_finish
   assign result[1] = lobe1;
   assign boundary = setup.boundary;
 
-  // an alignment discards the partial integration
-  assign sums_in = setup.aligned ? '0 : job.dyn.sums;
+  // an alignment discards the partial integration, and the sums of an aligned job arrive
+  // cleared already
+  assign sums_in = job.dyn.sums;
   assign saturated_in = setup.aligned ? '0 : job.dyn.nco.saturated;
   assign overrun_in = setup.aligned ? 1'b0 : job.dyn.nco.overrun;
   assign sync_pending_in = setup.aligned || job.dyn.nco.sync_pending;

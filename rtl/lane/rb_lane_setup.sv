@@ -147,14 +147,21 @@ module rb_lane_setup
   logic [PHASE_W-1:0] base_hi;
   logic [PHASE_W-1:0] rate_lo;
   logic [PHASE_W-1:0] rate_hi;
+  logic               rate_lo_carry;
+  logic               rate_hi_carry;
 
+  // the rate sums take two steps, because their operands come through the slot select
   always_ff @(posedge clk) begin
     if (busy) begin
+      if (step == 5'd15) begin
+        {rate_lo_carry, rate_lo[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_lo[31:16]};
+        {rate_hi_carry, rate_hi[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_hi[31:16]};
+      end
       if (step == 5'd16) begin
         base_lo <= theta + offset_lo;
         base_hi <= theta + offset_hi;
-        rate_lo <= carr_rate + job.if_rate_lo[47:16];
-        rate_hi <= carr_rate + job.if_rate_hi[47:16];
+        rate_lo[31:16] <= carr_rate[31:16] + job.if_rate_lo[47:32] + 16'(rate_lo_carry);
+        rate_hi[31:16] <= carr_rate[31:16] + job.if_rate_hi[47:32] + 16'(rate_hi_carry);
       end
       if (step == 5'd17) begin
         result.phi0_lo     <= job.cfg.lane.split ? base_lo - lobe_phase : base_lo;

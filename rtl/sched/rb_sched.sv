@@ -100,6 +100,41 @@ module rb_sched
   stream_t                 chan_lo          [Channels];
   stream_t                 chan_hi          [Channels];
 
+  // channel views padded to every index, so that a read past the last channel gives zero in
+  // simulation and netlist alike
+  localparam int unsigned ChSlots = 2 ** ChIdxW;
+  logic    [ChSlots-1:0] active_pad;
+  logic    [ChSlots-1:0] busy_pad;
+  logic    [ChSlots-1:0] update_pending_pad;
+  logic    [ChSlots-1:0] commit_pending_pad;
+  logic    [ChSlots-1:0] start_pending_pad;
+  logic    [ChSlots-1:0] first_pad;
+  logic    [  GEN_W-1:0] gen_pad            [ChSlots];
+  logic    [CHUNK_W-1:0] next_chunk_pad     [ChSlots];
+  stream_t               chan_lo_pad        [ChSlots];
+  stream_t               chan_hi_pad        [ChSlots];
+
+  assign active_pad         = ChSlots'(active_q);
+  assign busy_pad           = ChSlots'(busy_q);
+  assign update_pending_pad = ChSlots'(update_pending_q);
+  assign commit_pending_pad = ChSlots'(commit_pending_q);
+  assign start_pending_pad  = ChSlots'(start_pending_q);
+  assign first_pad          = ChSlots'(first_q);
+
+  for (genvar ch = 0; ch < ChSlots; ch++) begin : g_pad
+    if (ch < Channels) begin : g_channel
+      assign gen_pad[ch]        = gen_q[ch];
+      assign next_chunk_pad[ch] = next_chunk_q[ch];
+      assign chan_lo_pad[ch]    = chan_lo[ch];
+      assign chan_hi_pad[ch]    = chan_hi[ch];
+    end else begin : g_none
+      assign gen_pad[ch]        = '0;
+      assign next_chunk_pad[ch] = '0;
+      assign chan_lo_pad[ch]    = STREAM_L1;
+      assign chan_hi_pad[ch]    = STREAM_L1;
+    end
+  end
+
   // streams of each channel's lobes
   always_comb begin
     for (int ch = 0; ch < Channels; ch++) begin
@@ -165,13 +200,13 @@ module rb_sched
       pick_valid_q <= win_valid;
     end
     pick_ch_q    <= win_ch;
-    pick_chunk_q <= next_chunk_q[win_ch[ChIdxW-1:0]];
-    pick_lo_q    <= chan_lo[win_ch[ChIdxW-1:0]];
-    pick_hi_q    <= chan_hi[win_ch[ChIdxW-1:0]];
+    pick_chunk_q <= next_chunk_pad[win_ch[ChIdxW-1:0]];
+    pick_lo_q    <= chan_lo_pad[win_ch[ChIdxW-1:0]];
+    pick_hi_q    <= chan_hi_pad[win_ch[ChIdxW-1:0]];
   end
 
-  assign pick_live = active_q[pick_ch_q[ChIdxW-1:0]] && !busy_q[pick_ch_q[ChIdxW-1:0]] && !update_pending_q[pick_ch_q[ChIdxW-1:0]] &&
-      !commit_pending_q[pick_ch_q[ChIdxW-1:0]] && !start_pending_q[pick_ch_q[ChIdxW-1:0]];
+  assign pick_live = active_pad[pick_ch_q[ChIdxW-1:0]] && !busy_pad[pick_ch_q[ChIdxW-1:0]] && !update_pending_pad[pick_ch_q[ChIdxW-1:0]] &&
+      !commit_pending_pad[pick_ch_q[ChIdxW-1:0]] && !start_pending_pad[pick_ch_q[ChIdxW-1:0]];
   assign pick_complete = running_q[pick_lo_q] && running_q[pick_hi_q] &&
       pick_chunk_q < avail_q[pick_lo_q] && pick_chunk_q < avail_q[pick_hi_q];
   assign dispatch = enable && pick_valid_q && pick_live && pick_complete && job_idle && |job_ready;
@@ -250,7 +285,7 @@ module rb_sched
   logic            update_ready;
   logic            init_fire;
 
-  assign update_current   = nco_update.update.gen == gen_q[nco_update.update.ch[ChIdxW-1:0]];
+  assign update_current   = nco_update.update.gen == gen_pad[nco_update.update.ch[ChIdxW-1:0]];
   assign update_fire      = nco_update.valid && update_ready;
   assign nco_update.ready = update_ready;
   assign init_fire        = loop_init.valid && loop_init.ready;
@@ -264,9 +299,9 @@ module rb_sched
       .rst_n         (rst_n),
       .dispatch_valid(dispatch),
       .dispatch_ch   (pick_ch_q),
-      .dispatch_gen  (gen_q[pick_ch_q[ChIdxW-1:0]]),
+      .dispatch_gen  (gen_pad[pick_ch_q[ChIdxW-1:0]]),
       .dispatch_chunk(pick_chunk_q),
-      .dispatch_first(first_q[pick_ch_q[ChIdxW-1:0]]),
+      .dispatch_first(first_pad[pick_ch_q[ChIdxW-1:0]]),
       .dispatch_lo   (pick_lo_q),
       .dispatch_hi   (pick_hi_q),
       .job_idle      (job_idle),
@@ -280,7 +315,7 @@ module rb_sched
       .land_ch       (land_ch),
       .land_boundary (land_boundary),
       .chan_gen      (gen_q),
-      .commit_valid  (store_valid && !busy_q[store_ch[ChIdxW-1:0]]),
+      .commit_valid  (store_valid && !busy_pad[store_ch[ChIdxW-1:0]]),
       .commit_ch     (store_ch),
       .commit_cfg    (store_cfg),
       .commit_done   (commit_done),
@@ -432,7 +467,7 @@ module rb_sched
       .in_valid (start_accept),
       .in_ch    (event_ch),
       .in_chunk (start_chunk),
-      .in_stream(chan_lo[event_ch[ChIdxW-1:0]]),
+      .in_stream(chan_lo_pad[event_ch[ChIdxW-1:0]]),
       .origin   (origin),
       .out_valid(key_start_valid),
       .out_ch   (key_start_ch),
@@ -512,13 +547,13 @@ module rb_sched
     end else begin
       chan_status.resp_valid <= chan_status.req_valid;
     end
-    chan_status.active         <= active_q[status_ch[ChIdxW-1:0]];
-    chan_status.busy           <= busy_q[status_ch[ChIdxW-1:0]];
-    chan_status.update_pending <= update_pending_q[status_ch[ChIdxW-1:0]];
-    chan_status.commit_pending <= commit_pending_q[status_ch[ChIdxW-1:0]];
-    chan_status.start_pending  <= start_pending_q[status_ch[ChIdxW-1:0]];
-    chan_status.gen            <= gen_q[status_ch[ChIdxW-1:0]];
-    chan_status.next_chunk     <= next_chunk_q[status_ch[ChIdxW-1:0]];
+    chan_status.active         <= active_pad[status_ch[ChIdxW-1:0]];
+    chan_status.busy           <= busy_pad[status_ch[ChIdxW-1:0]];
+    chan_status.update_pending <= update_pending_pad[status_ch[ChIdxW-1:0]];
+    chan_status.commit_pending <= commit_pending_pad[status_ch[ChIdxW-1:0]];
+    chan_status.start_pending  <= start_pending_pad[status_ch[ChIdxW-1:0]];
+    chan_status.gen            <= gen_pad[status_ch[ChIdxW-1:0]];
+    chan_status.next_chunk     <= next_chunk_pad[status_ch[ChIdxW-1:0]];
   end
 
 endmodule

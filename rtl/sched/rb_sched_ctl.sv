@@ -68,6 +68,7 @@ module rb_sched_ctl
   localparam int unsigned WindowAheadW = START_WINDOW_LOG2;
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
   localparam int unsigned ChIdxW = Channels > 1 ? $clog2(Channels) : 1;
+  localparam int unsigned ChSlots = 2 ** ChIdxW;
 
   typedef enum logic [1:0] {
     SLOT_IDLE,
@@ -101,6 +102,33 @@ module rb_sched_ctl
   logic signed [   RATE_W-1:0]               slot_carr_rate_q;
   logic        [   RATE_W-1:0]               slot_code_rate_q;
 
+  // channel views padded to every index, so that a read past the last channel gives zero in
+  // simulation and netlist alike
+  logic        [  ChSlots-1:0]               active_pad;
+  logic        [  ChSlots-1:0]               start_pending_pad;
+  logic        [  ChSlots-1:0]               busy_pad;
+  logic        [  ChSlots-1:0]               update_pending_pad;
+  stream_t                                   lo_pad             [ChSlots];
+  stream_t                                   hi_pad             [ChSlots];
+  logic        [    GEN_W-1:0]               gen_pad            [ChSlots];
+
+  assign active_pad         = ChSlots'(chan_active);
+  assign start_pending_pad  = ChSlots'(chan_start_pending);
+  assign busy_pad           = ChSlots'(chan_busy);
+  assign update_pending_pad = ChSlots'(chan_update_pending);
+
+  for (genvar ch = 0; ch < ChSlots; ch++) begin : g_pad
+    if (ch < Channels) begin : g_channel
+      assign lo_pad[ch]  = chan_lo[ch];
+      assign hi_pad[ch]  = chan_hi[ch];
+      assign gen_pad[ch] = chan_gen[ch];
+    end else begin : g_none
+      assign lo_pad[ch]  = STREAM_L1;
+      assign hi_pad[ch]  = STREAM_L1;
+      assign gen_pad[ch] = '0;
+    end
+  end
+
   assign handshake = req_valid && req_ready;
 
   always_comb begin
@@ -111,8 +139,8 @@ module rb_sched_ctl
 
   // commit and stop are decided at once, a start over three cycles
   assign commit_accept = handshake && req_op == CTL_COMMIT && !store_valid;
-  assign stop_fire = handshake && req_op == CTL_STOP && chan_active[req_ch[ChIdxW-1:0]] &&
-      !chan_start_pending[req_ch[ChIdxW-1:0]];
+  assign stop_fire = handshake && req_op == CTL_STOP && active_pad[req_ch[ChIdxW-1:0]] &&
+      !start_pending_pad[req_ch[ChIdxW-1:0]];
   assign event_ch = check_q[1] ? check_ch_q : req_ch;
   assign start_chunk = check_chunk_q;
 
@@ -134,7 +162,7 @@ module rb_sched_ctl
       end
       if (handshake && req_op == CTL_STOP) begin
         resp_valid <= 1'b1;
-        resp_err   <= chan_start_pending[req_ch[ChIdxW-1:0]] ? CFG_ERR_BUSY : CFG_OK;
+        resp_err   <= start_pending_pad[req_ch[ChIdxW-1:0]] ? CFG_ERR_BUSY : CFG_OK;
       end
       if (handshake && req_op != CTL_COMMIT && req_op != CTL_STOP && req_op != CTL_START) begin
         resp_valid <= 1'b1;
@@ -173,7 +201,7 @@ module rb_sched_ctl
     if (handshake && req_op == CTL_START) begin
       check_ch_q      <= req_ch;
       check_chunk_q   <= req_start.chunk;
-      check_busy_q    <= chan_active[req_ch[ChIdxW-1:0]] || chan_start_pending[req_ch[ChIdxW-1:0]];
+      check_busy_q    <= active_pad[req_ch[ChIdxW-1:0]] || start_pending_pad[req_ch[ChIdxW-1:0]];
       check_restart_q <= restart[req_ch>=CH_W'(L1_CHANNELS)];
       check_running_q <= running;
       check_written_q <= written;
@@ -195,8 +223,8 @@ module rb_sched_ctl
           (check_ahead_q[stream][CHUNK_W] ||
            check_ahead_q[stream][CHUNK_W-1:WindowAheadW] == '0);
     end
-    check_lo = chan_lo[check_ch_q[ChIdxW-1:0]];
-    check_hi = chan_hi[check_ch_q[ChIdxW-1:0]];
+    check_lo = lo_pad[check_ch_q[ChIdxW-1:0]];
+    check_hi = hi_pad[check_ch_q[ChIdxW-1:0]];
     streams_running = check_running_q[check_lo] && check_running_q[check_hi];
     streams_inside = in_window[check_lo] && in_window[check_hi];
     if (check_busy_q) begin
@@ -221,7 +249,7 @@ module rb_sched_ctl
       case (slot_state_q)
         SLOT_IDLE: if (start_accept) slot_state_q <= SLOT_WAIT;
         SLOT_WAIT:
-        if (!chan_busy[slot_ch[ChIdxW-1:0]] && !chan_update_pending[slot_ch[ChIdxW-1:0]])
+        if (!busy_pad[slot_ch[ChIdxW-1:0]] && !update_pending_pad[slot_ch[ChIdxW-1:0]])
           slot_state_q <= SLOT_WRITE;
         SLOT_WRITE: if (start_done) slot_state_q <= SLOT_INIT;
         default: if (init_ready) slot_state_q <= SLOT_IDLE;
@@ -237,7 +265,7 @@ module rb_sched_ctl
       slot_carr_rate_q <= req_start.carr_rate;
       slot_code_rate_q <= req_start.code_rate;
     end
-    if (start_accept) slot_gen_q <= chan_gen[check_ch_q[ChIdxW-1:0]] + 1'b1;
+    if (start_accept) slot_gen_q <= gen_pad[check_ch_q[ChIdxW-1:0]] + 1'b1;
   end
 
   assign slot_write     = slot_state_q == SLOT_WRITE;

@@ -68,6 +68,7 @@ module rb_sched_ctx
   localparam int unsigned LoopAddrW = $clog2(LoopDepth);
   localparam int unsigned LfsrW = $bits(lfsr_states_t);
   localparam int unsigned LaneIdxW = LANES > 1 ? $clog2(LANES) : 1;
+  localparam int unsigned ChSlots = 2 ** ChIdxW;
 
   typedef enum logic [2:0] {
     OP_IDLE,
@@ -76,6 +77,18 @@ module rb_sched_ctx
     OP_COMMIT,
     OP_START
   } op_t;
+
+  // generations padded to every channel index, so that a read past the last channel gives zero in
+  // simulation and netlist alike
+  logic [GEN_W-1:0] gen_pad[ChSlots];
+
+  for (genvar ch = 0; ch < ChSlots; ch++) begin : g_pad
+    if (ch < Channels) begin : g_channel
+      assign gen_pad[ch] = chan_gen[ch];
+    end else begin : g_none
+      assign gen_pad[ch] = '0;
+    end
+  end
 
   // dispatched job waiting for its read
   logic                       pending_q;
@@ -193,7 +206,7 @@ module rb_sched_ctx
   always_ff @(posedge clk) begin
     if (op_q == OP_IDLE) begin
       op_lane_q  <= wb_pick;
-      op_stale_q <= wb_pick_gen != chan_gen[wb_pick_ch[ChIdxW-1:0]];
+      op_stale_q <= wb_pick_gen != gen_pad[wb_pick_ch[ChIdxW-1:0]];
       if (wb_any) begin
         op_ch_q  <= wb_pick_ch;
         op_row_q <= CtxAddrW'(wb_pick_ch) + CtxAddrW'({wb_pick_ch, 1'b0});
