@@ -44,10 +44,10 @@ versions: tool-versions
 
 # coverage: the same tests in a Verilator build with line and branch coverage
 coverage:
-	RB_SIM_WRAPPER=dv/coverage_sim.sh python3 dv/run_tests.py $(if $(K),-k '$(K)')
-	verilator_coverage --write-info $(BUILD)/coverage.info $(BUILD)/test/*/coverage.dat
-	verilator_coverage --annotate $(BUILD)/coverage $(BUILD)/test/*/coverage.dat
-	@echo "coverage: annotated sources in $(BUILD)/coverage, summary in $(BUILD)/coverage.info"
+	RB_SIM_WRAPPER=dv/coverage_sim.sh python3 dv/run_tests.py $(if $(K),-k '$(K)'); status=$$?; \
+	verilator_coverage --write-info $(BUILD)/coverage.info $(BUILD)/test/*/coverage.dat && \
+	verilator_coverage --annotate $(BUILD)/coverage $(BUILD)/test/*/coverage.dat && \
+	python3 dv/coverage_summary.py $(BUILD)/coverage.info && exit $$status
 
 # synth: the full build at the slow corner, recipe in tools/tools.mk
 SYNTH_SDC ?= syn/rb_top.sdc

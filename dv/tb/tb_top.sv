@@ -503,6 +503,45 @@ module tb_top;
         failed, memory.bursts, received_since_reset, lost);
   endtask
 
+  // poll a channel until a lane holds its chunk `chunk`, so the script lines after it land
+  // while that job is in flight; passing the chunk without seeing it held fails the test
+  task automatic await_busy(input int unsigned channel, input logic [31:0] chunk,
+                            input longint unsigned timeout, input int line_number);
+    logic [19:0] status_address;
+    logic [19:0] next_address;
+    logic [31:0] next;
+    logic [31:0] status;
+    logic [31:0] again;
+    longint unsigned limit;
+    status_address = 20'h10000 + 20'(256 * channel) + 20'h4C;
+    next_address = 20'h10000 + 20'(256 * channel) + 20'h50;
+    limit = core_cycle + timeout;
+    forever begin
+      checked_read(next_address, next);
+      if (next == chunk + 1) begin
+        checked_read(status_address, status);
+        if (status[1]) begin
+          checked_read(next_address, again);
+          if (again == chunk + 1) begin
+            $display("%0d: channel %0d busy on chunk %0d, status %h", core_cycle, channel, chunk,
+                     status);
+            return;
+          end
+        end
+      end
+      if (next > chunk + 1 || core_cycle >= limit) begin
+        report($sformatf(
+               "line %0d: channel %0d at chunk %0d, never seen busy on chunk %0d",
+               line_number,
+               channel,
+               next,
+               chunk
+               ));
+        return;
+      end
+    end
+  endtask
+
   // Line the L1 file up with the stream numbering: with the samples held, single samples are
   // sent until the count steps by a ring word, and the file is then moved to the stream index.
   task automatic align_l1(input int unsigned limit);
@@ -770,6 +809,10 @@ module tb_top;
                    resp,
                    b
                    ));
+        end
+        "busy": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          await_busy(int'(a), b, 64'(c), line_number);
         end
         "align": begin
           fields = $sscanf(line, "%s %h", command, a);

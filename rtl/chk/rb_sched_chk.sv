@@ -61,14 +61,18 @@ module rb_sched_chk
     ))
     else $error("lane %0d job dropped or changed while stalled", lane);
 
-    writeback_t lane_wb;
+    // the previous cycle's word is kept by hand, because one simulator
+    // misreads $stable of a struct taken from an unpacked array port
+    writeback_t lane_wb_q;
+    logic       wb_stalled_q;
 
-    assign lane_wb = wb_data[lane];
+    always_ff @(posedge clk) begin
+      lane_wb_q <= wb_data[lane];
+      wb_stalled_q <= wb_valid[lane] && !wb_ready[lane];
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        wb_valid[lane] && !wb_ready[lane] |=> wb_valid[lane] && $stable(
-        lane_wb
-    ))
+        wb_stalled_q |-> wb_valid[lane] && wb_data[lane] == lane_wb_q)
     else $error("lane %0d writeback dropped or changed while stalled", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n) wb_ready[lane] |-> wb_valid[lane])

@@ -3,7 +3,6 @@
 
 import argparse
 import copy
-import importlib.util
 import os
 import sys
 from pathlib import Path
@@ -15,17 +14,11 @@ sys.path.insert(0, str(ROOT))
 
 from dv.model import signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, CodeStore, random_code, team_lfsr_slot  # noqa: E402
-from dv.model.lane import (CHUNK, MASK32, DynState, Job, LaneCfg, NcoCtl, NcoState,  # noqa: E402
-                           run_job, signed)
+from dv.model.comb import record_word  # noqa: E402
+from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
 from dv.model.packing import Package  # noqa: E402
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                lane_cfg_value, pass_stream)
-
-# combiner and loop reference, until the model carries its own
-_spec = importlib.util.spec_from_file_location(
-    "combloop_ref", ROOT / "dv" / "unit" / "combloop" / "combloop_ref.py")
-combloop = importlib.util.module_from_spec(_spec)
-_spec.loader.exec_module(combloop)
 
 STREAM_FILES = {STREAM_L1: "l1", STREAM_E5: "e5", STREAM_E5L: "e5l", STREAM_E5U: "e5u"}
 RATES = {STREAM_L1: signals.FS_HALF, STREAM_E5: signals.FS_FULL, STREAM_E5L: signals.FS_HALF,
@@ -109,9 +102,6 @@ class Case:
         self.script = Script()
         self.records = []
         self.gen = {}
-        self.comb = {}
-        self.loop = {}
-        self.seq_check = {}
 
     # streams
     def add_stream(self, stream_id, stream, signal_list, chunks):
@@ -217,53 +207,22 @@ class Case:
         """Run the model over `chunks` chunks from a start; the first `mandatory` dumps must
         arrive, later ones may be cut off by a stop or the end of the test."""
         band = 1 if ch >= self.l1_channels else 0
-        gen = self.gen[ch]
-        comb_state = combloop.CombChannel()
-        loop_state = combloop.LoopChannel()
-        ctl0 = combloop.loop_init(loop_state, gen, signed(state["carr_rate"], 32),
-                                  state["code_rate"])
-        ctl = NcoCtl(carr_rate=state["carr_rate"] & MASK32, code_rate=state["code_rate"],
-                     mode=ctl0["mode"])
-        dyn = DynState()
-        for name in ("carr_phase", "carr_cycles", "code_idx", "code_frac", "epoch", "sec_idx"):
-            setattr(dyn.nco, name, state[name] if not isinstance(state[name], list)
-                    else list(state[name]))
-        dyn.lfsr = list(state.get("lfsr", [0, 0, 0, 0]))
-        dumps = 0
+        block = tlm.Block(self.codes, e5_mode=e5_mode, if_rates=dict(self.if_rates))
+        block.keep_jobs = False
+        nco = NcoState(**{name: list(state[name]) if isinstance(state[name], list) else state[name]
+                          for name in ("carr_phase", "carr_cycles", "code_idx", "code_frac",
+                                       "epoch", "sec_idx")})
+        channel = block.start(ch, band, cfg, loop_cfg, start_chunk, nco, state["carr_rate"],
+                              state["code_rate"], lfsr=state.get("lfsr"), gen=self.gen[ch])
         for chunk in range(start_chunk, start_chunk + chunks):
-            job = Job(ch=ch, gen=gen, band=band, e5_mode=e5_mode, chunk=chunk, cfg=cfg,
-                      ctl=NcoCtl(**{**ctl.__dict__, "sec_delta": list(ctl.sec_delta)}), dyn=dyn)
-            lobes = job.passes()
-            job.if_rate_lo = self.if_rates[pass_stream(job, 0)]
-            job.if_rate_hi = self.if_rates[pass_stream(job, 1 if cfg.split else 0)]
+            job = block.job_for(channel)
             samples = [None, None]
-            for lobe in lobes:
+            for lobe in job.passes():
                 samples[lobe] = self.chunk_samples(pass_stream(job, lobe), chunk)
-            start_phase = (dyn.nco.code_idx << 32) | dyn.nco.code_frac
-            result = run_job(job, samples, self.codes)
-            if (result.wrap < 0 and start_phase + CHUNK * ctl.code_rate >= cfg.code_len << 32):
-                raise SystemExit("%s: chunk %d of channel %d ends on an epoch wrap, which the "
-                                 "model does not count" % (self.name, chunk, ch))
-            dyn = result.dyn
-            if not result.boundary:
-                continue
-            sums = [[(int(result.dump_sums[lobe, tap, 0]), int(result.dump_sums[lobe, tap, 1]))
-                     for tap in range(6)] for lobe in range(2)]
-            dump = dict(ch=ch, gen=gen, chunk=chunk, offset=result.offset, split=cfg.split,
-                        saturated=result.dump_saturated[0] | result.dump_saturated[1] << 1,
-                        overrun=result.dump_overrun, sync_applied=result.sync_applied,
-                        ctl=dict(sc_offset=ctl.sc_offset, mode=ctl.mode, carr_rate=ctl.carr_rate,
-                                 code_rate=ctl.code_rate, sync_toggle=ctl.sync_toggle,
-                                 epoch_delta=ctl.epoch_delta, sec_delta=0),
-                        cfg=loop_cfg, sums=sums)
-            disc = combloop.comb_dump(comb_state, dump)
-            record = combloop.record_beats(dump, disc)
-            self.records.append((record, 0 if dumps < mandatory else 1))
-            dumps += 1
-            update = combloop.loop_update(loop_state, dump, disc)
-            ctl.mode = update["mode"]
-            ctl.carr_rate = update["carr_rate"] & MASK32
-            ctl.code_rate = update["code_rate"] & MASK32
+            block.step(channel, samples)
+        dumps = len(channel.records)
+        for index, beats in enumerate(channel.records):
+            self.records.append((record_word(beats), 0 if index < mandatory else 1))
         if dumps < mandatory:
             raise SystemExit("%s: channel %d gives %d dumps in %d chunks, %d wanted"
                              % (self.name, ch, dumps, chunks, mandatory))
@@ -386,32 +345,6 @@ CARRIERS = {STREAM_L1: signals.F_L1, STREAM_E5: signals.F_E5, STREAM_E5L: signal
             STREAM_E5U: signals.F_E5}
 
 
-def ends_on_wrap(state, cfg, first_chunk, chunks):
-    """True when a chunk of the run ends exactly on an epoch wrap (open loop, fixed rate)."""
-    modulus = cfg.code_len << 32
-    phase = (state["code_idx"] << 32) | state["code_frac"]
-    rate = state["code_rate"]
-    for _ in range(chunks):
-        last = phase + (CHUNK - 1) * rate
-        if last < modulus <= last + rate:
-            return True
-        phase = (phase + CHUNK * rate) % modulus
-    return False
-
-
-def wrap_offsets(state, cfg, chunks):
-    """Sample offsets of the epoch wraps in each chunk of a run (open loop, fixed rate)."""
-    modulus = cfg.code_len << 32
-    phase = (state["code_idx"] << 32) | state["code_frac"]
-    rate = state["code_rate"]
-    offsets = []
-    for _ in range(chunks):
-        if phase + (CHUNK - 1) * rate >= modulus:
-            offsets.append(-(-(modulus - phase) // rate))
-        phase = (phase + CHUNK * rate) % modulus
-    return offsets
-
-
 class Channel:
     """One open-loop channel of a scenario, started exactly on its own signal."""
 
@@ -443,25 +376,17 @@ class Channel:
         self.cfg = LaneCfg(int_len=int_len, code_len=code_len, el_off=512, vel_off=1024,
                            sym_per_chip=sym_per_chip, pilot_slot0=slot, sec_base=sec_bases,
                            sec_len=sec_len, sideband_sel=sideband_sel)
-        # nudge the delay until no chunk of the run ends on an epoch wrap
-        for attempt in range(64):
-            phase = code_len * 3 + code_phase + 0.37 * attempt
-            if sym_per_chip == 1:
-                self.signal = signals.bpsk_signal(bits, secondary_bits=sec_bits,
-                                                  chip_rate=chip_rate, carrier=carrier,
-                                                  doppler=doppler, code_phase=phase,
-                                                  cn0_dbhz=55.0)
-            else:
-                self.signal = signals.boc_signal(bits, sym_per_chip, secondary_bits=sec_bits,
-                                                 chip_rate=chip_rate, carrier=carrier,
-                                                 doppler=doppler, code_phase=phase,
-                                                 cn0_dbhz=55.0)
-            self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
-            self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
-            if not ends_on_wrap(self.state, self.cfg, start_chunk, self.chunks):
-                break
+        phase = code_len * 3 + code_phase
+        if sym_per_chip == 1:
+            self.signal = signals.bpsk_signal(bits, secondary_bits=sec_bits, chip_rate=chip_rate,
+                                              carrier=carrier, doppler=doppler, code_phase=phase,
+                                              cn0_dbhz=55.0)
         else:
-            raise SystemExit("channel %d: no delay avoids an epoch wrap at a chunk end" % ch)
+            self.signal = signals.boc_signal(bits, sym_per_chip, secondary_bits=sec_bits,
+                                             chip_rate=chip_rate, carrier=carrier, doppler=doppler,
+                                             code_phase=phase, cn0_dbhz=55.0)
+        self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+        self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
         self.lfsr = [0, 0, 0, 0]
         if source == 1:
             self.lfsr[0] = case.codes.lfsr_state_at(slot, (self.nco["code_idx"] - 2) % code_len)
@@ -499,17 +424,11 @@ class SplitChannel(Channel):
                            el_off=128, vel_off=256, lobe_ratio=3072, pilot_slot0=slot + 1,
                            data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2,
                            sec_base=[0, 0, 64, 0], sec_len=[secondary[0], 0, secondary[1], 0])
-        for attempt in range(64):
-            self.signal = signals.altboc_signal(bits, secondaries=(None, sec_a, None, sec_b),
-                                                doppler=doppler,
-                                                code_phase=code_len * 2 + code_phase
-                                                + 0.41 * attempt, cn0_dbhz=55.0)
-            self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
-            self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
-            if not ends_on_wrap(self.state, self.cfg, start_chunk, self.chunks):
-                break
-        else:
-            raise SystemExit("channel %d: no delay avoids an epoch wrap at a chunk end" % ch)
+        self.signal = signals.altboc_signal(bits, secondaries=(None, sec_a, None, sec_b),
+                                            doppler=doppler, code_phase=code_len * 2 + code_phase,
+                                            cn0_dbhz=55.0)
+        self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+        self.chunks = chunks_for(dumps, self.cfg, self.state["code_rate"], extra)
         self.lfsr = [0, 0, 0, 0]
         self.state["lfsr"] = list(self.lfsr)
         self.loop_cfg = default_loop_cfg()
@@ -524,9 +443,6 @@ def build_streams(case, streams, channels, margin=3, extra=4):
     for channel in channels:
         end = -(-horizon // (CHUNK * ticks[channel.stream_id])) + extra
         channel.chunks = end - channel.start_chunk
-        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
-            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap"
-                             % (case.name, channel.ch))
     for stream_id, stream in streams.items():
         members = [channel for channel in channels if channel.stream_id == stream_id]
         chunks = max(channel.last_chunk() for channel in members) + margin
@@ -606,20 +522,30 @@ def case_split():
     return case
 
 
-def late_wrap_channel(case, ch, stream_id, stream, slot, seed, start_chunk, dumps, rate):
+def first_wrap(state, cfg):
+    """Epoch wrap sample of a run's first chunk, 1,024 for a wrap at its end, or None."""
+    modulus = cfg.code_len << 32
+    phase = (state["code_idx"] << 32) | state["code_frac"]
+    rate = state["code_rate"]
+    if phase + CHUNK * rate < modulus:
+        return None
+    return -(-(modulus - phase) // rate)
+
+
+def late_wrap_channel(case, ch, stream_id, stream, slot, seed, start_chunk, dumps, rate,
+                      first=1023):
     """A channel whose epochs last one sample less than two chunks, so its boundaries step
-    down through the last four-sample group of a chunk, from 1,023 on."""
+    down through the last four-sample group of a chunk, from sample `first` on."""
     chip_rate = rate * 511 / 2047
-    target = -chip_rate * (start_chunk * CHUNK + 1022.5) / rate
+    target = -chip_rate * (start_chunk * CHUNK + first - 0.5) / rate
     for step in range(16):
         code_phase = target % 511 - 511 * 3 + 0.01 * step
         channel = Channel(case, ch, stream_id, stream, slot, seed, start_chunk, dumps, 0.0,
                           chip_rate=chip_rate, code_phase=code_phase)
-        offsets = wrap_offsets(channel.state, channel.cfg, channel.chunks)
-        if offsets and offsets[0] == 1023:
+        if first_wrap(channel.state, channel.cfg) == first:
             return channel
-    raise SystemExit("%s: no delay puts channel %d's first boundary at sample 1023"
-                     % (case.name, ch))
+    raise SystemExit("%s: no delay puts channel %d's first boundary at sample %d"
+                     % (case.name, ch, first))
 
 
 def case_late_boundary():
@@ -643,6 +569,42 @@ def case_late_boundary():
     start_all(case, channels)
     offsets = [(record >> 64) % CHUNK for record, flags in case.records if not flags & 1]
     for wanted in (1020, 1021, 1022, 1023):
+        if offsets.count(wanted) < 2:
+            raise SystemExit("%s: required dumps %s miss offset %d" % (case.name, offsets, wanted))
+    await_records(case)
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
+def case_end_wrap():
+    """Integration boundaries at the end of a chunk, reported as sample 0 of the next, and
+    then at samples 1,023 down to 1,020, on both bands."""
+    case = Case("end_wrap")
+    l1 = signals.l1_stream(seed=63)
+    e5 = signals.e5_stream(seed=64)
+    channels = [late_wrap_channel(case, 1, STREAM_L1, l1, 0, 303, 3, 5, signals.FS_HALF, 1024),
+                late_wrap_channel(case, 5, STREAM_E5, e5, 1, 304, 4, 5, signals.FS_FULL, 1024)]
+    build_streams(case, {STREAM_L1: l1, STREAM_E5: e5}, channels)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, channels)
+    samples = [(record >> 64) & ((1 << 42) - 1) for record, flags in case.records
+               if not flags & 1]
+    for channel in channels:
+        if (channel.start_chunk + 1) * CHUNK not in samples:
+            raise SystemExit("%s: channel %d has no dump at sample 0 of chunk %d"
+                             % (case.name, channel.ch, channel.start_chunk + 1))
+    offsets = [sample % CHUNK for sample in samples]
+    for wanted in (0, 1020, 1021, 1022, 1023):
         if offsets.count(wanted) < 2:
             raise SystemExit("%s: required dumps %s miss offset %d" % (case.name, offsets, wanted))
     await_records(case)
@@ -729,15 +691,11 @@ def case_restart():
         follow.nco, follow.state = start_state(channel.signal, stream, chunk, channel.cfg)
         follow.state["lfsr"] = [0, 0, 0, 0]
         follow.chunks = 16
-        if ends_on_wrap(follow.state, follow.cfg, chunk, follow.chunks):
-            raise SystemExit("restart: channel %d ends a chunk on an epoch wrap" % channel.ch)
         again.append(follow)
     case.add_stream(STREAM_L1, l1, [first[0].signal], 60)
     case.add_stream(STREAM_E5, e5, [first[1].signal], 110)
     for channel in first:
         channel.chunks = 30 if channel.stream_id == STREAM_L1 else 70
-        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
-            raise SystemExit("restart: channel %d ends a chunk on an epoch wrap" % channel.ch)
 
     script = case.script
     script.wait(0x1000)
@@ -928,13 +886,9 @@ def reset_case(name, domain):
         follow.state["lfsr"] = [0, 0, 0, 0]
         follow.dumps = 4
         follow.chunks = chunks_for(4, channel.cfg, follow.state["code_rate"], 4)
-        if ends_on_wrap(follow.state, follow.cfg, restart_chunk, follow.chunks):
-            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap" % (name, channel.ch))
         again.append(follow)
     for channel in first:
         channel.chunks = 40
-        if ends_on_wrap(channel.state, channel.cfg, channel.start_chunk, channel.chunks):
-            raise SystemExit("%s: channel %d ends a chunk on an epoch wrap" % (name, channel.ch))
     case.add_stream(STREAM_L1, l1, [channel.signal for channel in first],
                     max(channel.last_chunk() for channel in first + again) + 3)
 
@@ -1049,26 +1003,20 @@ def case_closed_loop(seed=1):
         carrier_to_code=round(chip_rate / signals.F_L1 * 2 ** 32),
         pli_threshold=int(0.6 * 32768))
 
-    # nudge the delay until no chunk of the closed-loop run ends on an epoch wrap
-    for attempt in range(64):
-        signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
-                                     doppler=doppler, code_phase=code_len * 3 + 211.25
-                                     + 0.37 * attempt, cn0_dbhz=55.0)
-        nco, state = start_state(signal, stream, start_chunk, cfg)
-        phase = ((nco["code_idx"] << 32) | nco["code_frac"]) + (1 << 32) // 6
-        nco["code_idx"], nco["code_frac"] = phase >> 32, phase & MASK32
-        carr_rate = signals.rate_word(doppler + 15.0, rate)
-        code_rate = state["code_rate"] + (state["code_rate"] >> 16)
-        block = tlm.Block(case.codes, if_rates=dict(case.if_rates))
-        block.if_rates[STREAM_L1] = signals.rate_word(stream.offset_frequency(), rate, 48)
-        channel = block.start(ch, 0, cfg, loop_cfg, start_chunk, NcoState(**nco), carr_rate,
-                              code_rate)
-        codes_i, codes_q = signals.generate(stream, [signal], 0, chunks * CHUNK)
-        block.write(STREAM_L1, codes_i, codes_q)
-        if not any(result.end_wrap for _, result in channel.jobs):
-            break
-    else:
-        raise SystemExit("closed_loop: no delay avoids an epoch wrap at a chunk end")
+    signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
+                                 doppler=doppler, code_phase=code_len * 3 + 211.25,
+                                 cn0_dbhz=55.0)
+    nco, state = start_state(signal, stream, start_chunk, cfg)
+    phase = ((nco["code_idx"] << 32) | nco["code_frac"]) + (1 << 32) // 6
+    nco["code_idx"], nco["code_frac"] = phase >> 32, phase & MASK32
+    carr_rate = signals.rate_word(doppler + 15.0, rate)
+    code_rate = state["code_rate"] + (state["code_rate"] >> 16)
+    block = tlm.Block(case.codes, if_rates=dict(case.if_rates))
+    block.if_rates[STREAM_L1] = signals.rate_word(stream.offset_frequency(), rate, 48)
+    channel = block.start(ch, 0, cfg, loop_cfg, start_chunk, NcoState(**nco), carr_rate,
+                          code_rate)
+    codes_i, codes_q = signals.generate(stream, [signal], 0, chunks * CHUNK)
+    block.write(STREAM_L1, codes_i, codes_q)
     if len(channel.records) < dumps + 2:
         raise SystemExit("closed_loop: %d dumps, %d wanted" % (len(channel.records), dumps + 2))
     rates = {(update["ctl"]["carr_rate"], update["ctl"]["code_rate"])
@@ -1087,10 +1035,7 @@ def case_closed_loop(seed=1):
     script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
     case.start(ch, start_chunk, nco, carr_rate, code_rate)
     for index, beats in enumerate(channel.records):
-        word = 0
-        for position, beat in enumerate(beats):
-            word |= beat << (128 * position)
-        case.records.append((word, 0 if index < dumps else 1))
+        case.records.append((record_word(beats), 0 if index < dumps else 1))
     script.add("dumps", "%x" % dumps, "%x" % 0x400000)
     script.wr(reg_chan(ch, CHAN_STOP), 0)
     script.poll(reg_chan(ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x4000)
@@ -1107,6 +1052,7 @@ CASES = {
     "two_lane": case_two_lane,
     "split": case_split,
     "late_boundary": case_late_boundary,
+    "end_wrap": case_end_wrap,
     "start_window": case_start_window,
     "restart": case_restart,
     "closed_loop": case_closed_loop,
@@ -1132,6 +1078,159 @@ def main(argv=None):
     mandatory = sum(1 for _, flags in case.records if not flags & 1)
     print("%s: %d expected dump records, %d mandatory" % (args.case, len(case.records), mandatory))
     return 0
+
+
+def record_chunks(records):
+    """Chunk of each dump record, from its sample index."""
+    return [((record >> 64) & ((1 << 42) - 1)) // CHUNK for record, _ in records]
+
+
+def record_header(record):
+    return dict(ch=(record >> 8) & 0x7F, gen=(record >> 16) & 3, seq=(record >> 22) & 0xFFFF)
+
+
+def boundary_chunks(case, channel, chunks):
+    """Chunks of an open-loop run that end an integration, found by a trial run of the model."""
+    kept = len(case.records)
+    generations = dict(case.gen)
+    case.gen.setdefault(channel.ch, 0)
+    case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+               chunks, 0)
+    case.gen = generations
+    found = record_chunks(case.records[kept:])
+    del case.records[kept:]
+    return found
+
+
+def write_start_params(case, ch, chunk, nco, carr_rate, code_rate, lfsr=(0, 0, 0, 0)):
+    """The start parameters alone, so that the START write can follow another command at once."""
+    script = case.script
+    nco_word = PACKAGE.pack("nco_state_t", nco)
+    for k in range(8):
+        script.wr(reg_chan(ch, CHAN_START_PARAM + 4 * k), (nco_word >> (32 * k)) & MASK32)
+    script.wr(reg_chan(ch, CHAN_START_PARAM + 32), chunk)
+    script.wr(reg_chan(ch, CHAN_START_PARAM + 36), carr_rate & MASK32)
+    script.wr(reg_chan(ch, CHAN_START_PARAM + 40), code_rate & MASK32)
+    lfsr_word = PACKAGE.pack("lfsr_states_t", [{"a": s & 0x3FFF, "b": s >> 14} for s in lfsr])
+    for k in range(4):
+        script.wr(reg_chan(ch, CHAN_START_PARAM + 44 + 4 * k), (lfsr_word >> (32 * k)) & MASK32)
+
+
+def case_restart_busy():
+    """Stop and start of a channel while a lane holds its boundary chunk and its records wait
+    behind held write responses. The dump of that chunk keeps the old generation, the update
+    that answers it is dropped, and the new run matches the model from a clean start."""
+    case = Case("restart_busy")
+    l1 = signals.l1_stream(seed=121)
+    ch = 3
+    first = Channel(case, ch, STREAM_L1, l1, 0, 801, 3, 3, 1350.0, secondary=6)
+    case.add_stream(STREAM_L1, l1, [first.signal], first.start_chunk + 24)
+    boundaries = boundary_chunks(case, first, 20)
+    if len(boundaries) < 5:
+        raise SystemExit("restart_busy: %d boundaries in 20 chunks" % len(boundaries))
+    held = boundaries[4]
+    first.chunks = held - first.start_chunk + 1
+    first.dumps = 5
+
+    again = copy.copy(first)
+    again.start_chunk = held + 2
+    again.nco, again.state = start_state(first.signal, l1, again.start_chunk, first.cfg)
+    again.state["lfsr"] = [0, 0, 0, 0]
+    # the new run's rates differ from the old run's, so an update of the old run that reached
+    # the new one would change its records
+    offset = signals.rate_word(250.0, l1.rate)
+    again.state["carr_rate"] = (again.state["carr_rate"] + offset) & MASK32
+    again.state["code_rate"] += again.state["code_rate"] >> 14
+    again.dumps = 4
+    again.chunks = chunks_for(again.dumps, first.cfg, again.state["code_rate"], 4)
+    case.add_stream(STREAM_L1, l1, [first.signal], again.last_chunk() + 3)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(ch, first.cfg, first.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, [first])
+    old_gen = case.gen[ch]
+    script.add("records", "%x" % 0x100000, "3")
+
+    script.note("hold every write response so later records wait in the host")
+    script.add("stall", "0", "0", "64", "0")
+    write_start_params(case, ch, again.start_chunk, again.nco, again.state["carr_rate"],
+                       again.state["code_rate"])
+    script.add("busy", "%x" % ch, "%x" % held, "%x" % 0x40000)
+    case.stop(ch)
+    script.wr(reg_chan(ch, CHAN_START), 0)
+    case.gen[ch] = (case.gen[ch] + 1) & 3
+    if case.gen[ch] != (old_gen + 2) & 3:
+        raise SystemExit("restart_busy: generation bookkeeping")
+    script.poll(reg_chan(ch, CHAN_STATUS), ST_ACTIVE | case.gen[ch] << 5,
+                ST_ACTIVE | ST_OUTSTANDING | ST_ERROR | 0x60, 0x8000)
+    script.rd(reg_chan(ch, CHAN_NEXT), again.start_chunk)
+
+    kept = len(case.records)
+    case.track(ch, again.cfg, again.loop_cfg, again.start_chunk, again.state, again.chunks,
+               again.dumps)
+    header = record_header(case.records[kept][0])
+    if header["gen"] != case.gen[ch] or header["seq"] != 0:
+        raise SystemExit("restart_busy: the new run's first record is %s" % header)
+    if record_chunks(case.records[kept - 1:kept]) != [held]:
+        raise SystemExit("restart_busy: the last record of the old run is not chunk %d" % held)
+
+    script.note("release the responses, then every record of both runs")
+    script.add("stall", "0", "0", "0", "0")
+    await_records(case)
+    stop_all(case, [again])
+    closing_checks(case)
+    return case
+
+
+def case_shadow_pending():
+    """A configuration write right after a commit taken while a lane holds the channel: the
+    commit stays pending until the writeback, so the write is refused and the shadow kept."""
+    case = Case("shadow_pending")
+    l1 = signals.l1_stream(seed=123)
+    ch = 2
+    channel = Channel(case, ch, STREAM_L1, l1, 0, 803, 3, 6, -950.0)
+    build_streams(case, {STREAM_L1: l1}, [channel])
+    held = channel.start_chunk + 5
+    value = PACKAGE.pack("chan_cfg_t", {"lane": lane_cfg_value(channel.cfg),
+                                        "loop": channel.loop_cfg})
+    word0 = value & MASK32
+    changed = word0 ^ 1
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, [channel])
+
+    script.note("commit the same shadow with a lane holding the channel, then rewrite it")
+    script.add("busy", "%x" % ch, "%x" % held, "%x" % 0x40000)
+    script.wr(reg_chan(ch, CHAN_COMMIT), 0)
+    script.wr(reg_chan(ch, 0), changed, resp=2)
+    script.rd(reg_chan(ch, 0), word0)
+    script.poll(reg_chan(ch, CHAN_STATUS), 0, ST_COMMIT | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    script.wr(reg_chan(ch, 0), changed)
+    script.rd(reg_chan(ch, 0), changed)
+    script.wr(reg_chan(ch, 0), word0)
+    script.rd(reg_chan(ch, 0), word0)
+    script.rd(REG_CMD_STATUS, 0, 0xF000)
+    await_records(case)
+    stop_all(case, [channel])
+    closing_checks(case)
+    return case
+
+
+CASES.update({
+    "restart_busy": case_restart_busy,
+    "shadow_pending": case_shadow_pending,
+})
 
 
 if __name__ == "__main__":

@@ -1369,6 +1369,65 @@ module tb_rb_host;
     error_burst.delete();
   endtask
 
+  // whole records waiting in the FIFO when an error response stops the ring
+  task automatic test_dma_error_held();
+    logic [31:0] data;
+    int bursts_before;
+
+    setup_ring(0, 40'h00_7100_0000, 12);
+    write_reg(RegIrqEnable, 32'hfff);
+    send_record(0, 5, 8, 0);
+    wait_quiet(50);
+    expect_reg(ring_reg(0, RingRecords), 32'd1, "first record");
+
+    // fill every outstanding slot, one record a burst
+    hold_b = 1'b1;
+    error_burst.push_back(burst_count);
+    for (int index = 0; index < Outstanding; index++) begin
+      send_record(0, 5, 8, 0);
+      while (b_queue.size() != index + 1) @(negedge clk);
+    end
+
+    // three more records become whole behind them and must wait
+    for (int index = 0; index < 3; index++) send_record(0, 5, 8, 0);
+    wait_cycles(40);
+    bursts_before = burst_count;
+    if (aw_queue.size() != 0 || m_awvalid) fail("burst issued past the outstanding limit");
+    expect_reg(ring_reg(0, RingDrops), 32'd0, "no drop before the error");
+    read_reg(RegIrqRaw, data);
+    if (data[IRQ_RECORD_DROP]) fail("drop raised before the error");
+
+    // the first outstanding burst fails, the rest are answered OKAY
+    hold_b = 1'b0;
+    wait_quiet(100);
+    if (burst_count != bursts_before) begin
+      fail($sformatf("%0d bursts written after the ring stopped", burst_count - bursts_before));
+    end
+    expect_reg(ring_reg(0, RingStatus), 32'h5, "ring stopped and idle");
+    expect_reg(ring_reg(0, RingRecords), 32'd1, "nothing delivered after the error");
+    expect_reg(ring_reg(0, RingDrops), 32'(Outstanding + 3),
+               "outstanding and waiting records dropped");
+    expect_reg(ring_reg(0, RingWrIndex), 32'd128, "WR_INDEX at the failed burst");
+    read_reg(RegIrqRaw, data);
+    if (!data[IRQ_AXI_ERROR]) fail("no AXI error interrupt");
+    if (!data[IRQ_RECORD_DROP]) fail("no drop interrupt");
+    error_burst.delete();
+
+    // after re-arm only new records reach the ring, from the failed offset
+    write_reg(ring_reg(0, RingCtrl), 32'h3);
+    expect_reg(ring_reg(0, RingStatus), 32'h0, "ring running after re-arm");
+    send_record(0, 5, 8, 0);
+    wait_quiet(60);
+    expect_reg(ring_reg(0, RingRecords), 32'd2, "record after re-arm");
+    expect_reg(ring_reg(0, RingDrops), 32'(Outstanding + 3), "drops after re-arm");
+    expect_reg(ring_reg(0, RingWrIndex), 32'd256, "WR_INDEX after re-arm");
+    drain_ring(0, 8, 1'b1);
+    if (delivered_ids[0].size() != 2 || delivered_ids[0][0] != sent_ids[0][0] ||
+        delivered_ids[0][1] != sent_ids[0][Outstanding+4]) begin
+      fail("re-armed ring holds a record that was held at the error");
+    end
+  endtask
+
   // core reset in mid-burst, then accesses in the first cycle after it
   task automatic test_reset();
     logic [31:0] data;
@@ -1467,6 +1526,7 @@ module tb_rb_host;
       "dma": test_dma();
       "ring_full": test_ring_full();
       "dma_error": test_dma_error();
+      "dma_error_held": test_dma_error_held();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
