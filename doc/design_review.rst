@@ -40,9 +40,9 @@ First review
        updates are dropped. A start waits until no update is pending and
        initializes the loop-owned fields and the combiner's and loop's
        state through the loop.
-     - ``combloop_restart`` (state cleared at start initialization) and
-       ``top_restart`` (stop and restart, generation and sequence checked);
-       whether a dump is queued at the stop is left to timing
+     - ``combloop_restart`` (state cleared at start initialization),
+       ``top_restart`` and ``top_restart_busy`` (stop and start while the
+       channel's chunk is in a lane and its records are held back)
    * - DR3
      - A measurement epoch whose channel starts far ahead, is stopped in
        the window, or loses its stream to a front-end reset never
@@ -69,7 +69,8 @@ First review
        until both sides are out of reset.
      - ``lib_afifo_reset_in_flush``, ``lib_hs_cross_reset_in_flush``,
        ``ring_resets``, ``code_reset_mid_traffic``, ``lane_reset_mid_pass``,
-       ``combloop_reset`` and ``host_reset``
+       ``combloop_reset``, ``host_reset``, ``top_core_reset`` and
+       ``top_fe_reset``
    * - DR6
      - One lobe-combination rule gives the wrong sign for either sine-phased
        BOC or AltBOC, and sideband paths add their own phase.
@@ -127,8 +128,8 @@ First review
      - minor
      - Commit-pending blocks eligibility, the shadow is captured at the
        commit, and shadow writes are refused while a commit is pending.
-     - ``sched_commit_inflight_full``, ``sched_commit_inflight_small`` and
-       ``host_shadow``
+     - ``sched_commit_inflight_full``, ``sched_commit_inflight_small``,
+       ``host_shadow`` and ``top_shadow_pending``
    * - DR14
      - With three bursts outstanding, the first answered SLVERR and the
        others OKAY, two bursts' records are neither delivered nor counted.
@@ -136,7 +137,7 @@ First review
      - The write index advances only over OKAY responses in order; the
        failed and later bursts count as dropped, and re-arming resumes at
        the failed burst.
-     - ``host_dma_error``
+     - ``host_dma_error``, ``host_dma_error_held`` and ``top_dma_error``
    * - DR15
      - Full-load codes do not all fit the code RAM, so a test would share
        codes and miss a lane reading another channel's code.
@@ -200,7 +201,7 @@ Second review
      - After either reset the core resends all front-end configuration
        from its registers and opens the sample path only when the front
        end has acknowledged it.
-     - ``ring_resets``
+     - ``ring_resets`` and ``top_fe_reset``
    * - R6
      - In sideband mode two RF paths share one DC estimate, notch state,
        histogram and gain word, so one path clips or the other drops to

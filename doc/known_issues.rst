@@ -39,6 +39,10 @@ Weaknesses
 
    * - Item
      - Reason
+   * - AXI valid outputs at the start of a core reset
+     - ``core_rst_n`` is synchronized before it reaches the AXI logic, so
+       the valid outputs fall three to four core cycles after the pin does.
+       An interconnect reset by the same pin sees them high in those cycles
    * - scheduler per-channel arrays
      - several 80-entry arrays are read with a 7-bit channel index;
        synthesis warns that an index past the last channel reads an
@@ -54,11 +58,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - core clock of the full build at the slow corner, 2,444 ps
-     - missed by 291 ps in synthesis (``make synth``) on the combiner's
-       early-minus-late difference, and by 95 ps on the reset-gated
-       ``m_axi_awvalid``. An earlier miss of 139 ps on the lane's job-slot
-       select is fixed. Every unit alone and the layout build meet the clock
    * - at full load no chunk lost or late over 10 ms, ring slack above 25%,
        boundary to applied update within 20 us
      - not measured: the full-load run is not built
@@ -75,11 +74,10 @@ Checks not yet run
 
    * - Check
      - Reason
-   * - coverage, formal proofs
-     - they join once every unit runs at the top level
+   * - coverage and formal proofs in CI
+     - they join CI once every unit runs at the top level. ``make coverage``
+       runs every test in a Verilator build and reports line and branch
+       coverage of the RTL alone; no formal proof is written yet
    * - layout (``make pnr``), equivalence of the netlists, gate-level
        simulation
      - not set up yet
-   * - shadow write during a pending commit from the host port
-     - checked in ``host_shadow`` at unit level only, because the pending
-       window is too short to hit reliably from the top
