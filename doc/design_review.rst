@@ -129,7 +129,8 @@ First review
      - Commit-pending blocks eligibility, the shadow is captured at the
        commit, and shadow writes are refused while a commit is pending.
      - ``sched_commit_inflight_full``, ``sched_commit_inflight_small``,
-       ``host_shadow`` and ``top_shadow_pending``
+       ``host_shadow``, ``top_shadow_pending`` and ``top_commit_inflight_1``
+       to ``_3``
    * - DR14
      - With three bursts outstanding, the first answered SLVERR and the
        others OKAY, two bursts' records are neither delivered nor counted.

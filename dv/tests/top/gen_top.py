@@ -203,9 +203,11 @@ class Case:
         self.gen[ch] = (self.gen.get(ch, 0) + 1) & 3
 
     # expected records
-    def track(self, ch, cfg, loop_cfg, start_chunk, state, chunks, mandatory, e5_mode=0):
+    def track(self, ch, cfg, loop_cfg, start_chunk, state, chunks, mandatory, e5_mode=0,
+              commits=None):
         """Run the model over `chunks` chunks from a start; the first `mandatory` dumps must
-        arrive, later ones may be cut off by a stop or the end of the test."""
+        arrive, later ones may be cut off by a stop or the end of the test. `commits` maps a
+        chunk to the lane configuration that applies from that chunk on."""
         band = 1 if ch >= self.l1_channels else 0
         block = tlm.Block(self.codes, e5_mode=e5_mode, if_rates=dict(self.if_rates))
         block.keep_jobs = False
@@ -215,6 +217,8 @@ class Case:
         channel = block.start(ch, band, cfg, loop_cfg, start_chunk, nco, state["carr_rate"],
                               state["code_rate"], lfsr=state.get("lfsr"), gen=self.gen[ch])
         for chunk in range(start_chunk, start_chunk + chunks):
+            if commits and chunk in commits:
+                channel.cfg = commits[chunk]
             job = block.job_for(channel)
             samples = [None, None]
             for lobe in job.passes():
@@ -1063,13 +1067,13 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", required=True, choices=sorted(CASES))
     parser.add_argument("--out", default=None)
-    parser.add_argument("--seed", type=int, default=None, help="stimulus seed of closed_loop")
+    parser.add_argument("--seed", type=int, default=None, help="stimulus seed of a seeded case")
     args = parser.parse_args(argv)
     out = args.out or str(ROOT / "dv" / "tests" / "cases" / "top" / args.case)
     command = "dv/tests/top/gen_top.py --case %s" % args.case
     if args.seed is not None:
-        if args.case != "closed_loop":
-            parser.error("--seed applies to closed_loop only")
+        if args.case not in SEEDED:
+            parser.error("--seed applies to %s only" % ", ".join(SEEDED))
         case = CASES[args.case](args.seed)
         command += " --seed %d" % args.seed
     else:
@@ -1227,10 +1231,98 @@ def case_shadow_pending():
     return case
 
 
+def case_commit_inflight(seed=1):
+    """A commit taken while a lane holds the channel on a boundary chunk whose dump waits
+    behind held write responses. That chunk finishes with the old tap offsets and every later
+    chunk uses the new ones, with the records in one unbroken sequence."""
+    case = Case("commit_inflight")
+    l1 = signals.l1_stream(seed=130 + seed)
+    ch = 1 + seed % 3
+    doppler = (-1250.0, 900.0, 1700.0)[seed % 3] + 10.0 * seed
+    channel = Channel(case, ch, STREAM_L1, l1, seed % 2, 810 + seed, 3, 3, doppler,
+                      secondary=4 + seed % 3)
+    case.add_stream(STREAM_L1, l1, [channel.signal], channel.start_chunk + 24)
+    boundaries = boundary_chunks(case, channel, 20)
+    if len(boundaries) < 8:
+        raise SystemExit("commit_inflight: %d boundaries in 20 chunks" % len(boundaries))
+    held = boundaries[4]
+    if boundaries[5] == held:
+        raise SystemExit("commit_inflight: chunk %d holds two boundaries" % held)
+    changed = copy.deepcopy(channel.cfg)
+    changed.el_off = 256 + 64 * seed
+    changed.vel_off = 768 + 128 * seed
+    channel.dumps = 8
+    channel.chunks = chunks_for(channel.dumps, channel.cfg, channel.state["code_rate"], 4)
+    case.add_stream(STREAM_L1, l1, [channel.signal], channel.last_chunk() + 3)
+
+    # the same run without the commit, so that the change is known to reach the records
+    kept = len(case.records)
+    generations = dict(case.gen)
+    case.gen.setdefault(ch, 1)
+    case.track(ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+               channel.chunks, channel.dumps)
+    unchanged = [record for record, _ in case.records[kept:]]
+    del case.records[kept:]
+    case.gen = generations
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    case.start(ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+               channel.state["code_rate"], lfsr=channel.lfsr)
+    case.track(ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+               channel.chunks, channel.dumps, commits={held + 1: changed})
+
+    script.note("new tap offsets in the shadow while the old ones run")
+    value = PACKAGE.pack("chan_cfg_t", {"lane": lane_cfg_value(changed), "loop": channel.loop_cfg})
+    for k in range(16):
+        script.wr(reg_chan(ch, 4 * k), (value >> (32 * k)) & MASK32)
+    script.rd(reg_chan(ch, 0), value & MASK32)
+    script.add("records", "%x" % 0x100000, "3")
+
+    script.note("hold every write response, then commit with the boundary chunk in a lane")
+    script.add("stall", "0", "0", "64", "0")
+    script.add("busy", "%x" % ch, "%x" % held, "%x" % 0x40000)
+    script.wr(reg_chan(ch, CHAN_COMMIT), 0)
+    script.rd(reg_chan(ch, CHAN_STATUS), ST_ACTIVE | ST_BUSY | ST_COMMIT,
+              ST_ACTIVE | ST_BUSY | ST_COMMIT)
+    script.rd(reg_chan(ch, CHAN_NEXT), held + 1)
+    script.poll(reg_chan(ch, CHAN_STATUS), ST_ACTIVE, ST_ACTIVE | ST_COMMIT | ST_OUTSTANDING |
+                ST_ERROR, 0x8000)
+
+    # the held chunk's dump keeps the old offsets and the next one differs
+    records = [record for record, _ in case.records]
+    chunks = record_chunks(case.records)
+    last_old = chunks.index(held)
+    if (records[last_old] >> 64) % CHUNK == 0:
+        raise SystemExit("commit_inflight: the held dump lies at the end of chunk %d" % (held - 1))
+    if records[:last_old + 1] != unchanged[:last_old + 1]:
+        raise SystemExit("commit_inflight: a record before the commit changed")
+    if records[last_old + 1] == unchanged[last_old + 1]:
+        raise SystemExit("commit_inflight: the new offsets leave the next record unchanged")
+    sequence = [record_header(record)["seq"] for record in records]
+    if sequence != list(range(len(records))):
+        raise SystemExit("commit_inflight: sequence numbers %s" % sequence)
+
+    script.note("release the responses, then every record")
+    script.add("stall", "0", "0", "0", "0")
+    await_records(case)
+    stop_all(case, [channel])
+    closing_checks(case)
+    return case
+
+
 CASES.update({
     "restart_busy": case_restart_busy,
     "shadow_pending": case_shadow_pending,
+    "commit_inflight": case_commit_inflight,
 })
+
+SEEDED = ("closed_loop", "commit_inflight")
 
 
 if __name__ == "__main__":
