@@ -43,12 +43,16 @@ Weaknesses
      - ``core_rst_n`` is synchronized before it reaches the AXI logic, so
        the valid outputs fall three to four core cycles after the pin does.
        An interconnect reset by the same pin sees them high in those cycles
-   * - scheduler per-channel arrays
-     - several 80-entry arrays are read with a 7-bit channel index;
-       synthesis warns that an index past the last channel reads an
-       undefined value. No such index is reachable through the host, which
-       refuses channels past the last, but the netlist and the RTL may
-       differ there, which an equivalence check will report
+   * - array reads past the end in unreachable states
+     - synthesis warns that some array reads in ``rb_ring_arb``,
+       ``rb_ram_sp``, ``rb_code_port`` and ``rb_lane_dp`` can pass the
+       array's end, where simulation gives an unknown value and the
+       netlist any value. No such index is reachable in operation, but an
+       equivalence check will report the difference
+   * - thin timing margin
+     - the full build meets the core clock with 34 ps to spare by the
+       synthesis estimate (``make synth``); no layout has been run, so
+       the margin after placement and routing is unknown
 
 Missed targets
 --------------
