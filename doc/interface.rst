@@ -564,9 +564,21 @@ wide. An access to an unmapped address is answered SLVERR.
    * - ``0x00000`` to ``0x00FFF``
      - global registers: identification, control, E5 mode, stream IF
        rates, counters, interrupts, host DMA rings
+   * - ``0x01000`` to ``0x01FFF``
+     - intake conditioning registers (intake section)
+   * - ``0x02000`` to ``0x02FFF``
+     - measurement, PPS and time-mark registers (measurement section)
+   * - ``0x03000`` to ``0x03FFF``
+     - acquisition registers (acquisition section)
+   * - ``0x04000`` to ``0x04FFF``
+     - combiner registers (combiner section)
+   * - ``0x05000`` to ``0x05FFF``
+     - global loop registers (loop section)
    * - ``0x10000`` to ``0x17FFF``
      - channel blocks, channel ``c`` at ``0x10000 + 0x100 * c``: shadow
-       configuration, commit, start, stop, status, start parameters
+       configuration, commit, start, stop, status, start parameters, and
+       at offsets ``0xC0`` to ``0xFF`` the channel's aiding and loop
+       registers (loop section)
    * - ``0x20000`` to ``0x3FFFF``
      - code RAM window, 1 Mbit
    * - ``0x40000`` to ``0x47FFF``
@@ -574,7 +586,15 @@ wide. An access to an unmapped address is answered SLVERR.
    * - ``0x48000`` to ``0x487FF``
      - code slot descriptors, 32 bytes per slot
 
-The registers are listed in the host section.
+The registers of the first and the channel ranges are listed in the host
+section. The host holds no state for the unit ranges. It passes each access
+in them to the unit that owns the range over that unit's register bus
+(``rb_reg_if``), one access at a time, and answers the AXI4-Lite access when
+the unit answers. A unit answers an offset it does not map with an error,
+which the host returns as SLVERR. The unit sees the word address of the
+access: the byte offset within its range divided by four, or for the loop's
+channel registers ``0x8000 + 16 * c + (offset - 0xC0) / 4``. Unit registers
+reset with the core.
 
 Where requests meet
 -------------------

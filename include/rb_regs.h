@@ -79,7 +79,9 @@
 #define RB_IRQ_LOCK             (1u << 9)
 #define RB_IRQ_STREAM_RESTART   (1u << 10)
 #define RB_IRQ_ACQ_DONE         (1u << 11)
-#define RB_IRQ_ALL              0x00000FFFu
+#define RB_IRQ_COAST_TIMEOUT    (1u << 12)
+#define RB_IRQ_TIME_MARK        (1u << 13)
+#define RB_IRQ_ALL              0x00003FFFu
 
 /* host ring registers */
 #define RB_RING(r)              (0x00100u + 0x40u * (r))

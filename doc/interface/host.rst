@@ -146,7 +146,7 @@ STREAM_COUNT_HI   9:0        the same count, bits 41:32
 STREAM_COUNT_HI   31         RUNNING, stream s has started and not stopped
 STREAM_ORIGIN_LO  31:0       receiver tick of the stream's sample 0, bits 31:0
 STREAM_ORIGIN_HI  31:0       the same tick, bits 63:32
-IRQ_*             11:0       one bit per irq_cause_t value
+IRQ_*             13:0       one bit per irq_cause_t value
 ================  =========  ==================================================
 
 An IF rate takes effect as a whole when its HI register is written. A write
@@ -182,6 +182,8 @@ Bit  Cause                 Event
 9    IRQ_LOCK              ``irq_event[9]`` from the loop
 10   IRQ_STREAM_RESTART    ``irq_event[10]`` from the scheduler
 11   IRQ_ACQ_DONE          ``irq_event[11]`` from acquisition
+12   IRQ_COAST_TIMEOUT     ``irq_event[12]`` from the loop
+13   IRQ_TIME_MARK         ``irq_event[13]`` from measurement
 ===  ====================  ====================================================
 
 Bits 0 to 5 and 8 of ``irq_event`` are also ORed into their causes.

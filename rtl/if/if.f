@@ -9,6 +9,7 @@ rb_job_if.sv
 rb_mem_wr_if.sv
 rb_nco_update_if.sv
 rb_record_if.sv
+rb_reg_if.sv
 rb_ring_rd_if.sv
 rb_ring_status_if.sv
 rb_writeback_if.sv

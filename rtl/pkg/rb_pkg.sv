@@ -294,6 +294,7 @@ package rb_pkg;
     logic signed [EPOCH_W-1:0]         epoch_delta;
     logic                              sync_toggle;
     loop_mode_t                        mode;
+    // subcarrier-delay offset, unit 2^-32 chip, added to the code phase for the fine delay
     logic signed [31:0]                sc_offset;
     logic [RATE_W-1:0]                 code_rate;
     logic signed [RATE_W-1:0]          carr_rate;
@@ -356,6 +357,9 @@ package rb_pkg;
     logic                     code_lock;
     logic                     phase_lock;
     logic [15:0]              cn0;
+    logic signed [DISC_W-1:0] sym_dp;
+    logic signed [DISC_W-1:0] sym_p;
+    logic signed [DISC_W-1:0] sp_disc;
     logic signed [DISC_W-1:0] sc_disc;
     logic signed [DISC_W-1:0] code_disc;
     logic signed [DISC_W-1:0] fll_disc;
@@ -476,10 +480,30 @@ package rb_pkg;
     IRQ_CFG_ERROR     = 8,
     IRQ_LOCK          = 9,
     IRQ_STREAM_RESTART = 10,
-    IRQ_ACQ_DONE      = 11
+    IRQ_ACQ_DONE      = 11,
+    IRQ_COAST_TIMEOUT = 12,
+    IRQ_TIME_MARK     = 13
   } irq_cause_t;
 
-  localparam int unsigned N_IRQ = 12;
+  localparam int unsigned N_IRQ = 14;
+
+  // register blocks held by the units behind the host's register bus;
+  // unit u answers byte offsets REG_UNIT_BASE * (u + 1) to REG_UNIT_BASE * (u + 2) - 1,
+  // and the loop also answers channel block offsets 0xC0 to 0xFF
+  typedef enum logic [2:0] {
+    REG_UNIT_INTAKE = 3'd0,
+    REG_UNIT_MEAS   = 3'd1,
+    REG_UNIT_ACQ    = 3'd2,
+    REG_UNIT_COMB   = 3'd3,
+    REG_UNIT_LOOP   = 3'd4
+  } reg_unit_t;
+
+  localparam int unsigned N_REG_UNITS = 5;
+  localparam int unsigned REG_UNIT_BASE = 32'h1000;
+  localparam int unsigned REG_ADDR_W = 16;
+  localparam int unsigned REG_CHAN_LOOP_OFFSET = 32'hC0;
+  localparam int unsigned REG_CHAN_LOOP_WORDS = 16;
+  localparam logic [REG_ADDR_W-1:0] REG_CHAN_FLAG = 16'h8000;
 
   // verilator lint_on UNUSEDPARAM
 

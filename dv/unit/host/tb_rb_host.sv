@@ -791,7 +791,7 @@ module tb_rb_host;
 
     // interrupts
     write_reg(RegIrqEnable, 32'hffff_ffff);
-    expect_reg(RegIrqEnable, 32'h0fff, "IRQ_ENABLE");
+    expect_reg(RegIrqEnable, 32'((1 << N_IRQ) - 1), "IRQ_ENABLE");
     @(negedge clk);
     irq_event[IRQ_LOCK] = 1'b1;
     @(negedge clk);
