@@ -499,11 +499,11 @@ package rb_pkg;
   } reg_unit_t;
 
   localparam int unsigned N_REG_UNITS = 5;
-  localparam int unsigned REG_UNIT_BASE = 32'h1000;
+  localparam int unsigned REG_UNIT_BASE = 4096;
   localparam int unsigned REG_ADDR_W = 16;
-  localparam int unsigned REG_CHAN_LOOP_OFFSET = 32'hC0;
+  localparam int unsigned REG_CHAN_LOOP_OFFSET = 192;
   localparam int unsigned REG_CHAN_LOOP_WORDS = 16;
-  localparam logic [REG_ADDR_W-1:0] REG_CHAN_FLAG = 16'h8000;
+  localparam int unsigned REG_CHAN_FLAG = 32768;
 
   // verilator lint_on UNUSEDPARAM
 
