@@ -83,6 +83,22 @@
 #define RB_IRQ_TIME_MARK        (1u << 13)
 #define RB_IRQ_ALL              0x00003FFFu
 
+/* unit register ranges, forwarded to the unit that holds them */
+#define RB_UNIT_INTAKE          0u
+#define RB_UNIT_MEAS            1u
+#define RB_UNIT_ACQ             2u
+#define RB_UNIT_COMB            3u
+#define RB_UNIT_LOOP            4u
+#define RB_UNIT_COUNT           5u
+#define RB_UNIT_BASE(u)         (0x01000u * ((u) + 1u))
+#define RB_UNIT_SIZE            0x01000u
+#define RB_UNIT_REG(u, w)       (RB_UNIT_BASE(u) + 4u * (w))
+/* word address that a unit sees for a byte offset in its range */
+#define RB_UNIT_WORD(offset)    (((offset) & 0x00FFFu) >> 2)
+/* word address that the loop sees for a channel's offset 0xC0 to 0xFF */
+#define RB_CHAN_LOOP_OFFSET     0xC0u
+#define RB_CHAN_LOOP_WORD(c, offset) (0x8000u + 16u * (c) + (((offset) - 0xC0u) >> 2))
+
 /* host ring registers */
 #define RB_RING(r)              (0x00100u + 0x40u * (r))
 #define RB_RING_BASE_LO(r)      (RB_RING(r) + 0x00u)

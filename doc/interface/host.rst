@@ -23,7 +23,10 @@ Parameter          Meaning
 ``OUTSTANDING``    bursts in flight per ring (power of two, at most 16)
 =================  ==============================================================
 
-The full build uses FIFO_BEATS = 256 and OUTSTANDING = 4.
+Both builds use RECORD_INPUTS = 4, FIFO_BEATS = 256 and OUTSTANDING = 4. Input
+0 carries the combiner's dump records, input 1 the measurement records, input
+2 the loop's symbol records and input 3 the acquisition records. An input
+whose producer is not yet built is held idle.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -61,9 +64,12 @@ Responses
 
    * - Access
      - Response
-   * - an address in no register of the map, including a channel block at
-       or above L1_CHANNELS + E5_CHANNELS and an unlisted channel offset
+   * - an address in no register of the map, including ``0x06000`` to
+       ``0x0FFFF``, a channel block at or above L1_CHANNELS + E5_CHANNELS
+       (offsets ``0xC0`` to ``0xFF`` included) and an unlisted channel offset
      - SLVERR
+   * - an access forwarded to a unit (see below)
+     - SLVERR when the unit answers with an error, otherwise OKAY
    * - CFGk write while the channel's commit is pending
      - SLVERR
    * - ring BASE_LO, BASE_HI or SIZE write while the ring is enabled or has
@@ -79,6 +85,49 @@ Responses
      - OKAY
 
 An access answered SLVERR changes no state and reads as zero.
+
+Unit registers
+^^^^^^^^^^^^^^
+
+The host holds no register of the unit ranges. It forwards each access in
+them as one request on the unit's register bus (``rb_reg_if``) and holds the
+AXI4-Lite response until the unit answers. The unit sees the access's write
+flag, data and byte strobes (zero for a read) and a 16-bit word address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte offset
+     - Unit (``reg_unit_t``)
+     - Word address seen by the unit
+   * - ``0x01000`` to ``0x01FFF``
+     - 0, intake
+     - ``(offset - 0x01000) / 4``
+   * - ``0x02000`` to ``0x02FFF``
+     - 1, measurement
+     - ``(offset - 0x02000) / 4``
+   * - ``0x03000`` to ``0x03FFF``
+     - 2, acquisition
+     - ``(offset - 0x03000) / 4``
+   * - ``0x04000`` to ``0x04FFF``
+     - 3, combiner
+     - ``(offset - 0x04000) / 4``
+   * - ``0x05000`` to ``0x05FFF``
+     - 4, loop
+     - ``(offset - 0x05000) / 4``
+   * - ``0x10000 + 0x100c + 0xC0`` to ``0x10000 + 0x100c + 0xFF``,
+       channel ``c`` below L1_CHANNELS + E5_CHANNELS
+     - 4, loop
+     - ``0x8000 + 16c + (channel offset - 0xC0) / 4``
+
+The request is raised two cycles after the access starts and held until the
+unit takes it (``req_ready``). The unit answers exactly once, one cycle or
+more after taking the request, and never waits. An answer with ``resp_err``
+high becomes SLVERR with read data zero. Otherwise the access is answered
+OKAY, and a read returns ``resp_rdata``. No other access is performed while a
+forwarded access waits, so a unit that is slow to answer delays every later
+access. Until a unit is built its port answers every access with an error,
+so every unit range reads SLVERR and no access hangs.
 
 Register map
 ~~~~~~~~~~~~
@@ -430,6 +479,7 @@ m_axi_*                 both   AXI4 write master (no read channels)
 ctl                     host   rb_ctl_if to the scheduler
 chan_status             host   rb_chan_status_if to the scheduler
 mem_wr                  host   rb_mem_wr_if to the code unit
+unit_reg[N_REG_UNITS]   host   rb_reg_if, port u for unit u (reg_unit_t)
 records[RECORD_INPUTS]  sink   rb_record_if, input i for ring i
 e5_active               in     some E5 channel is active
 snapshot_active         in     an acquisition snapshot runs

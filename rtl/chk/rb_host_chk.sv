@@ -37,7 +37,16 @@ module rb_host_chk
     input logic                          mem_ready,
     input mem_target_t                   mem_target,
     input logic        [           11:0] mem_addr,
-    input logic        [CODE_WORD_W-1:0] mem_data
+    input logic        [CODE_WORD_W-1:0] mem_data,
+
+    input logic                       unit_req_valid,
+    input logic                       unit_req_ready,
+    input reg_unit_t                  unit_sel,
+    input logic                       unit_req_write,
+    input logic      [REG_ADDR_W-1:0] unit_req_addr,
+    input logic      [          31:0] unit_req_wdata,
+    input logic      [           3:0] unit_req_wstrb,
+    input logic                       unit_resp_valid
 );
 
   // ports closed in reset
@@ -134,6 +143,43 @@ module rb_host_chk
   ) && $stable(
       mem_data
   ));
+
+  // unit register bus: one access at a time, answered after it was taken
+  logic unit_outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) unit_outstanding_q <= 1'b0;
+    else if (unit_req_valid && unit_req_ready) unit_outstanding_q <= 1'b1;
+    else if (unit_resp_valid) unit_outstanding_q <= 1'b0;
+  end
+
+  a_unit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_req_valid && !unit_req_ready |=>
+      unit_req_valid && $stable(
+      unit_sel
+  ) && $stable(
+      unit_req_write
+  ) && $stable(
+      unit_req_addr
+  ) && $stable(
+      unit_req_wdata
+  ) && $stable(
+      unit_req_wstrb
+  ));
+
+  a_unit_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_outstanding_q |-> !unit_req_valid);
+
+  a_unit_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_resp_valid |-> unit_outstanding_q);
+
+  a_unit_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_req_valid |-> unit_sel < reg_unit_t'(N_REG_UNITS));
+
+  a_unit_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !unit_req_valid);
 
   a_mem_target :
   assert property (@(posedge clk) disable iff (!rst_n)

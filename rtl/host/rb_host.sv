@@ -57,6 +57,7 @@ module rb_host
     rb_chan_status_if.host chan_status,
     rb_mem_wr_if.host      mem_wr,
     rb_record_if.sink      records    [RECORD_INPUTS],
+    rb_reg_if.host         unit_reg   [  N_REG_UNITS],
 
     // global inputs and outputs
     input  logic                                    e5_active,
@@ -67,8 +68,8 @@ module rb_host
     input  e5_mode_t                                fe_e5_mode,
     input  logic     [         31:0]                l1_drop_count,
     input  logic     [         31:0]                e5_drop_count,
-    input  logic     [N_STREAMS-1:0][SCOUNT_W-1:0]  stream_written,
-    input  logic     [N_STREAMS-1:0][TICK_W-1:0]    stream_origin,
+    input  logic     [N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
+    input  logic     [N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
     input  logic     [N_STREAMS-1:0]                stream_running,
     input  logic     [    N_IRQ-1:0]                irq_event,
     output logic                                    enable,
@@ -100,6 +101,37 @@ module rb_host
   logic      [N_HOST_RINGS-1:0]                 ring_drop;
   logic      [N_HOST_RINGS-1:0]                 ring_error;
 
+  // unit register bus, padded to every code of the select, so that no read passes the array's end
+  localparam int unsigned UnitSlots = 1 << $bits(reg_unit_t);
+
+  logic                             unit_req_valid;
+  reg_unit_t                        unit_sel;
+  logic                             unit_req_write;
+  logic      [REG_ADDR_W-1:0]       unit_req_addr;
+  logic      [          31:0]       unit_req_wdata;
+  logic      [           3:0]       unit_req_wstrb;
+  logic      [ UnitSlots-1:0]       unit_ready;
+  logic      [ UnitSlots-1:0]       unit_resp_valid;
+  logic      [ UnitSlots-1:0]       unit_resp_err;
+  logic      [ UnitSlots-1:0][31:0] unit_resp_rdata;
+
+  assign unit_ready[UnitSlots-1:N_REG_UNITS] = '0;
+  assign unit_resp_valid[UnitSlots-1:N_REG_UNITS] = '0;
+  assign unit_resp_err[UnitSlots-1:N_REG_UNITS] = '0;
+  assign unit_resp_rdata[UnitSlots-1:N_REG_UNITS] = '0;
+
+  for (genvar unit = 0; unit < N_REG_UNITS; unit++) begin : g_unit
+    assign unit_reg[unit].req_valid = unit_req_valid && unit_sel == reg_unit_t'(unit);
+    assign unit_reg[unit].req_write = unit_req_write;
+    assign unit_reg[unit].req_addr = unit_req_addr;
+    assign unit_reg[unit].req_wdata = unit_req_wdata;
+    assign unit_reg[unit].req_wstrb = unit_req_wstrb;
+    assign unit_ready[unit] = unit_reg[unit].req_ready;
+    assign unit_resp_valid[unit] = unit_reg[unit].resp_valid;
+    assign unit_resp_err[unit] = unit_reg[unit].resp_err;
+    assign unit_resp_rdata[unit] = unit_reg[unit].resp_rdata;
+  end
+
   rb_host_regs #(
       .L1_CHANNELS  (L1_CHANNELS),
       .E5_CHANNELS  (E5_CHANNELS),
@@ -129,6 +161,16 @@ module rb_host
       .ctl              (ctl),
       .chan_status      (chan_status),
       .mem_wr           (mem_wr),
+      .unit_req_valid   (unit_req_valid),
+      .unit_sel         (unit_sel),
+      .unit_req_write   (unit_req_write),
+      .unit_req_addr    (unit_req_addr),
+      .unit_req_wdata   (unit_req_wdata),
+      .unit_req_wstrb   (unit_req_wstrb),
+      .unit_req_ready   (unit_ready[unit_sel]),
+      .unit_resp_valid  (unit_resp_valid[unit_sel]),
+      .unit_resp_err    (unit_resp_err[unit_sel]),
+      .unit_resp_rdata  (unit_resp_rdata[unit_sel]),
       .e5_active        (e5_active),
       .snapshot_active  (snapshot_active),
       .late_count       (late_count),

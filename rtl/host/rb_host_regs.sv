@@ -34,6 +34,18 @@ module rb_host_regs
     rb_chan_status_if.host chan_status,
     rb_mem_wr_if.host      mem_wr,
 
+    // unit register bus, one access at a time to the selected unit
+    output logic                       unit_req_valid,
+    output reg_unit_t                  unit_sel,
+    output logic                       unit_req_write,
+    output logic      [REG_ADDR_W-1:0] unit_req_addr,
+    output logic      [          31:0] unit_req_wdata,
+    output logic      [           3:0] unit_req_wstrb,
+    input  logic                       unit_req_ready,
+    input  logic                       unit_resp_valid,
+    input  logic                       unit_resp_err,
+    input  logic      [          31:0] unit_resp_rdata,
+
     // global inputs and outputs
     input  logic                                    e5_active,
     input  logic                                    snapshot_active,
@@ -43,8 +55,8 @@ module rb_host_regs
     input  e5_mode_t                                fe_e5_mode,
     input  logic     [         31:0]                l1_drop_count,
     input  logic     [         31:0]                e5_drop_count,
-    input  logic     [N_STREAMS-1:0][SCOUNT_W-1:0]  stream_written,
-    input  logic     [N_STREAMS-1:0][TICK_W-1:0]    stream_origin,
+    input  logic     [N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
+    input  logic     [N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
     input  logic     [N_STREAMS-1:0]                stream_running,
     input  logic     [    N_IRQ-1:0]                irq_event,
     output logic                                    enable,
@@ -95,6 +107,8 @@ module rb_host_regs
     ST_CHECK,
     ST_CTL_SEND,
     ST_MEM_SEND,
+    ST_UNIT_SEND,
+    ST_UNIT_WAIT,
     ST_RESP
   } state_t;
 
@@ -105,6 +119,7 @@ module rb_host_regs
     KIND_STATUS,
     KIND_COMMAND,
     KIND_WINDOW,
+    KIND_UNIT,
     KIND_NONE
   } kind_t;
 
@@ -200,6 +215,9 @@ module rb_host_regs
   ctl_op_t op_q;
   mem_target_t target_q;
   logic [11:0] word_addr_q;
+  reg_unit_t unit_sel_q;
+  logic [REG_ADDR_W-1:0] unit_addr_q;
+  logic unit_valid_q;
   logic [9:0] global_index;
   logic [7:0] chan_offset;
 
@@ -381,10 +399,9 @@ module rb_host_regs
     end else if (global_index >= 10'd48 && global_index <= 10'd63) begin
       case (global_index[1:0])
         2'd0: global_rdata = stream_written[global_index[3:2]][31:0];
-        2'd1: global_rdata = {
-          stream_running[global_index[3:2]],
-          21'h0,
-          stream_written[global_index[3:2]][SCOUNT_W-1:32]
+        2'd1:
+        global_rdata = {
+          stream_running[global_index[3:2]], 21'h0, stream_written[global_index[3:2]][SCOUNT_W-1:32]
         };
         2'd2: global_rdata = stream_origin[global_index[3:2]][31:0];
         default: global_rdata = stream_origin[global_index[3:2]][TICK_W-1:32];
@@ -430,6 +447,9 @@ module rb_host_regs
       op_q <= CTL_COMMIT;
       target_q <= MEM_CODE_RAM;
       word_addr_q <= '0;
+      unit_sel_q <= REG_UNIT_INTAKE;
+      unit_addr_q <= '0;
+      unit_valid_q <= 1'b0;
       row_q <= '0;
       rows_q <= '0;
       row_index_q <= 1'b0;
@@ -489,8 +509,12 @@ module rb_host_regs
           op_q <= CTL_COMMIT;
           target_q <= MEM_CODE_RAM;
           word_addr_q <= acc_addr_q[16:5];
+          unit_sel_q <= reg_unit_t'(acc_addr_q[14:12] - 3'd1);
+          unit_addr_q <= REG_ADDR_W'(acc_addr_q[11:2]);
           if (acc_addr_q[19:12] == 8'h00) begin
             if (global_mapped(global_index)) kind_q <= KIND_GLOBAL;
+          end else if (acc_addr_q[19:12] <= 8'(N_REG_UNITS)) begin
+            kind_q <= KIND_UNIT;
           end else if (acc_addr_q[19:15] == 5'b00010) begin
             if (acc_addr_q[14:8] < CH_W'(Channels)) begin
               if (chan_offset < 8'h40 || (chan_offset >= 8'h80 && chan_offset < 8'hC0)) begin
@@ -500,6 +524,10 @@ module rb_host_regs
                 op_q   <= ctl_op_t'(chan_offset[3:2]);
               end else if (chan_offset < 8'h54) begin
                 kind_q <= acc_write_q ? KIND_NONE : KIND_STATUS;
+              end else if (chan_offset >= 8'(REG_CHAN_LOOP_OFFSET)) begin
+                kind_q <= KIND_UNIT;
+                unit_sel_q <= REG_UNIT_LOOP;
+                unit_addr_q <= REG_ADDR_W'(REG_CHAN_FLAG) | REG_ADDR_W'({acc_addr_q[14:8], chan_offset[5:2]});
               end
             end
           end else if (acc_addr_q[19:17] == 3'b001) begin
@@ -624,6 +652,11 @@ module rb_host_regs
               state_q <= ST_CMD_WAIT;
             end
 
+            KIND_UNIT: begin
+              unit_valid_q <= 1'b1;
+              state_q <= ST_UNIT_SEND;
+            end
+
             KIND_WINDOW: begin
               if (stage_target_q != target_q || stage_addr_q != word_addr_q) begin
                 stage_q <= '0;
@@ -746,6 +779,21 @@ module rb_host_regs
           end
         end
 
+        ST_UNIT_SEND: begin
+          if (unit_req_ready) begin
+            unit_valid_q <= 1'b0;
+            state_q <= ST_UNIT_WAIT;
+          end
+        end
+
+        ST_UNIT_WAIT: begin
+          if (unit_resp_valid) begin
+            resp_code_q <= unit_resp_err ? AXI_SLVERR : AXI_OKAY;
+            resp_data_q <= unit_resp_err || acc_write_q ? '0 : unit_resp_rdata;
+            state_q <= ST_RESP;
+          end
+        end
+
         ST_RESP: begin
           if (acc_write_q ? s_axil_bready : s_axil_rready) state_q <= ST_IDLE;
         end
@@ -853,6 +901,13 @@ module rb_host_regs
 
   assign chan_status.req_valid = status_req_q;
   assign chan_status.req_ch = chan_q;
+
+  assign unit_req_valid = unit_valid_q;
+  assign unit_sel = unit_sel_q;
+  assign unit_req_write = acc_write_q;
+  assign unit_req_addr = unit_addr_q;
+  assign unit_req_wdata = acc_data_q;
+  assign unit_req_wstrb = acc_strb_q;
 
   assign mem_wr.valid = mem_valid_q;
   assign mem_wr.target = stage_target_q;

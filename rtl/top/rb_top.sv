@@ -102,7 +102,8 @@ module rb_top
   rb_disc_if comb_disc ();
   rb_nco_update_if nco_update ();
   rb_init_if loop_init ();
-  rb_record_if records[1] ();
+  rb_record_if records[N_HOST_RINGS] ();
+  rb_reg_if unit_reg[N_REG_UNITS] ();
   rb_ctl_if ctl ();
   rb_chan_status_if chan_status ();
   rb_mem_wr_if mem_wr ();
@@ -251,7 +252,7 @@ module rb_top
       .rst_n (core_rst_sync_n),
       .dump  (lane_dump),
       .disc  (comb_disc),
-      .record(records[0])
+      .record(records[RING_DUMP])
   );
 
   rb_loop u_loop (
@@ -261,6 +262,127 @@ module rb_top
       .update(nco_update),
       .init  (loop_init)
   );
+
+  // measurement records: idle until the measurement unit lands
+  assign records[RING_MEAS].valid = 1'b0;
+  assign records[RING_MEAS].last  = 1'b0;
+  assign records[RING_MEAS].ring  = RING_MEAS;
+  assign records[RING_MEAS].data  = '0;
+
+  // symbol records: idle until the loop's synchronization lands
+  assign records[RING_SYM].valid  = 1'b0;
+  assign records[RING_SYM].last   = 1'b0;
+  assign records[RING_SYM].ring   = RING_SYM;
+  assign records[RING_SYM].data   = '0;
+
+  // acquisition records: idle until the acquisition engine lands
+  assign records[RING_ACQ].valid  = 1'b0;
+  assign records[RING_ACQ].last   = 1'b0;
+  assign records[RING_ACQ].ring   = RING_ACQ;
+  assign records[RING_ACQ].data   = '0;
+
+  // Each unit register port below answers every access with an error one cycle after taking it,
+  // until the unit that owns the range lands and replaces its own block.
+
+  // intake register port
+  logic intake_reg_answer_q;
+  logic intake_reg_unused;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_sync_n) intake_reg_answer_q <= 1'b0;
+    else intake_reg_answer_q <= unit_reg[REG_UNIT_INTAKE].req_valid;
+  end
+
+  assign unit_reg[REG_UNIT_INTAKE].req_ready = core_rst_sync_n;
+  assign unit_reg[REG_UNIT_INTAKE].resp_valid = intake_reg_answer_q;
+  assign unit_reg[REG_UNIT_INTAKE].resp_err = 1'b1;
+  assign unit_reg[REG_UNIT_INTAKE].resp_rdata = '0;
+  assign intake_reg_unused = ^{
+    unit_reg[REG_UNIT_INTAKE].req_write,
+    unit_reg[REG_UNIT_INTAKE].req_addr,
+    unit_reg[REG_UNIT_INTAKE].req_wdata,
+    unit_reg[REG_UNIT_INTAKE].req_wstrb
+  };
+
+  // measurement register port
+  logic meas_reg_answer_q;
+  logic meas_reg_unused;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_sync_n) meas_reg_answer_q <= 1'b0;
+    else meas_reg_answer_q <= unit_reg[REG_UNIT_MEAS].req_valid;
+  end
+
+  assign unit_reg[REG_UNIT_MEAS].req_ready = core_rst_sync_n;
+  assign unit_reg[REG_UNIT_MEAS].resp_valid = meas_reg_answer_q;
+  assign unit_reg[REG_UNIT_MEAS].resp_err = 1'b1;
+  assign unit_reg[REG_UNIT_MEAS].resp_rdata = '0;
+  assign meas_reg_unused = ^{
+    unit_reg[REG_UNIT_MEAS].req_write,
+    unit_reg[REG_UNIT_MEAS].req_addr,
+    unit_reg[REG_UNIT_MEAS].req_wdata,
+    unit_reg[REG_UNIT_MEAS].req_wstrb
+  };
+
+  // acquisition register port
+  logic acq_reg_answer_q;
+  logic acq_reg_unused;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_sync_n) acq_reg_answer_q <= 1'b0;
+    else acq_reg_answer_q <= unit_reg[REG_UNIT_ACQ].req_valid;
+  end
+
+  assign unit_reg[REG_UNIT_ACQ].req_ready = core_rst_sync_n;
+  assign unit_reg[REG_UNIT_ACQ].resp_valid = acq_reg_answer_q;
+  assign unit_reg[REG_UNIT_ACQ].resp_err = 1'b1;
+  assign unit_reg[REG_UNIT_ACQ].resp_rdata = '0;
+  assign acq_reg_unused = ^{
+    unit_reg[REG_UNIT_ACQ].req_write,
+    unit_reg[REG_UNIT_ACQ].req_addr,
+    unit_reg[REG_UNIT_ACQ].req_wdata,
+    unit_reg[REG_UNIT_ACQ].req_wstrb
+  };
+
+  // combiner register port
+  logic comb_reg_answer_q;
+  logic comb_reg_unused;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_sync_n) comb_reg_answer_q <= 1'b0;
+    else comb_reg_answer_q <= unit_reg[REG_UNIT_COMB].req_valid;
+  end
+
+  assign unit_reg[REG_UNIT_COMB].req_ready = core_rst_sync_n;
+  assign unit_reg[REG_UNIT_COMB].resp_valid = comb_reg_answer_q;
+  assign unit_reg[REG_UNIT_COMB].resp_err = 1'b1;
+  assign unit_reg[REG_UNIT_COMB].resp_rdata = '0;
+  assign comb_reg_unused = ^{
+    unit_reg[REG_UNIT_COMB].req_write,
+    unit_reg[REG_UNIT_COMB].req_addr,
+    unit_reg[REG_UNIT_COMB].req_wdata,
+    unit_reg[REG_UNIT_COMB].req_wstrb
+  };
+
+  // loop register port
+  logic loop_reg_answer_q;
+  logic loop_reg_unused;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_sync_n) loop_reg_answer_q <= 1'b0;
+    else loop_reg_answer_q <= unit_reg[REG_UNIT_LOOP].req_valid;
+  end
+
+  assign unit_reg[REG_UNIT_LOOP].req_ready = core_rst_sync_n;
+  assign unit_reg[REG_UNIT_LOOP].resp_valid = loop_reg_answer_q;
+  assign unit_reg[REG_UNIT_LOOP].resp_err = 1'b1;
+  assign unit_reg[REG_UNIT_LOOP].resp_rdata = '0;
+  assign loop_reg_unused = ^{
+    unit_reg[REG_UNIT_LOOP].req_write,
+    unit_reg[REG_UNIT_LOOP].req_addr,
+    unit_reg[REG_UNIT_LOOP].req_wdata,
+    unit_reg[REG_UNIT_LOOP].req_wstrb
+  };
 
   // interrupt events from the units
   always_comb begin
@@ -275,7 +397,7 @@ module rb_top
       .L1_CHANNELS  (L1_CHANNELS),
       .E5_CHANNELS  (E5_CHANNELS),
       .LANES        (LANES),
-      .RECORD_INPUTS(1)
+      .RECORD_INPUTS(N_HOST_RINGS)
   ) u_host (
       .clk            (core_clk),
       .rst_n          (core_rst_sync_n),
@@ -320,6 +442,7 @@ module rb_top
       .chan_status    (chan_status),
       .mem_wr         (mem_wr),
       .records        (records),
+      .unit_reg       (unit_reg),
       .e5_active      (e5_active),
       .snapshot_active(1'b0),
       .late_count     (late_count),

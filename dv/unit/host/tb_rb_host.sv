@@ -118,6 +118,7 @@ module tb_rb_host;
   rb_chan_status_if chan_status ();
   rb_mem_wr_if mem_wr ();
   rb_record_if records[RecordInputs] ();
+  rb_reg_if unit_reg[N_REG_UNITS] ();
 
   logic rec_valid[RecordInputs];
   logic rec_last[RecordInputs];
@@ -194,6 +195,7 @@ module tb_rb_host;
       .chan_status    (chan_status),
       .mem_wr         (mem_wr),
       .records        (records),
+      .unit_reg       (unit_reg),
       .e5_active      (e5_active),
       .snapshot_active(snapshot_active),
       .late_count     (late_count),
@@ -423,6 +425,86 @@ module tb_rb_host;
       end
     end
   end
+
+  // unit register models: a unit answers word addresses with bit 9 set with an error, and
+  // otherwise holds what was written, or a pattern of unit and address
+  int unit_ready_pct = 60;
+  int unit_delay_min = 1;
+  int unit_delay_max = 4;
+  int unit_accepts[N_REG_UNITS];
+  logic unit_last_write[N_REG_UNITS];
+  logic [REG_ADDR_W-1:0] unit_last_addr[N_REG_UNITS];
+  logic [31:0] unit_last_wdata[N_REG_UNITS];
+  logic [3:0] unit_last_wstrb[N_REG_UNITS];
+
+  function automatic logic [31:0] unit_pattern(int unit, logic [REG_ADDR_W-1:0] addr);
+    return {8'(unit + 1), 8'h5a, addr};
+  endfunction
+
+  for (genvar unit = 0; unit < N_REG_UNITS; unit++) begin : g_unit_model
+    logic [31:0] held[logic [REG_ADDR_W-1:0]];
+
+    initial begin
+      int delay;
+      logic pending;
+      logic pending_err;
+      logic [31:0] pending_data;
+      unit_reg[unit].req_ready = 1'b0;
+      unit_reg[unit].resp_valid = 1'b0;
+      unit_reg[unit].resp_err = 1'b0;
+      unit_reg[unit].resp_rdata = '0;
+      unit_accepts[unit] = 0;
+      pending = 1'b0;
+      forever begin
+        @(negedge clk);
+        unit_reg[unit].resp_valid = 1'b0;
+        unit_reg[unit].resp_err   = 1'b0;
+        unit_reg[unit].resp_rdata = '0;
+        if (!rst_n) begin
+          unit_reg[unit].req_ready = 1'b0;
+          pending = 1'b0;
+          held.delete();
+          continue;
+        end
+        if (pending) begin
+          if (delay == 0) begin
+            unit_reg[unit].resp_valid = 1'b1;
+            unit_reg[unit].resp_err = pending_err;
+            unit_reg[unit].resp_rdata = pending_data;
+            pending = 1'b0;
+          end else begin
+            delay--;
+          end
+        end
+        unit_reg[unit].req_ready = chance(unit_ready_pct);
+        if (unit_reg[unit].req_valid && unit_reg[unit].req_ready) begin
+          logic [REG_ADDR_W-1:0] addr;
+          if (pending) fail($sformatf("unit %0d got a second request before its answer", unit));
+          addr = unit_reg[unit].req_addr;
+          unit_accepts[unit]++;
+          unit_last_write[unit] = unit_reg[unit].req_write;
+          unit_last_addr[unit] = addr;
+          unit_last_wdata[unit] = unit_reg[unit].req_wdata;
+          unit_last_wstrb[unit] = unit_reg[unit].req_wstrb;
+          pending = 1'b1;
+          pending_err = addr[9];
+          pending_data = held.exists(addr) ? held[addr] : unit_pattern(unit, addr);
+          if (unit_reg[unit].req_write) begin
+            if (!addr[9]) held[addr] = unit_reg[unit].req_wdata;
+            pending_data = 32'hdead_beef;
+          end
+          delay = $urandom_range(unit_delay_max - unit_delay_min) + unit_delay_min - 1;
+        end
+      end
+    end
+  end
+
+  function automatic int unit_accept_total();
+    int total;
+    total = 0;
+    for (int unit = 0; unit < N_REG_UNITS; unit++) total += unit_accepts[unit];
+    return total;
+  endfunction
 
   // AXI4 memory model
   typedef struct {
@@ -861,13 +943,13 @@ module tb_rb_host;
         20'h001E4,
         20'h00200,
         20'h00FFC,
-        20'h01000,
+        20'h06000,
         20'h0F000,
         20'h10054,
         20'h1007C,
-        20'h100C0,
-        20'h100FC,
         20'h10800,
+        20'h108C0,
+        20'h17FFC,
         20'h17F00,
         20'h18000,
         20'h1FFFC,
@@ -898,8 +980,158 @@ module tb_rb_host;
     end
     write_resp(chan_reg(1, ChanStatus), 32'hffff_ffff, resp);
     if (resp != AXI_OKAY) fail("write to channel STATUS not ignored");
-    if (ctl_count != 0 || mem_target_q.size() != 0) fail("an unmapped access reached a partner");
+    if (ctl_count != 0 || mem_target_q.size() != 0 || unit_accept_total() != 0) begin
+      fail("an unmapped access reached a partner");
+    end
     expect_reg(RegIrqRaw, 32'h0, "no interrupt from unmapped accesses");
+  endtask
+
+  // one forwarded access and the request that the unit saw
+  task automatic forward_case(logic [19:0] addr, logic write, int unit, logic [REG_ADDR_W-1:0] word,
+                              logic [31:0] value, logic [3:0] strobe, logic [1:0] expected_resp,
+                              logic [31:0] expected_data);
+    logic [31:0] data;
+    logic [1:0] resp;
+    int accepts_before;
+    accepts_before = unit_accepts[unit];
+    if (write) write_strobed(addr, value, strobe, resp);
+    else read_resp(addr, data, resp);
+    if (resp != expected_resp) begin
+      fail($sformatf(
+           "%s of %05h answered %0d, expected %0d",
+           write ? "write" : "read",
+           addr,
+           resp,
+           expected_resp
+           ));
+    end
+    if (!write && data !== expected_data) begin
+      fail($sformatf("read of %05h gave %08h, expected %08h", addr, data, expected_data));
+    end
+    if (unit_accepts[unit] != accepts_before + 1) begin
+      fail($sformatf("%05h did not reach unit %0d exactly once", addr, unit));
+    end
+    if (unit_last_write[unit] !== write || unit_last_addr[unit] !== word) begin
+      fail($sformatf(
+           "%05h reached unit %0d as %0d %04h, expected %0d %04h",
+           addr,
+           unit,
+           unit_last_write[unit],
+           unit_last_addr[unit],
+           write,
+           word
+           ));
+    end
+    if (write && (unit_last_wdata[unit] !== value || unit_last_wstrb[unit] !== strobe)) begin
+      fail($sformatf(
+           "%05h reached unit %0d with data %08h strobe %h",
+           addr,
+           unit,
+           unit_last_wdata[unit],
+           unit_last_wstrb[unit]
+           ));
+    end
+  endtask
+
+  // accesses in the unit ranges and the loop's channel registers
+  task automatic test_forward();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int total;
+
+    // every unit, first and last word, written and read back
+    for (int unit = 0; unit < N_REG_UNITS; unit++) begin
+      logic [19:0] base;
+      base = 20'(REG_UNIT_BASE * (unit + 1));
+      forward_case(base, 1'b0, unit, 16'h0000, 32'h0, 4'h0, AXI_OKAY, unit_pattern(unit, 16'h0000));
+      forward_case(base + 20'h7FC, 1'b1, unit, 16'h01FF, 32'h1234_0000 + 32'(unit), 4'hf, AXI_OKAY,
+                   32'h0);
+      forward_case(base + 20'h7FC, 1'b0, unit, 16'h01FF, 32'h0, 4'h0, AXI_OKAY,
+                   32'h1234_0000 + 32'(unit));
+      forward_case(base + 20'h12, 1'b1, unit, 16'h0004, 32'hcafe_f00d, 4'h5, AXI_OKAY, 32'h0);
+
+      // error answers become SLVERR and read as zero
+      forward_case(base + 20'h800, 1'b0, unit, 16'h0200, 32'h0, 4'h0, AXI_SLVERR, 32'h0);
+      forward_case(base + 20'hFFC, 1'b1, unit, 16'h03FF, 32'hffff_ffff, 4'hf, AXI_SLVERR, 32'h0);
+    end
+
+    // loop channel registers of the first and last channel
+    forward_case(chan_reg(0, 'hC0), 1'b1, REG_UNIT_LOOP, 16'h8000, 32'h0bad_cafe, 4'hf, AXI_OKAY,
+                 32'h0);
+    forward_case(chan_reg(0, 'hC0), 1'b0, REG_UNIT_LOOP, 16'h8000, 32'h0, 4'h0, AXI_OKAY,
+                 32'h0bad_cafe);
+    forward_case(chan_reg(Channels - 1, 'hFC), 1'b0, REG_UNIT_LOOP,
+                 16'h8000 + 16'(16 * (Channels - 1) + 15), 32'h0, 4'h0, AXI_OKAY, unit_pattern(
+                 REG_UNIT_LOOP, 16'h8000 + 16'(16 * (Channels - 1) + 15)));
+    forward_case(chan_reg(5, 'hE4), 1'b1, REG_UNIT_LOOP, 16'h8000 + 16'(16 * 5 + 9), 32'h55aa_1234,
+                 4'hc, AXI_OKAY, 32'h0);
+
+    // late answers, and a unit that is slow to take the request
+    unit_delay_min = 40;
+    unit_delay_max = 120;
+    unit_ready_pct = 5;
+    forward_case(20'h02020, 1'b0, REG_UNIT_MEAS, 16'h0008, 32'h0, 4'h0, AXI_OKAY, unit_pattern(
+                 REG_UNIT_MEAS, 16'h0008));
+    forward_case(20'h05A00, 1'b1, REG_UNIT_LOOP, 16'h0280, 32'h1, 4'hf, AXI_SLVERR, 32'h0);
+    forward_case(20'h03004, 1'b1, REG_UNIT_ACQ, 16'h0001, 32'h7777_8888, 4'hf, AXI_OKAY, 32'h0);
+    forward_case(20'h03004, 1'b0, REG_UNIT_ACQ, 16'h0001, 32'h0, 4'h0, AXI_OKAY, 32'h7777_8888);
+    unit_delay_min = 1;
+    unit_delay_max = 4;
+    unit_ready_pct = 60;
+
+    // global registers still answer between forwarded accesses
+    write_reg(RegCtrl, 32'h1);
+    expect_reg(RegCtrl, 32'h1, "CTRL between forwarded accesses");
+
+    // a unit access in the first cycle after reset, while the unit is slow
+    total = unit_accept_total();
+    unit_ready_pct = 30;
+    apply_reset(4);
+    #0.1;
+    if (!arready) fail("AR not open in the first cycle after reset");
+    araddr  = 20'h04008;
+    arvalid = 1'b1;
+    @(negedge clk);
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    while (!rvalid) @(negedge clk);
+    if (rresp != AXI_OKAY || rdata != unit_pattern(REG_UNIT_COMB, 16'h0002)) begin
+      fail($sformatf("first read after reset answered %0d with %08h", rresp, rdata));
+    end
+    @(negedge clk);
+    rready = 1'b0;
+    if (unit_last_addr[REG_UNIT_COMB] !== 16'h0002) fail("first read after reset forwarded wrong");
+    if (unit_accept_total() != total + 1) fail("first read after reset not forwarded once");
+    unit_ready_pct = 60;
+    read_resp(20'h02000 + 20'h7FC, data, resp);
+    if (resp != AXI_OKAY || data != unit_pattern(REG_UNIT_MEAS, 16'h01FF)) begin
+      fail("read of a unit register after reset");
+    end
+  endtask
+
+  // every interrupt cause from its event input, raised, masked and cleared
+  task automatic test_irq_causes();
+    logic [31:0] data;
+    write_reg(RegIrqEnable, 32'((1 << N_IRQ) - 1));
+    for (int cause = 0; cause < N_IRQ; cause++) begin
+      @(negedge clk);
+      irq_event[cause] = 1'b1;
+      @(negedge clk);
+      irq_event[cause] = 1'b0;
+      expect_reg(RegIrqRaw, 32'(1) << cause, $sformatf("IRQ_RAW after cause %0d", cause));
+      expect_reg(RegIrqStatus, 32'(1) << cause, $sformatf("IRQ_STATUS after cause %0d", cause));
+      if (irq !== 1'b1) fail($sformatf("irq not raised by cause %0d", cause));
+      write_reg(RegIrqEnable, 32'((1 << N_IRQ) - 1) & ~(32'(1) << cause));
+      #0.1;
+      if (irq !== 1'b0) fail($sformatf("irq not masked for cause %0d", cause));
+      write_reg(RegIrqStatus, 32'(1) << cause);
+      expect_reg(RegIrqRaw, 32'h0, $sformatf("IRQ_RAW after clearing cause %0d", cause));
+      write_reg(RegIrqEnable, 32'((1 << N_IRQ) - 1));
+    end
+    write_reg(RegIrqEnable, 32'hffff_ffff);
+    expect_reg(RegIrqEnable, 32'h0000_3fff, "IRQ_ENABLE holds 14 causes");
+    read_reg(RegIrqRaw, data);
+    if (data != 32'h0) fail("IRQ_RAW not clear at the end");
   endtask
 
   // a lane configuration that passes every check
@@ -1528,6 +1760,8 @@ module tb_rb_host;
       "dma_error": test_dma_error();
       "dma_error_held": test_dma_error_held();
       "reset": test_reset();
+      "forward": test_forward();
+      "irq_causes": test_irq_causes();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
