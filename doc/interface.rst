@@ -737,4 +737,5 @@ following rules already bind them.
 .. include:: interface/code.rst
 .. include:: interface/comb.rst
 .. include:: interface/loop.rst
+.. include:: interface/acq.rst
 .. include:: interface/host.rst
