@@ -463,9 +463,17 @@ restart at zero, so records held at the reset are not counted. The AXI
 interconnect is reset with the core, so no response of a burst
 issued before the reset is expected afterwards. The ready outputs of both
 AXI ports are low in every cycle in which the synchronized core reset is
-low. The valid outputs come from reset registers, so they are low from the
-cycle after the first core clock edge at which that reset is low until the
-reset ends.
+low.
+
+The valid outputs (``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``
+and ``m_axi_wvalid``) are also cleared by the core reset pin itself
+(``rst_pin_n``), before it is synchronized. They are therefore low at every
+core clock edge from the first one at which ``core_rst_n`` is low, as AXI
+requires of a master and a slave that are reset with their interconnect. The
+registers behind them are held in reset by the synchronized reset until
+after the pin rises, so the valids leave reset synchronously. A handshake
+that the interconnect completes while the pin is low and the synchronized
+reset is not yet low is forgotten with the rest of the state.
 
 Ports
 ~~~~~
@@ -474,6 +482,7 @@ Ports
 Port                    Dir    Meaning
 ======================  =====  =================================================
 clk, rst_n              in     core clock and synchronous reset
+rst_pin_n               in     core reset pin before synchronization
 s_axil_*                both   AXI4-Lite slave
 m_axi_*                 both   AXI4 write master (no read channels)
 ctl                     host   rb_ctl_if to the scheduler

@@ -1,6 +1,7 @@
 bind rb_host rb_host_chk u_host_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .rst_pin_n      (rst_pin_n),
     .s_axil_awready (s_axil_awready),
     .s_axil_wready  (s_axil_wready),
     .s_axil_arready (s_axil_arready),

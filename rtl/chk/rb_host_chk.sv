@@ -3,6 +3,7 @@ module rb_host_chk
 (
     input logic clk,
     input logic rst_n,
+    input logic rst_pin_n,
 
     input logic                   s_axil_awready,
     input logic                   s_axil_wready,
@@ -58,21 +59,26 @@ module rb_host_chk
   a_slave_resp_idle_in_reset :
   assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid);
 
+  // valids low at every edge at which the reset pin is low, before the synchronized reset follows
+  a_valid_idle_at_pin :
+  assert property (@(posedge clk)
+      !rst_pin_n |-> !s_axil_bvalid && !s_axil_rvalid && !m_axi_awvalid && !m_axi_wvalid);
+
   a_master_idle_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axi_bready);
 
   a_master_valid_idle_in_reset :
   assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
-  // slave responses held until taken
+  // slave responses held until taken, or until the reset pin clears them
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_pin_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_pin_n)
       s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rresp
@@ -80,9 +86,9 @@ module rb_host_chk
       s_axil_rdata
   ));
 
-  // master requests held until taken
+  // master requests held until taken, or until the reset pin clears them
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_pin_n)
       m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       m_axi_awaddr
@@ -93,7 +99,7 @@ module rb_host_chk
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_pin_n)
       m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       m_axi_wdata

@@ -10,6 +10,7 @@ module rb_host
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_pin_n,
 
     // AXI4-Lite slave
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -101,6 +102,21 @@ module rb_host
   logic      [N_HOST_RINGS-1:0]                 ring_drop;
   logic      [N_HOST_RINGS-1:0]                 ring_error;
 
+  // AXI valid outputs
+  // The valids are also cleared by the unsynchronized reset pin, because AXI wants them low from
+  // the first clock edge at which the interconnect sees reset, and the synchronized reset arrives
+  // a few cycles later. The registers behind them are held in reset until after the pin rises,
+  // so the release is synchronous.
+  logic                                         bvalid;
+  logic                                         rvalid;
+  logic                                         awvalid;
+  logic                                         wvalid;
+
+  assign s_axil_bvalid = bvalid && rst_pin_n;
+  assign s_axil_rvalid = rvalid && rst_pin_n;
+  assign m_axi_awvalid = awvalid && rst_pin_n;
+  assign m_axi_wvalid  = wvalid && rst_pin_n;
+
   // unit register bus, padded to every code of the select, so that no read passes the array's end
   localparam int unsigned UnitSlots = 1 << $bits(reg_unit_t);
 
@@ -149,14 +165,14 @@ module rb_host
       .s_axil_wvalid    (s_axil_wvalid),
       .s_axil_wready    (s_axil_wready),
       .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bvalid    (bvalid),
       .s_axil_bready    (s_axil_bready),
       .s_axil_araddr    (s_axil_araddr),
       .s_axil_arvalid   (s_axil_arvalid),
       .s_axil_arready   (s_axil_arready),
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rvalid    (rvalid),
       .s_axil_rready    (s_axil_rready),
       .ctl              (ctl),
       .chan_status      (chan_status),
@@ -236,12 +252,12 @@ module rb_host
       .m_axi_awburst    (m_axi_awburst),
       .m_axi_awcache    (m_axi_awcache),
       .m_axi_awprot     (m_axi_awprot),
-      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awvalid    (awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_wdata      (m_axi_wdata),
       .m_axi_wstrb      (m_axi_wstrb),
       .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wvalid     (wvalid),
       .m_axi_wready     (m_axi_wready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp),

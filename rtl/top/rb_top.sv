@@ -401,6 +401,7 @@ module rb_top
   ) u_host (
       .clk            (core_clk),
       .rst_n          (core_rst_sync_n),
+      .rst_pin_n      (core_rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awprot  (s_axil_awprot),
       .s_axil_awvalid (s_axil_awvalid),

@@ -60,6 +60,8 @@ module tb_rb_host;
 
   // clock, reset, watchdog
   logic clk;
+  logic rst_pin_n = 1'b0;
+  logic [2:0] rst_pipe = '0;
   logic rst_n;
   int unsigned cycle;
   int errors;
@@ -154,6 +156,7 @@ module tb_rb_host;
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_pin_n      (rst_pin_n),
       .s_axil_awaddr  (awaddr),
       .s_axil_awprot  (3'b000),
       .s_axil_awvalid (awvalid),
@@ -740,22 +743,36 @@ module tb_rb_host;
     end
   endtask
 
-  // reset, with every input idle
+  // the reset pin reaches the unit three edges later, as through the block's reset synchronizer
+  always @(posedge clk) rst_pipe <= {rst_pipe[1:0], rst_pin_n};
+  assign rst_n = rst_pipe[2];
+
+  // every AXI valid is low at each edge from the first one with the pin low
+  always @(posedge clk) begin
+    if (rst_pin_n === 1'b0 && (m_awvalid !== 1'b0 || m_wvalid !== 1'b0 || bvalid !== 1'b0 ||
+                               rvalid !== 1'b0)) begin
+      fail("an AXI valid output is high at an edge with the reset pin low");
+    end
+  end
+
+  // reset, with every input idle; returns at the first negedge with the synchronized reset high
   task automatic apply_reset(int cycles);
     @(negedge clk);
-    rst_n   = 1'b0;
+    rst_pin_n = 1'b0;
     awvalid = 1'b0;
-    wvalid  = 1'b0;
+    wvalid = 1'b0;
     arvalid = 1'b0;
-    bready  = 1'b0;
-    rready  = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
     for (int ring = 0; ring < RecordInputs; ring++) begin
       rec_valid[ring] = 1'b0;
       rec_last[ring]  = 1'b0;
       rec_data[ring]  = '0;
     end
+    while (rst_n !== 1'b0) @(negedge clk);
     wait_cycles(cycles);
-    rst_n = 1'b1;
+    rst_pin_n = 1'b1;
+    while (rst_n !== 1'b1) @(negedge clk);
   endtask
 
   // write and read issued together, both responses taken as they come
