@@ -5,8 +5,12 @@ The combiner (``rb_comb``) collects the dumps of all lanes, forms the
 discriminators and detectors of each dump, writes one dump record per dump to
 the dump ring and passes the discriminators to the loop unit. A single-lobe
 channel (``split`` = 0 in the dump) is processed from its lobe 0 sums. A
-split-lobe dump is recorded with its raw lobe sums and reaches the loop as a
-null discriminator set, so the loop answers it with a null update.
+split-lobe channel carries one BPSK correlation per spectral lobe, and the
+combiner joins the two lobes at dump time by rotations through the subcarrier
+phase, as derived in the BOC-by-BPSK split correlator paper, section II
+(equations 11 to 14). The code delay follows the lane's code NCO, and the
+subcarrier delay is the code phase plus the loop's subcarrier-delay offset,
+so the two are estimated separately.
 
 Ports
 ~~~~~
@@ -30,6 +34,38 @@ Ports
    * - ``record``
      - out
      - dump records to the host DMA (``rb_record_if``), ring ``RING_DUMP``
+   * - ``regs``
+     - in
+     - combiner register bus (``rb_reg_if``), range ``0x04000``
+   * - ``e5_mode``
+     - in
+     - the E5 mode register, 1 for sideband mode
+
+The parameter ``L1_CHANNELS`` tells the combiner which channels belong to the
+E5 band.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Name
+     - Reset
+     - Meaning
+   * - ``0x04000``
+     - 15:0
+     - ``SB_CAL``
+     - 0
+     - inter-path calibration angle ``c`` of the E5 sideband paths, unit
+       2^-16 cycle: the phase of the E5L path minus that of the E5U path
+
+Bits 31:16 of ``SB_CAL`` read as zero and ignore writes. Every other offset
+of the range is answered with an error. A register access is answered one
+cycle after it is taken, and a write takes effect for dumps taken from the
+next cycle on.
 
 Collection and order
 ~~~~~~~~~~~~~~~~~~~~
@@ -43,11 +79,16 @@ before the update answering its previous dump has been written, so at most one
 dump of a channel is inside the combiner and the loop at any time, and the
 records and updates of one channel leave in boundary order.
 
-The combiner holds up to four dumps. It takes at most one dump per cycle and
-sustains one dump per eight cycles, the length of a record, when the record
-port and the loop are ready. A dump is not taken in a cycle in which its
-per-channel state read would meet a state write, which delays it by one
-cycle at most.
+The combiner holds up to four dumps. It takes at most one dump per four
+cycles and sustains one dump per eight cycles, the length of a record, when
+the record port and the loop are ready. A dump is not taken in the cycle 13
+cycles after the previous take, because its per-channel state read would then
+meet that dump's state write. A dump's discriminator set is offered 62 cycles
+after the dump is taken, and its record from the same cycle. When every lane
+offers a dump at once, the last of ``LANES`` dumps is taken within
+``4 * LANES + 1`` cycles and offered within ``66 + 8 * LANES`` cycles when the
+record port accepts at once (130 cycles for eight lanes), which is well below
+one job of 256 cycles.
 
 Notation
 ~~~~~~~~
@@ -55,10 +96,128 @@ Notation
 Every quantity is an integer. ``x >> s`` is an arithmetic shift to the right,
 which rounds toward minus infinity, and ``x << s`` a shift to the left.
 ``sat16(x)`` clamps to -32,768 to 32,767. The sums of a tap are ``I`` (bits
-31:0 of the tap) and ``Q`` (bits 63:32). ``E``, ``L`` and ``P`` are lobe 0's
-early, late and prompt sums, and ``k`` is the loop configuration field
-``dump_ms_log2``. An angle is a 16-bit two's complement binary angle, unit
-2^-16 cycle, so -32,768 is half a cycle.
+31:0 of the tap) and ``Q`` (bits 63:32), and a complex value ``z`` has parts
+``z.I`` and ``z.Q``. ``Z[l][t]`` is the sum of tap ``t`` of lobe ``l`` from
+the dump. ``k`` is the loop configuration field ``dump_ms_log2``. An angle is
+a 16-bit two's complement binary angle, unit 2^-16 cycle, so -32,768 is half a
+cycle, and angle sums wrap modulo 2^16.
+
+Combination form
+~~~~~~~~~~~~~~~~
+
+Every dump is processed in one of three forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Dumps
+     - Carrier, C/N0 and lock from
+   * - single
+     - ``split`` = 0
+     - lobe 0 prompt
+   * - coherent
+     - ``split`` = 1 and ``ctl.mode`` other than ``MODE_OPEN`` and
+       ``MODE_CODE_ONLY``
+     - coherent split prompt ``C_P``
+   * - envelope
+     - ``split`` = 1 and ``ctl.mode`` = ``MODE_OPEN`` or ``MODE_CODE_ONLY``
+     - each lobe's own prompt, summed over the lobes
+
+In the envelope form the subcarrier-delay control is held, and the FLL
+products, the C/N0 estimate and the phase lock indicator are formed per lobe
+and summed. They are never formed from the coherent split prompt, which is
+near zero at half a chip of code error and would show no signal. The code
+discriminator combines the lobes in power in every form, so its s-curve is
+the wide BPSK envelope with no false zeros.
+
+Lobe rotation
+~~~~~~~~~~~~~
+
+A split-lobe dump's early, prompt, late and data prompt sums of both lobes
+are rotated through the subcarrier phase before any discriminator is formed.
+
+1. Subcarrier angle: ``u = sc_offset * lobe_ratio`` (``ctl.sc_offset``
+   signed, the dump's ``lobe_ratio`` unsigned, exact 48-bit product) and
+   ``b = u >> 27`` taken modulo 2^16. This is the subcarrier phase that the
+   subcarrier-delay offset adds to the lane's lobe phase.
+2. Lobe phase: ``h = lobe_phase >> 1`` with ``lobe_phase`` (CFG8[31:16])
+   unsigned, and ``c = SB_CAL`` when the channel is an E5 channel and
+   ``e5_mode`` is sideband, else ``c = 0``.
+3. Rotation angles: ``a1 = h - b`` for lobe 1 and ``a0 = b - h - c`` for
+   lobe 0, modulo 2^16.
+4. Scaling: ``sh_r`` is the block shift of the group of the 16 values
+   ``I`` and ``Q`` of ``Z[l][t]`` for both lobes and ``t`` = E, P, L and DP,
+   with ``m - 13`` in place of ``m - 14`` (see block scaling), so each scaled
+   value ``s = a >> sh_r`` lies in -16,384 to 16,383.
+5. ``R[l][t] = rot(s[l][t], a_l)``, the rotation CORDIC below.
+6. ``C_t = (R[1][t] + R[0][t]) >> 1`` and ``D_t = (R[1][t] - R[0][t]) >> 1``
+   for ``t`` = P and DP, per component.
+
+``lobe_phase`` is the phase of lobe 0's signal relative to lobe 1's: 32,768
+(half a cycle) for sine-phased BOC, whose lower lobe arrives with the opposite
+sign, and 0 for cosine-phased BOC, for BOC(1,1) of TMBOC and CBOC pilots
+tracked as cosine or sine BOC(1,1) as configured, and for AltBOC(15,10) in
+both E5 modes. In the two-lobe approximation the lobe sums are
+``Z[1] = A R e^{j(t1 + e)}`` and ``Z[0] = A R e^{j(t0 - e)}``, where ``e`` is
+the subcarrier phase of the received signal minus that of the lane's lobe
+phase and ``b``. The rotations bring both lobes to one phase reference, so
+``C_P`` is ``A R cos(e)`` at the carrier phase error and ``D_P`` is
+``j A R sin(e)``. ``C_P`` is the split correlator's prompt, the sum that a
+direct BOC correlator with the subcarrier at the estimated subcarrier delay
+would give.
+
+Rotation CORDIC
+~~~~~~~~~~~~~~~
+
+``rot(s, a)`` rotates ``(x, y) = (s.I, s.Q)`` by the angle ``a``, that is
+multiplies ``x + jy`` by ``e^{j 2 pi a / 65536}``.
+
+1. Pre-rotation: if ``a >= 16384`` or ``a < -16384`` then ``X = -4*x``,
+   ``Y = -4*y`` and ``Z = a - 32768`` (modulo 2^16), else ``X = 4*x``,
+   ``Y = 4*y`` and ``Z = a``. X and Y are 20-bit signed.
+2. Iteration ``i`` from 0 to 15: if ``Z >= 0`` then ``X = X - (Y >> i)``,
+   ``Y = Y + (X >> i)`` and ``Z = Z - A_i``, else ``X = X + (Y >> i)``,
+   ``Y = Y - (X >> i)`` and ``Z = Z + A_i``, with the values before the
+   iteration on the right-hand sides.
+3. The result is ``((X * 39797) >> 18, (Y * 39797) >> 18)``.
+
+``A_i`` and the constant 39,797 are those of the vectoring CORDIC below.
+
+Operands
+~~~~~~~~
+
+The discriminators are formed from the following complex operands. For a
+split-lobe dump the rotated values are taken back to the scale of the sums,
+``W(v) = v << sh_r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Single
+     - Coherent and envelope
+   * - ``Ea``, ``Pa``, ``La``
+     - ``Z[0][E]``, ``Z[0][P]``, ``Z[0][L]``
+     - ``W(R[1][E])``, ``W(R[1][P])``, ``W(R[1][L])``
+   * - ``Eb``, ``Pb``, ``Lb``
+     - 0
+     - ``W(R[0][E])``, ``W(R[0][P])``, ``W(R[0][L])``
+   * - ``VEa``, ``VLa``
+     - ``Z[0][VE]``, ``Z[0][VL]``
+     - ``Z[1][VE]``, ``Z[1][VL]``
+   * - ``VEb``, ``VLb``
+     - 0
+     - ``Z[0][VE]``, ``Z[0][VL]``
+   * - ``X``
+     - ``Z[0][P]``
+     - ``W(C_P)``
+   * - ``Xd``
+     - 0
+     - ``W(D_P)``
+   * - ``S``
+     - ``Z[0][DP]``
+     - ``W(C_DP)``
 
 Block scaling
 ~~~~~~~~~~~~~
@@ -67,7 +226,7 @@ Ratios are formed from 16-bit operands. A group of signed operands
 ``a_0 .. a_n`` is scaled by ``sh = max(0, m - 14)``, where ``m`` is the index
 of the highest set bit of the OR over the group of ``a_j xor (a_j >> 63)``
 (the one's complement magnitude), and ``sh = 0`` when that OR is zero. Each
-operand becomes ``a_j >> sh``, which always fits in 16 bits. Two groups are
+operand becomes ``a_j >> sh``, which always fits in 16 bits. Five groups are
 scaled per dump:
 
 .. list-table::
@@ -77,16 +236,28 @@ scaled per dump:
      - Operands
      - Shift
    * - code, ``dll_type`` = NEMLP
-     - ``c0 = E.I``, ``c1 = E.Q``, ``c2 = L.I``, ``c3 = L.Q``
+     - ``c0 .. c7`` = I and Q of ``Ea``, ``Eb``, ``La``, ``Lb``
      - block shift ``sh_c`` if ``dll_norm`` = 1, else ``9 + k`` with each
        operand taken as ``sat16(a_j >> (9 + k))``
    * - code, ``dll_type`` = DOT
-     - ``c0 = E.I - L.I``, ``c1 = E.Q - L.Q`` (33 bits), ``c2 = P.I``,
-       ``c3 = P.Q``
+     - ``c0 .. c3`` = I and Q of ``Ea - La`` and ``Eb - Lb`` (34 bits),
+       ``c4 .. c7`` = I and Q of ``Pa`` and ``Pb``
      - as above
    * - prompt
-     - ``p0 = P.I``, ``p1 = P.Q``
+     - ``p0 = X.I``, ``p1 = X.Q``
      - block shift ``sh_p``
+   * - lobe prompt
+     - ``q0 .. q3`` = I and Q of ``Pa`` and ``Pb``
+     - block shift ``sh_q``
+   * - subcarrier
+     - ``x0 .. x3`` = I and Q of ``X`` and ``Xd``
+     - block shift
+   * - side peak
+     - ``v0 .. v7`` = I and Q of ``VEa``, ``VEb``, ``VLa``, ``VLb``
+     - block shift
+
+For a single-lobe dump every ``b`` operand is zero, so the code and prompt
+groups give the values of lobe 0 alone.
 
 Code discriminator
 ~~~~~~~~~~~~~~~~~~
@@ -100,15 +271,17 @@ From the scaled code group:
      - Numerator ``n``
      - Denominator ``d``
    * - NEMLP (0)
-     - ``c0*c0 + c1*c1 - c2*c2 - c3*c3``
-     - ``c0*c0 + c1*c1 + c2*c2 + c3*c3``
+     - ``c0^2 + c1^2 + c2^2 + c3^2 - c4^2 - c5^2 - c6^2 - c7^2``
+     - ``c0^2 + c1^2 + ... + c7^2``
    * - DOT (1)
-     - ``c0*c2 + c1*c3``
-     - ``c2*c2 + c3*c3``
+     - ``c0*c4 + c1*c5 + c2*c6 + c3*c7``
+     - ``c4^2 + c5^2 + c6^2 + c7^2``
 
 With ``dll_norm`` = 1 the code discriminator is the quotient ``div(n, d)``.
 With ``dll_norm`` = 0 it is ``sat16(n >> 15)``. A positive value means the
-early tap holds more power than the late tap, so the code rate must rise.
+early tap holds more power than the late tap, so the code rate must rise. For
+a split-lobe dump this is the lobe-power envelope discriminator, the same in
+every form.
 
 The quotient ``div(n, d)`` is 0 when ``d`` is 0. Otherwise it is
 ``sign(n) * min(floor(|n| * 2^15 / d), 32767)``, so its magnitude is rounded
@@ -116,21 +289,66 @@ toward zero and full scale is plus or minus 32,767 (Q1.15). It is formed by a
 pipelined restoring divider of 15 quotient bits and never by a divide
 operator.
 
+Subcarrier discriminator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The subcarrier discriminator compares the split prompt with the subcarrier
+rotated one eighth of a cycle early (``Es = C_P - j D_P``) and late
+(``Ls = C_P + j D_P``), as a normalized early-minus-late power
+discriminator, ``(|Es|^2 - |Ls|^2) / (|Es|^2 + |Ls|^2)``. From the scaled
+subcarrier group it is
+
+``sc_disc = div(2 * (x0*x3 - x1*x2), x0^2 + x1^2 + x2^2 + x3^2)``
+
+for a split-lobe dump in either form, and 0 for a single-lobe dump. It
+approximates ``sin(2e)`` in Q1.15. A positive value means the received
+subcarrier leads, so ``sc_offset`` must rise. Its zeros at ``e`` = 0 and half
+a subcarrier cycle are both stable, which the side-peak measurement resolves.
+The offset ``sc_offset`` is in units of 2^-32 chip, and the fine delay is the
+code phase plus ``sc_offset``.
+
+Side-peak measurement
+~~~~~~~~~~~~~~~~~~~~~
+
+``sp_disc`` is the lobe-power early-minus-late discriminator of the
+very-early and very-late taps, from the scaled side-peak group:
+
+``sp_disc = div(v0^2 + v1^2 + v2^2 + v3^2 - v4^2 - v5^2 - v6^2 - v7^2, v0^2 + ... + v7^2)``
+
+for every dump. With ``vel_off`` set to half a subcarrier period it measures
+the envelope at the two positions where a lock on the nearest side peak
+would put the main peak. A positive value means more power lies at the very
+early tap, that is at a higher code phase than the prompt. The envelope
+delay and the fine delay (code phase plus ``sc_offset``) agree on the main
+peak, so the loop compares ``sp_disc`` and ``sc_offset`` to find a lock half
+a subcarrier period away.
+
+Symbol values
+~~~~~~~~~~~~~
+
+``sym_p = sat16(X.I >> (9 + k))`` and ``sym_dp = sat16(S.I >> (9 + k))`` are
+the in-phase prompt and data prompt at a fixed scale, for bit and secondary
+code synchronization and soft symbols. For a split-lobe dump they are the
+in-phase parts of the coherent split prompt and data prompt, which carry the
+data only when the carrier and subcarrier are locked.
+
 CORDIC
 ~~~~~~
 
-The prompt angle and magnitude come from a 16-iteration vectoring CORDIC on
-the scaled prompt ``(p0, p1)``.
+Angles and magnitudes come from a 16-iteration vectoring CORDIC on a scaled
+pair ``(x, y)``: the prompt ``(p0, p1)`` gives ``theta`` and ``mag``, and
+the lobe prompts ``(q0, q1)`` and ``(q2, q3)`` give ``phi_a``, ``mag_a``,
+``phi_b`` and ``mag_b``.
 
-1. Pre-rotation: if ``p0 < 0`` then ``X = -4*p0``, ``Y = -4*p1`` and
-   ``Z = -32768``, else ``X = 4*p0``, ``Y = 4*p1`` and ``Z = 0``. X and Y are
+1. Pre-rotation: if ``x < 0`` then ``X = -4*x``, ``Y = -4*y`` and
+   ``Z = -32768``, else ``X = 4*x``, ``Y = 4*y`` and ``Z = 0``. X and Y are
    20-bit signed, which holds every intermediate value.
 2. Iteration ``i`` from 0 to 15: if ``Y >= 0`` then ``X = X + (Y >> i)``,
    ``Y = Y - (X >> i)`` and ``Z = Z + A_i``, else ``X = X - (Y >> i)``,
    ``Y = Y + (X >> i)`` and ``Z = Z - A_i``. The right-hand sides use the
    values before the iteration, and ``Z`` wraps modulo 2^16.
-3. The angle ``theta`` is the final ``Z`` and the magnitude is
-   ``mag = (X * 39797) >> 18``, which removes the two guard bits and the
+3. The angle is the final ``Z`` and the magnitude is
+   ``(X * 39797) >> 18``, which removes the two guard bits and the
    CORDIC gain (39,797 is 2^16 divided by the gain of 16 iterations,
    1.646760).
 
@@ -179,25 +397,29 @@ Carrier and frequency discriminators
 
 ``fold(x)`` maps a binary angle into the two-quadrant range: ``x - 32768``
 for ``x >= 16384``, ``x + 32768`` for ``x < -16384`` and ``x`` otherwise.
+For a four-quadrant PLL ``g(x) = x``, for a Costas PLL ``g(x) = fold(x)``.
 
 .. list-table::
    :header-rows: 1
 
    * - Output
-     - ``pll_type`` = COSTAS (0), data
-     - ``pll_type`` = FOUR_QUAD (1), pilot
+     - Single and coherent
+     - Envelope
    * - ``pll_disc``
-     - ``fold(theta)``
-     - ``theta``
+     - ``g(theta)``
+     - ``g(theta)``
    * - ``fll_disc``
-     - ``fold(theta - theta_prev)``
-     - ``theta - theta_prev`` (modulo 2^16)
+     - ``g(theta - theta_prev)``
+     - ``(g(phi_a - prev_a) + g(phi_b - prev_b)) >> 1``
 
-``theta_prev`` is the prompt angle of the channel's previous dump of the same
-generation. ``fll_disc`` is 0 and ``prev_valid`` is 0 when there is none, that
-is for the first dump after a start. Both carrier discriminators are in
-cycles (unit 2^-16), the FLL discriminator per integration. A positive value
-means the received carrier leads the replica.
+``pll_type`` = COSTAS (0) is used for data channels and FOUR_QUAD (1) for
+pilots. ``theta_prev``, ``prev_a`` and ``prev_b`` are the angles stored by
+the channel's previous dump (see per-channel state). The angle differences are
+taken modulo 2^16 before ``g``, and the envelope sum is formed in 17 bits.
+``fll_disc`` is 0 and ``prev_valid`` is 0 when the detectors restart (see
+per-channel state). Both carrier discriminators are in cycles (unit 2^-16),
+the FLL discriminator per integration. A positive value means the received
+carrier leads the replica.
 
 C/N0 estimate
 ~~~~~~~~~~~~~
@@ -205,7 +427,10 @@ C/N0 estimate
 The estimate is the ratio of the squared mean of the prompt envelope to its
 variance, filtered per channel. Per dump:
 
-1. ``p = min(65535, floor(mag * 2^sh_p / 2^(9 + k)))``, the prompt envelope.
+1. The prompt envelope is ``p = min(65535, floor(mag * 2^sh_p / 2^(9 + k)))``
+   in the single and coherent forms and
+   ``p = min(65535, floor((mag_a + mag_b) * 2^sh_q / 2^(9 + k)))`` in the
+   envelope form.
 2. ``D = p * 256 - M``, where ``M`` is the channel's mean filter (24 bits,
    8 fraction bits). Then ``M = M + (D >> 4)``.
 3. ``e = sat16(D >> 4)`` and ``V = V + ((e*e - V) >> 4)``, where ``V`` is the
@@ -220,14 +445,17 @@ variance, filtered per channel. Per dump:
 fraction bits and 7,680 is 30 dB, the conversion from an integration of
 ``2^k`` ms to one second. The estimate assumes that the integration lasts
 ``2^k`` ms and that the envelope lies well above the noise. It reads high below
-about 30 dB-Hz, where the envelope mean is biased by noise.
+about 30 dB-Hz, where the envelope mean is biased by noise. For a split-lobe
+channel it covers the power of both lobes.
 
 Lock indicators
 ~~~~~~~~~~~~~~~
 
-The phase lock indicator is ``c = div(p0*p0 - p1*p1, p0*p0 + p1*p1)``, the
-cosine of twice the carrier phase error in Q1.15, filtered per channel as
-``F = F + ((c - F) >> 4)`` (16 bits signed).
+The phase lock indicator is ``c = div(p0*p0 - p1*p1, p0*p0 + p1*p1)`` in the
+single and coherent forms and
+``c = div(q0*q0 - q1*q1 + q2*q2 - q3*q3, q0*q0 + q1*q1 + q2*q2 + q3*q3)`` in
+the envelope form, the cosine of twice the carrier phase error in Q1.15. It
+is filtered per channel as ``F = F + ((c - F) >> 4)`` (16 bits signed).
 
 ``phase_lock`` is 1 when ``F`` after the update is greater than
 ``pli_threshold`` (taken as a signed Q1.15 value). ``code_lock`` is 1 when
@@ -248,7 +476,14 @@ Per-channel state
      - sequence number of the next dump record
    * - ``theta_prev``
      - 16
-     - previous prompt angle
+     - previous prompt angle, ``phi_a`` of the previous dump in the envelope
+       form (``prev_a``)
+   * - ``prev_b``
+     - 16
+     - ``phi_b`` of the previous dump
+   * - ``env``
+     - 1
+     - the previous dump was processed in the envelope form
    * - ``M``
      - 24
      - envelope mean filter
@@ -260,7 +495,7 @@ Per-channel state
      - phase lock filter
    * - ``count``
      - 5
-     - dumps since the start, saturating at 16
+     - dumps since the detectors restarted, saturating at 16
    * - ``gen``
      - 2
      - generation of the last dump
@@ -270,17 +505,15 @@ its last dump or when its ``gen`` differs from the stored one. The loop clears
 a channel at its start initialization, and a core reset clears every channel.
 A start waits until no update of the channel is pending, so a clear never
 meets a dump of its own channel inside the combiner.
-The first dump of a generation takes ``seq`` = 0. A single-lobe dump that is
-the first of its generation, or finds ``count`` = 0, restarts the detectors:
-the state is taken as ``M = p * 256``, ``V = 0``, ``F = c``, ``count = 0``
-and no previous angle, and the updates above then apply. ``count`` advances
-by one per single-lobe dump up to 16, and the lock indicators use the
-advanced value. Every dump stores ``seq + 1`` and its own ``gen``.
-
-A split-lobe dump sets ``count`` to 0 and leaves the other detector fields
-unchanged. Its record and discriminator set carry ``code_disc``,
-``pll_disc``, ``fll_disc``, ``sc_disc`` and ``cn0`` as 0, both lock
-indicators and ``prev_valid`` as 0, and ``null_disc`` as 1.
+The first dump of a generation takes ``seq`` = 0. A dump restarts the
+detectors when it is the first of its generation, finds ``count`` = 0, or is
+processed in the envelope form while ``env`` is 0 or in another form while
+``env`` is 1. A restart takes the state as ``M = p * 256``, ``V = 0``,
+``F = c``, ``count = 0`` and no previous angle, and the updates above then
+apply. ``count`` advances by one per dump up to 16, and the lock indicators
+use the advanced value. Every dump stores ``seq + 1``, its own ``gen`` and
+``env``, ``phi_b`` as ``prev_b``, and ``phi_a`` (envelope form) or
+``theta`` (other forms) as ``theta_prev``.
 
 Dump record
 ~~~~~~~~~~~
@@ -314,7 +547,7 @@ A dump record is eight beats on ring ``RING_DUMP``, beat 0 first.
      - ``fll_disc``
    * - 1
      - 63:48
-     - ``sc_disc`` (0 for every dump at present)
+     - ``sc_disc``
    * - 1
      - 79:64
      - ``cn0``
@@ -332,7 +565,7 @@ A dump record is eight beats on ring ``RING_DUMP``, beat 0 first.
      - ``prev_valid``
    * - 1
      - 86
-     - ``null_disc``
+     - ``null_disc``, always 0
    * - 1
      - 95:87
      - zero
@@ -375,19 +608,18 @@ Discriminator set
 ~~~~~~~~~~~~~~~~~
 
 The discriminator set passed to the loop (``disc_t``) carries the channel,
-generation, chunk and offset of the dump, the values of beat 1, and the
-dump's ``ctl`` and ``cfg`` unchanged.
+generation, chunk and offset of the dump, the values of beat 1, the dump's
+``split`` bit, ``sp_disc``, ``sym_p`` and ``sym_dp``, and the dump's ``ctl``
+and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
+combined.
 
-Split-lobe combination
-~~~~~~~~~~~~~~~~~~~~~~
+AltBOC spacing
+~~~~~~~~~~~~~~
 
-The rules below bind the split-lobe combination, which is not built yet. In
-code-only mode the code discriminator uses the code taps without subcarrier
-spacing and combines the two lobes in power. The FLL products, the C/N0
-envelope and the phase lock indicator are then formed per lobe from each
-lobe's own prompt and summed over the lobes. They are never formed from the
-coherent split prompt, which is near zero at half a chip of code error and
-would show no signal.
+The lobe-power envelope of AltBOC(15,10) is used with an early-late spacing
+of at most 0.33 chip. A commit of an AltBOC channel with ``2 * el_off`` above
+that limit (``el_off`` above 168) is refused with ``CFG_ERR_ALTBOC_EL``, so
+the combiner never sees a wider spacing on an AltBOC channel.
 
 Reset
 ~~~~~

@@ -335,6 +335,7 @@ package rb_pkg;
     logic [N_LOBES-1:0]                 saturated;
     logic                               overrun;
     logic                               sync_applied;
+    logic [LOBE_RATIO_W-1:0]            lobe_ratio;
     logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
     logic [CHIP_IDX_W-1:0]              code_idx;
     logic [CHIP_FRAC_W-1:0]             code_frac;
@@ -347,11 +348,15 @@ package rb_pkg;
   localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
 
+  // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
+  // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
+  // shifted right by 9 + dump_ms_log2 and saturated
   typedef struct packed {
     logic [CH_W-1:0]          ch;
     logic [GEN_W-1:0]         gen;
     logic [CHUNK_W-1:0]       chunk;
     logic [CHUNK_LOG2-1:0]    offset;
+    logic                     split;
     logic                     null_disc;
     logic                     prev_valid;
     logic                     code_lock;
@@ -367,6 +372,14 @@ package rb_pkg;
     nco_ctl_t                 ctl;
     loop_cfg_t                cfg;
   } disc_t;
+
+  // combiner operands, rotated lobe values at the scale of the sums
+  localparam int unsigned COMB_OP_W = 34;
+
+  typedef struct packed {
+    logic signed [COMB_OP_W-1:0] q;
+    logic signed [COMB_OP_W-1:0] i;
+  } comb_op_t;
 
   // loop to scheduler
   typedef struct packed {
