@@ -226,8 +226,10 @@ A filter with ``notch_en`` = 0 passes its input, holds ``s``, ``s2`` and ``y1``
 at 0 and ``z`` at its preset every cycle, so it starts from the preset when
 enabled. A frozen filter (``notch_freeze`` = 1) keeps filtering with its
 current ``z``. A write to ``NOTCHk_PRESET`` loads the new preset into ``z``
-of an enabled filter once, at the end of the cycle in which the write reaches
-the front end, and that load replaces any update of ``z`` in that cycle.
+of an enabled filter once, at the end of the first cycle in which the new
+settings are in force, and that load replaces any update of ``z`` in that
+cycle. The first word after a front-end reset loads every preset in the same
+way.
 
 AGC
 ~~~
