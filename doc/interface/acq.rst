@@ -353,8 +353,9 @@ transforms two 8,192-sample frames:
 * the signal frame ``d(m) = x_b(q*K*M + 4096*w + 4096*j + m)`` for
   ``0 <= m < 8192``, scaled by ``MASK_D``;
 * the replica frame ``r(m) = c_h(4096*j + m)`` for ``m < 4096`` and
-  ``4096*j + m < K*M``, and 0 otherwise, as the complex value ``(r(m), 0)``,
-  scaled by ``MASK_C``.
+  ``4096*j + m < K*M``, and 0 otherwise, as the complex value
+  ``(16384 * r(m), 0)``, scaled by ``MASK_C``. With every stage scaled
+  (``MASK_C`` = 0x1FFF) no replica output can saturate.
 
 Because the replica frame is zero from ``m = 4096`` on, the circular
 correlation of the two frames has no wrap at lags below 4,096, and the sum

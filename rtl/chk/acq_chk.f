@@ -1,0 +1,2 @@
+rb_acq_fft_chk.sv
+rb_acq_bind.sv
