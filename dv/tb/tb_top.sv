@@ -237,6 +237,15 @@ module tb_top;
       .bready(m_axi_bready)
   );
 
+`ifdef RB_TB_LOAD
+  tb_load_monitor #(
+      .Lanes(Lanes)
+  ) load_monitor (
+      .clk  (core_clk),
+      .rst_n(core_rst_n)
+  );
+`endif
+
   // time mark, asynchronous to both clocks
   task automatic pulse_time_mark(input int unsigned width_ns);
     #(1ps * $urandom_range(5000));
@@ -291,6 +300,29 @@ module tb_top;
   bit exact_drops = 1'b0;
   int unsigned first_gap = 0;
 
+  // channels checked only for order and a prompt above a floor, in the full-load run
+  int unsigned loose_floor[int unsigned];
+  int unsigned loose_seq[int unsigned];
+
+  function automatic longint unsigned magnitude(input logic [31:0] value);
+    return value[31] ? 64'(-$signed(value)) : 64'(value);
+  endfunction
+
+  function automatic void check_loose(input logic [1023:0] record);
+    int unsigned channel = int'(record[14:8]);
+    int unsigned seq = int'(record[37:22]);
+    longint unsigned prompt = 0;
+    for (int beat = 3; beat <= 6; beat += 3)
+      prompt += magnitude(record[128*beat+:32]) + magnitude(record[128*beat+32+:32]);
+    if (loose_seq.exists(channel) && seq != loose_seq[channel])
+      report($sformatf("record %s out of order, want seq %0d", record_key(record[37:8]),
+                       loose_seq[channel]));
+    if (prompt < 64'(loose_floor[channel]))
+      report($sformatf("record %s prompt %0d below %0d", record_key(record[37:8]), prompt,
+                       loose_floor[channel]));
+    loose_seq[channel] = (seq + 1) % 65536;
+  endfunction
+
   function automatic int unsigned record_channel(input logic [14:8] record);
     return int'(record);
   endfunction
@@ -325,6 +357,10 @@ module tb_top;
     channel = record_channel(record[14:8]);
     received++;
     received_since_reset++;
+    if (loose_floor.exists(channel)) begin
+      check_loose(record);
+      return;
+    end
     forever begin
       if (!pending.exists(channel) || pending[channel].size() == 0) begin
         report($sformatf("unexpected record %s", record_key(record[37:8])));
@@ -832,6 +868,17 @@ module tb_top;
           if (irq !== a[0]) report($sformatf("line %0d: irq %b, want %0d", line_number, irq, a[0]));
         end
         "time_mark": pulse_time_mark(50);
+        "loose": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          loose_floor[int'(a)] = b;
+        end
+`ifdef RB_TB_LOAD
+        "load_check": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          if (load_monitor.check(a, b) != 0)
+            report($sformatf("line %0d: full-load figures outside their limits", line_number));
+        end
+`endif
         "final": begin
           fields = $sscanf(line, "%s %h", command, a);
           final_check(a);
