@@ -231,6 +231,34 @@ def draw(arguments):
     return 0
 
 
+def code_of(raw):
+    return raw.split("//")[0].strip()
+
+
+def relocate(arguments):
+    """Follow each row's line when edits above it have moved it. A row whose old text is
+    nowhere in its file any more has lost its line and leaves the table."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if number <= len(lines) and code_of(lines[number - 1]) == row["old"]:
+            kept.append(row)
+            continue
+        matches = [index + 1 for index, raw in enumerate(lines) if code_of(raw) == row["old"]]
+        if not matches:
+            print(f"{row['id']} gone      {row['file']}:{number} no line holds the old text")
+            continue
+        moved = min(matches, key=lambda candidate: abs(candidate - number))
+        print(f"{row['id']} moved     {row['file']}:{number} -> {moved}")
+        row["line"] = moved
+        kept.append(row)
+    write_table(kept)
+    return 0
+
+
 def apply_row(row, copy_root):
     path = copy_root / row["file"]
     if not path.exists():
@@ -362,7 +390,10 @@ def main():
     run_parser.add_argument("--enabled", help="file listing the units whose rows run")
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("-j", dest="jobs", type=int, default=4)
+    commands.add_parser("relocate", help="follow rows whose lines have moved, drop lost ones")
     arguments = parser.parse_args()
+    if arguments.command == "relocate":
+        return relocate(arguments)
     return draw(arguments) if arguments.command == "draw" else run(arguments)
 
 
