@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from .lane import N_TAPS, TAP_E, TAP_L, TAP_P
+from .lane import N_TAPS, TAP_DP, TAP_E, TAP_L, TAP_P, TAP_VE, TAP_VL
 
 ATAN_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0)
 MASK32 = (1 << 32) - 1
@@ -63,33 +63,138 @@ def lg(value):
     return 256 * top + (((value << 8) >> top) & 0xFF)
 
 
-def code_discriminator(sums, cfg):
+def rotate(value, angle):
+    """Rotation CORDIC: (I, Q) times e^(j 2 pi angle / 65536)."""
+    x, y = value
+    angle = wrap16(angle)
+    if angle >= 16384 or angle < -16384:
+        x, y, z = -4 * x, -4 * y, wrap16(angle - 32768)
+    else:
+        x, y, z = 4 * x, 4 * y, angle
+    for i, step in enumerate(ATAN_TABLE):
+        if z >= 0:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+        else:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+    return (x * 39797) >> 18, (y * 39797) >> 18
+
+
+def rotation_shift(values):
+    """Block shift with m - 13 in place of m - 14, for the rotation operands."""
+    magnitude = 0
+    for value in values:
+        magnitude |= value ^ (value >> 63)
+    if magnitude == 0:
+        return 0
+    return max(0, magnitude.bit_length() - 1 - 13)
+
+
+def scaled(values):
+    shift = block_shift(values)
+    return [value >> shift for value in values], shift
+
+
+def cadd(a, b):
+    return a[0] + b[0], a[1] + b[1]
+
+
+def csub(a, b):
+    return a[0] - b[0], a[1] - b[1]
+
+
+def lobe_angles(dump, sb_cal, e5_mode):
+    """Rotation angles a0 and a1 of lobes 0 and 1."""
+    cfg = dump["cfg"]
+    product = to_signed32(dump["ctl"]["sc_offset"]) * (dump["lobe_ratio"] & 0xFFFF)
+    b = wrap16(product >> 27)
+    h = (cfg["lobe_phase"] & 0xFFFF) >> 1
+    c = sb_cal & 0xFFFF if dump.get("band", 0) == 1 and e5_mode == 1 else 0
+    return wrap16(b - h - c), wrap16(h - b)
+
+
+def operands(dump, sb_cal=0, e5_mode=0):
+    """Complex operands of the operand table, as (I, Q) pairs."""
+    sums = dump["sums"]
+    tap = {lobe: {index: (sums[lobe][index][0], sums[lobe][index][1]) for index in range(N_TAPS)}
+           for lobe in range(2)}
+    zero = (0, 0)
+    if not dump["split"]:
+        lobe = tap[0]
+        return {"Ea": lobe[TAP_E], "Pa": lobe[TAP_P], "La": lobe[TAP_L], "Eb": zero, "Pb": zero,
+                "Lb": zero, "VEa": lobe[TAP_VE], "VLa": lobe[TAP_VL], "VEb": zero, "VLb": zero,
+                "X": lobe[TAP_P], "Xd": zero, "S": lobe[TAP_DP]}
+
+    angles = lobe_angles(dump, sb_cal, e5_mode)
+    rotated_taps = (TAP_E, TAP_P, TAP_L, TAP_DP)
+    shift = rotation_shift([part for lobe in range(2) for index in rotated_taps
+                            for part in tap[lobe][index]])
+    rotated = {lobe: {index: rotate((tap[lobe][index][0] >> shift, tap[lobe][index][1] >> shift),
+                                    angles[lobe])
+                      for index in rotated_taps} for lobe in range(2)}
+
+    def widen(value):
+        return value[0] << shift, value[1] << shift
+
+    def half(value):
+        return value[0] >> 1, value[1] >> 1
+
+    coherent = half(cadd(rotated[1][TAP_P], rotated[0][TAP_P]))
+    difference = half(csub(rotated[1][TAP_P], rotated[0][TAP_P]))
+    data = half(cadd(rotated[1][TAP_DP], rotated[0][TAP_DP]))
+    return {"Ea": widen(rotated[1][TAP_E]), "Pa": widen(rotated[1][TAP_P]),
+            "La": widen(rotated[1][TAP_L]), "Eb": widen(rotated[0][TAP_E]),
+            "Pb": widen(rotated[0][TAP_P]), "Lb": widen(rotated[0][TAP_L]),
+            "VEa": tap[1][TAP_VE], "VLa": tap[1][TAP_VL], "VEb": tap[0][TAP_VE],
+            "VLb": tap[0][TAP_VL], "X": widen(coherent), "Xd": widen(difference),
+            "S": widen(data)}
+
+
+def to_signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+def code_discriminator(ops, cfg):
     k = cfg["dump_ms_log2"]
-    early, late, prompt = sums[0][TAP_E], sums[0][TAP_L], sums[0][TAP_P]
     if cfg["dll_type"] == 0:
-        group = [early[0], early[1], late[0], late[1]]
+        group = [*ops["Ea"], *ops["Eb"], *ops["La"], *ops["Lb"]]
     else:
-        group = [early[0] - late[0], early[1] - late[1], prompt[0], prompt[1]]
+        group = [*csub(ops["Ea"], ops["La"]), *csub(ops["Eb"], ops["Lb"]), *ops["Pa"], *ops["Pb"]]
     if cfg["dll_norm"]:
-        shift = block_shift(group)
-        c0, c1, c2, c3 = (value >> shift for value in group)
+        c, _ = scaled(group)
     else:
-        c0, c1, c2, c3 = (sat16(value >> (9 + k)) for value in group)
+        c = [sat16(value >> (9 + k)) for value in group]
     if cfg["dll_type"] == 0:
-        numerator = c0 * c0 + c1 * c1 - c2 * c2 - c3 * c3
-        denominator = c0 * c0 + c1 * c1 + c2 * c2 + c3 * c3
+        numerator = sum(value * value for value in c[:4]) - sum(value * value for value in c[4:])
+        denominator = sum(value * value for value in c)
     else:
-        numerator = c0 * c2 + c1 * c3
-        denominator = c2 * c2 + c3 * c3
+        numerator = sum(c[j] * c[j + 4] for j in range(4))
+        denominator = sum(value * value for value in c[4:])
     if cfg["dll_norm"]:
         return div(numerator, denominator)
     return sat16(numerator >> 15)
+
+
+def subcarrier_discriminator(ops):
+    x, _ = scaled([*ops["X"], *ops["Xd"]])
+    return div(2 * (x[0] * x[3] - x[1] * x[2]), sum(value * value for value in x))
+
+
+def side_peak_discriminator(ops):
+    v, _ = scaled([*ops["VEa"], *ops["VEb"], *ops["VLa"], *ops["VLb"]])
+    return div(sum(value * value for value in v[:4]) - sum(value * value for value in v[4:]),
+               sum(value * value for value in v))
+
+
+MODE_OPEN, MODE_CODE_ONLY = 0, 1
 
 
 @dataclass
 class ChannelState:
     seq: int = 0
     theta_prev: int = 0
+    prev_b: int = 0
+    env: int = 0
     mean: int = 0
     variance: int = 0
     lock_filter: int = 0
@@ -99,10 +204,18 @@ class ChannelState:
 
 
 class Combiner:
-    """Per-channel detector state and the processing of one dump at a time, in order."""
+    """Per-channel detector state and the processing of one dump at a time, in order.
+
+    ``process(dump)`` takes a dump dict as ``tlm.dump_of`` builds it (``sums[lobe][tap]``
+    as (I, Q), ``split``, ``band``, ``lobe_ratio``, ``ctl``, ``cfg`` with the loop
+    configuration) and returns the discriminator set and the record beats. ``sb_cal`` and
+    ``e5_mode`` are the SB_CAL register and the E5 mode.
+    """
 
     def __init__(self, channels=128):
         self.state = [ChannelState() for _ in range(channels)]
+        self.sb_cal = 0
+        self.e5_mode = 0
 
     def clear(self, channel):
         self.state[channel] = ChannelState(gen=self.state[channel].gen)
@@ -110,55 +223,70 @@ class Combiner:
     def process(self, dump):
         """Discriminator set (disc_t fields) and record beats of one dump."""
         cfg = dump["cfg"]
+        k = cfg["dump_ms_log2"]
         state = self.state[dump["ch"]]
         first = state.cleared or state.gen != dump["gen"]
         seq = 0 if first else state.seq
-        sums = dump["sums"]
-        out = {"code_disc": 0, "pll_disc": 0, "fll_disc": 0, "sc_disc": 0, "cn0": 0,
-               "phase_lock": 0, "code_lock": 0, "prev_valid": 0, "null_disc": 0}
+        split = dump["split"] & 1
+        envelope = bool(split) and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY)
+        ops = operands(dump, self.sb_cal, self.e5_mode)
+        out = {"code_disc": code_discriminator(ops, cfg), "pll_disc": 0, "fll_disc": 0,
+               "sc_disc": subcarrier_discriminator(ops) if split else 0,
+               "sp_disc": side_peak_discriminator(ops), "cn0": 0, "phase_lock": 0,
+               "code_lock": 0, "prev_valid": 0, "null_disc": 0, "split": split,
+               "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
 
-        if dump["split"]:
-            state.count = 0
-            out["null_disc"] = 1
+        p, shift_p = scaled(list(ops["X"]))
+        theta, magnitude = cordic(p[0], p[1])
+        q, shift_q = scaled([*ops["Pa"], *ops["Pb"]])
+        phi_a, magnitude_a = cordic(q[0], q[1])
+        phi_b, magnitude_b = cordic(q[2], q[3])
+        if envelope:
+            level = min(65535, ((magnitude_a + magnitude_b) << shift_q) >> (9 + k))
+            lock = div(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
+                       sum(value * value for value in q))
         else:
-            k = cfg["dump_ms_log2"]
-            out["code_disc"] = code_discriminator(sums, cfg)
-            prompt = sums[0][TAP_P]
-            shift = block_shift(list(prompt))
-            p0, p1 = prompt[0] >> shift, prompt[1] >> shift
-            theta, magnitude = cordic(p0, p1)
-            envelope = min(65535, (magnitude << shift) >> (9 + k))
-            lock = div(p0 * p0 - p1 * p1, p0 * p0 + p1 * p1)
+            level = min(65535, (magnitude << shift_p) >> (9 + k))
+            lock = div(p[0] * p[0] - p[1] * p[1], p[0] * p[0] + p[1] * p[1])
 
-            restart = first or state.count == 0
-            if restart:
-                state.mean = envelope * 256
-                state.variance = 0
-                state.lock_filter = lock
-                state.count = 0
+        restart = first or state.count == 0 or bool(state.env) != envelope
+        if restart:
+            state.mean = level * 256
+            state.variance = 0
+            state.lock_filter = lock
+            state.count = 0
 
-            costas = cfg["pll_type"] == 0
-            out["pll_disc"] = fold(theta) if costas else theta
-            if not restart:
-                step = wrap16(theta - state.theta_prev)
-                out["fll_disc"] = fold(step) if costas else step
-                out["prev_valid"] = 1
+        costas = cfg["pll_type"] == 0
 
-            delta = envelope * 256 - state.mean
-            state.mean += delta >> 4
-            error = sat16(delta >> 4)
-            state.variance += (error * error - state.variance) >> 4
-            x = 2 * lg(state.mean) - lg(state.variance) - 256 * (9 + k)
-            out["cn0"] = min(65535, max(0, ((x * 49321) >> 14) + 7680))
+        def carrier(angle):
+            return fold(angle) if costas else angle
 
-            state.lock_filter = wrap16(state.lock_filter + ((lock - state.lock_filter) >> 4))
-            state.count = min(16, state.count + 1)
-            if state.count >= 16:
-                pli_threshold = wrap16(cfg["pli_threshold"])
-                out["phase_lock"] = int(state.lock_filter > pli_threshold)
-                out["code_lock"] = int((out["cn0"] >> 8) >= cfg["cn0_threshold"])
-            state.theta_prev = theta
+        out["pll_disc"] = carrier(theta)
+        if not restart:
+            if envelope:
+                out["fll_disc"] = (carrier(wrap16(phi_a - state.theta_prev))
+                                   + carrier(wrap16(phi_b - state.prev_b))) >> 1
+            else:
+                out["fll_disc"] = carrier(wrap16(theta - state.theta_prev))
+            out["prev_valid"] = 1
 
+        delta = level * 256 - state.mean
+        state.mean += delta >> 4
+        error = sat16(delta >> 4)
+        state.variance += (error * error - state.variance) >> 4
+        x = 2 * lg(state.mean) - lg(state.variance) - 256 * (9 + k)
+        out["cn0"] = min(65535, max(0, ((x * 49321) >> 14) + 7680))
+
+        state.lock_filter = wrap16(state.lock_filter + ((lock - state.lock_filter) >> 4))
+        state.count = min(16, state.count + 1)
+        if state.count >= 16:
+            pli_threshold = wrap16(cfg["pli_threshold"])
+            out["phase_lock"] = int(state.lock_filter > pli_threshold)
+            out["code_lock"] = int((out["cn0"] >> 8) >= cfg["cn0_threshold"])
+
+        state.theta_prev = phi_a if envelope else theta
+        state.prev_b = phi_b
+        state.env = int(envelope)
         state.seq = (seq + 1) & 0xFFFF
         state.gen = dump["gen"]
         state.cleared = False

@@ -56,7 +56,7 @@ def default_loop_cfg(**overrides):
     cfg = {"dll_type": 0, "dll_norm": 1, "pll_type": 1, "loop_closed": 1, "dump_ms_log2": 0,
            "cn0_threshold": 30, "lobe_phase": 0, "pll_k1": 0, "pll_k2": 0, "pll_k3": 0,
            "fll_k1": 0, "fll_k2": 0, "dll_k1": 0, "code_rate_nominal": 0, "carrier_to_code": 0,
-           "pli_threshold": 0}
+           "pli_threshold": 0, "sdll_k1": 0, "sc_half_period": 0, "dll_k2": 0}
     cfg.update(overrides)
     return cfg
 
@@ -66,7 +66,8 @@ def dump_of(job, result, loop_cfg):
     sums = [[[int(result.dump_sums[lobe, tap, 0]), int(result.dump_sums[lobe, tap, 1])]
              for tap in range(6)] for lobe in range(2)]
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
-            "split": job.cfg.split, "saturated": list(result.dump_saturated),
+            "split": job.cfg.split, "band": job.band, "lobe_ratio": job.cfg.lobe_ratio,
+            "saturated": list(result.dump_saturated),
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,
             "code_frac": result.boundary_frac,
@@ -104,12 +105,16 @@ class Block:
         self.codes = codes
         self.rings = {stream: Ring(stream) for stream in RING_DEPTH}
         self.combiner = Combiner(channels)
+        self.combiner.e5_mode = e5_mode
         self.loop = Loop(channels, self.combiner)
         self.channels = {}
         self.e5_mode = e5_mode
         self.if_rates = if_rates or {stream: 0 for stream in RING_DEPTH}
         self.keep_jobs = True
         self.events = []
+        # callables run before a channel's dump of a given index reaches the combiner,
+        # keyed by (channel, dump index); they model host writes between two updates
+        self.dump_hooks = {}
 
     def start(self, ch, band, cfg, loop_cfg, chunk, nco, carr_rate, code_rate, lfsr=None,
               gen=None):
@@ -179,6 +184,9 @@ class Block:
         if not result.boundary:
             return result
         dump = dump_of(job, result, channel.loop_cfg)
+        hook = self.dump_hooks.get((channel.ch, len(channel.dumps)))
+        if hook is not None:
+            hook(self)
         self.events.append(("dump", dump))
         disc, beats = self.combiner.process(dump)
         update = self.loop.update(disc)
