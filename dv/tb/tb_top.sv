@@ -254,9 +254,11 @@ module tb_top;
     time_mark = 1'b0;
   endtask
 
-  // front-end outputs while the conditioning chain and time base are not built
+  // gain words hold their reset value unless a case runs the AGC loop
+  bit agc_checked = 1'b1;
+
   always @(posedge fe_clk) begin
-    if (fe_rst_n && {agc_l1_gain, agc_e5a_gain, agc_e5b_gain} !== 24'h808080)
+    if (fe_rst_n && agc_checked && {agc_l1_gain, agc_e5a_gain, agc_e5b_gain} !== 24'h808080)
       report($sformatf("AGC gain words %h %h %h, want 80", agc_l1_gain, agc_e5a_gain, agc_e5b_gain
              ));
     if (fe_rst_n && $isunknown(pps_out)) report("pps_out unknown");
@@ -868,6 +870,13 @@ module tb_top;
           if (irq !== a[0]) report($sformatf("line %0d: irq %b, want %0d", line_number, irq, a[0]));
         end
         "time_mark": pulse_time_mark(50);
+        "agc_free": agc_checked = 1'b0;
+        "agc_port": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          value = a == 0 ? 32'(agc_l1_gain) : a == 1 ? 32'(agc_e5a_gain) : 32'(agc_e5b_gain);
+          if (value != b)
+            report($sformatf("line %0d: gain word %0d is %h, want %h", line_number, a, value, b));
+        end
         "loose": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           loose_floor[int'(a)] = b;
