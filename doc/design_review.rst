@@ -92,13 +92,17 @@ First review
      - serious
      - Each stream's deadline comes from its own ring depth.
      - ``sched_random_full_sideband`` and ``sched_late_full`` check the
-       per-stream deadline; the full-load slack run is not built
+       per-stream deadline, and ``top_full_load`` measures the least slack
+       of every stream at full load (full band; no full-load run in
+       sideband mode yet)
    * - DR9
      - The full-load run and the loop trials do not fit the test time.
      - serious
      - Those runs use a compiled build, loop trials are interleaved over
        the channel slots, and every test has a wall-time budget.
-     - not yet covered (full-load and loop targets not built)
+     - ``top_full_load`` runs the 10 ms full-load case (4.1 million core
+       cycles) in the simulator's compiled build in about two minutes, so
+       it stays in ``make test``; the loop targets are not built yet
    * - DR10
      - The code NCO follows the envelope, so measurements carry envelope
        jitter, about four times theory.
@@ -145,7 +149,13 @@ First review
      - minor
      - E5 codes from LFSRs with team-chosen taps and seeds, L1 codes from
        RAM, a distinct code for every stream.
-     - not yet covered (full-load run not built)
+     - ``top_full_load``. The block has 64 code slots, fewer than the 80
+       channels, so 32 RAM codes serve the L1 channels and 32 LFSR codes
+       the E5 lobes, and channels that share a code sit at least 16 chips
+       apart. Two channels are compared with the model bit for bit, and
+       every other record must hold a prompt above a quarter of the
+       model's, which a lane reading another channel's code or phase
+       cannot reach
 
 Second review
 -------------
