@@ -11,7 +11,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint elab test coverage synth mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint elab test coverage synth fullload mutants mutants-ci print-sim-wrapper versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -54,6 +54,11 @@ SYNTH_SDC ?= syn/rb_top.sdc
 
 synth:
 	$(SYNTH_RECIPE)
+
+# fullload: the ten-millisecond full-load run alone, then its figures
+fullload:
+	python3 dv/run_tests.py -k '^top_full_load$$'
+	@grep '^load:' $(BUILD)/test/top_full_load/sim.log
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:
