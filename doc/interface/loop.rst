@@ -187,7 +187,8 @@ Global loop registers, byte offsets from ``0x05000``:
      - 3:0 ``sp_limit``, 30:16 ``sp_threshold``
      - 0x0000_0003
      - side-peak events that return a channel to code-only mode (0 never),
-       and the threshold on ``|sp_disc|`` (0 turns that test off)
+       and the bound on ``|sp_disc|`` within which the code estimate is
+       trusted (0 trusts it always)
    * - 0x10
      - LOOP_AID_LIMIT
      - RW
@@ -441,20 +442,22 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    ``H = sc_half_period * 2^16`` and ``Q = sc_half_period * 2^15``:
 
    * ``s1 = sat32(sc + g(sdll_k1, e_s))``
-   * if ``sc_half_period`` is 0, ``s = s1`` and there is no event;
+   * the code estimate is trusted when ``sp_threshold`` is 0 or
+     ``|e_x| <= sp_threshold``;
+   * if ``sc_half_period`` is 0 or the code estimate is not trusted,
+     ``s = s1`` and there is no event;
    * else if ``s1 > Q``, ``s = s1 - H``, an event;
    * else if ``s1 < -Q``, ``s = s1 + H``, an event;
-   * else if ``sp_threshold`` is not 0 and ``e_x > sp_threshold``,
-     ``s = sat32(s1 + H)``, an event;
-   * else if ``sp_threshold`` is not 0 and ``e_x < -sp_threshold``,
-     ``s = sat32(s1 - H)``, an event;
    * else ``s = s1``.
 
    ``sc`` is measured from the lock point that the combiner sets with
    ``lobe_phase``, so ``|sc| > Q`` means the SDLL has moved more than a
    quarter subcarrier period from the code estimate toward a side peak, and
-   the step returns it by half a period toward the code estimate. An event
-   adds one to ``sp_events`` and ``sp_steps`` (each saturating) and to
+   the step returns it by half a period toward the code estimate. The code
+   NCO follows the envelope discriminator, and ``sp_disc`` (very-early minus
+   very-late power about the prompt) shows whether the envelope is centred
+   on the prompt, so a large ``|sp_disc|`` defers the check. An event adds
+   one to ``sp_events`` and ``sp_steps`` (each saturating) and to
    ``sp_total``.
 
 6. Mode counters and the next mode ``N``, by ``C``:
@@ -524,19 +527,19 @@ Requests are handled one at a time, and updates leave in the order in which
 their requests were taken. When both a start initialization and a
 discriminator set wait, the start initialization is taken first. The update
 is offered 2 cycles after a start initialization is taken, 3 cycles after a
-discriminator set that gets a null update and 22 cycles after one that gets a
+discriminator set that gets a null update and 19 cycles after one that gets a
 closed update. The next request can be taken in the cycle after the update
-port accepts, so the loop answers one dump per 23 cycles, and no request is
-taken while a register write with some strobes low is between its read and
-its write.
+port accepts, so the loop answers one dump per 20 cycles. No discriminator
+set is taken while a register write with some strobes low is between its
+read and its write.
 
-The combiner offers a dump's discriminator set 35 cycles after taking it. A
-dump therefore reaches its written update within 8,184 cycles of the lane
-offering it, with a wide margin. The worst case is a dump from every lane at
-once. Each lane offers at most one dump per job of at least 256 cycles, and
-the last of ``LANES`` simultaneous dumps is answered within
-``40 + 24 * LANES`` cycles (232 for eight lanes) when the record port and the
-update port accept at once. That is less than a job, so no queue carries
+The combiner takes at most one dump per 4 cycles and offers a dump's
+discriminator set 62 cycles after taking it. A dump therefore reaches its
+written update within 8,184 cycles of the lane offering it, with a wide
+margin. The worst case is a dump from every lane at once. Each lane offers at
+most one dump per job of at least 256 cycles, and the last of ``LANES``
+simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
+eight lanes) when the record port and the update port accept at once. That is less than a job, so no queue carries
 over from one burst to the next.
 
 Where requests meet

@@ -16,11 +16,23 @@ module rb_loop_chk
     input logic                    update_ready,
     input nco_update_t             update_data,
     input logic                    ram_en,
-    input logic                    ram_we
+    input logic                    ram_we,
+    input logic                    reg_req_valid,
+    input logic                    reg_req_ready,
+    input logic                    reg_req_write,
+    input logic        [     15:0] reg_req_addr,
+    input logic        [     31:0] reg_req_wdata,
+    input logic        [      3:0] reg_req_wstrb,
+    input logic                    reg_resp_valid,
+    input logic                    rmw_busy,
+    input logic                    status_read,
+    input logic                    init_write,
+    input logic                    closed_write
 );
 
   localparam int InitCycles = 2;
   localparam int ClosedCycles = 19;
+  localparam int RegAnswerCycles = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -83,5 +95,35 @@ module rb_loop_chk
   // state RAM
   a_ram_write_enabled :
   assert property (ram_we |-> ram_en);
+  a_status_read_free :
+  assert property (status_read |-> !take_disc && !init_write && !closed_write);
+
+  // register port: one answer per access, in order, within two cycles
+  logic [1:0] reg_open_q;
+  logic reg_take;
+
+  assign reg_take = reg_req_valid && reg_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reg_open_q <= '0;
+    else reg_open_q <= reg_open_q + 2'(reg_take) - 2'(reg_resp_valid);
+  end
+
+  a_reg_answer_pending :
+  assert property (reg_resp_valid |-> reg_open_q != '0);
+  a_reg_one_open :
+  assert property (reg_open_q <= 2'd1);
+  a_reg_answered :
+  assert property (reg_take |-> ##[1:RegAnswerCycles] reg_resp_valid);
+  a_reg_not_with_take :
+  assert property (reg_take |-> !take_disc);
+  a_reg_hold :
+  assert property (reg_req_valid && !reg_req_ready |=> reg_req_valid && $stable(
+      {reg_req_write, reg_req_addr, reg_req_wdata, reg_req_wstrb}
+  ));
+  a_rmw_no_take :
+  assert property (rmw_busy |-> !take_disc && !reg_req_ready);
+  a_rmw_one_cycle :
+  assert property (rmw_busy |=> !rmw_busy);
 
 endmodule

@@ -5,18 +5,15 @@ module rb_loop
     input logic rst_n,
     rb_disc_if.loop disc,
     rb_nco_update_if.loop update,
-    rb_init_if.loop init
+    rb_init_if.loop init,
+    rb_reg_if.unit regs,
+    output logic irq_lock,
+    output logic irq_coast_timeout
 );
 
   localparam int StateDepth = 128;
-  localparam int StateWidth = 128;
-  localparam int Wide = 50;
-  localparam int Low = 25;
-  localparam int High = Wide - Low;
+  localparam int StateWidth = 256;
   localparam int StepDone = 18;
-  localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
-  localparam logic signed [Wide-1:0] Min48 = -Wide'({1'b1, {47{1'b0}}});
-  localparam logic [RATE_W-1:0] MaxCodeRate = 32'h4000_0000;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -24,65 +21,43 @@ module rb_loop
     OFFER
   } phase_t;
 
-  typedef struct packed {
-    logic [StateWidth-99:0] unused;
-    logic [GEN_W-1:0]       gen;
-    logic signed [47:0]     vel;
-    logic signed [47:0]     acc;
-  } state_t;
-
-  // sum halves
-  function automatic logic [Low:0] low_sum(input logic [Low-1:0] left, input logic [Low-1:0] right);
-    return {1'b0, left} + {1'b0, right};
-  endfunction
-
-  function automatic logic [High-1:0] high_sum(input logic [High-1:0] left,
-                                               input logic [High-1:0] right, input logic carry);
-    return left + right + High'(carry);
-  endfunction
-
-  // a 50-bit sum is outside the 48-bit range when its top three bits differ
-  function automatic logic overflow48(input logic [2:0] top);
-    return top != 3'b000 && top != 3'b111;
-  endfunction
-
-  function automatic logic signed [Wide-1:0] sat48(input logic signed [Wide-1:0] value);
-    if (!overflow48(value[Wide-1:Wide-3])) return value;
-    return value[Wide-1] ? Min48 : Max48;
-  endfunction
-
-  // gain product scaled by 2^(12 - shift)
-  function automatic logic signed [Wide-1:0] scale(input logic signed [33:0] product,
-                                                   input logic [4:0] shift);
-    logic signed [Wide-1:0] wide;
-    wide = Wide'(product);
-    if (shift <= 5'd12) return wide <<< (5'd12 - shift);
-    return wide >>> (shift - 5'd12);
-  endfunction
-
   // request in progress
   phase_t phase_q;
   logic [4:0] step_q;
   logic is_init_q;
   logic is_null_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // the set is held whole; the detector fields serve the later mode logic
   disc_t job_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic [CH_W-1:0] init_ch_q;
   logic [GEN_W-1:0] init_gen_q;
   logic signed [RATE_W-1:0] init_carr_q;
   logic [RATE_W-1:0] init_code_q;
   logic take_init;
   logic take_disc;
+  logic rmw_busy;
 
   assign take_init  = phase_q == IDLE && init.valid && rst_n;
-  assign take_disc  = phase_q == IDLE && !init.valid && disc.valid && rst_n;
+  assign take_disc  = phase_q == IDLE && !init.valid && disc.valid && rst_n && !rmw_busy;
   assign init.ready = take_init;
   assign disc.ready = take_disc;
 
+  // registers and aiding, sampled at the take
+  logic aid_valid;
+  logic monitor;
+  logic signed [RATE_W-1:0] aid_rate;
+  loop_limits_t limits;
+  logic aid_valid_q;
+  logic monitor_q;
+  logic signed [RATE_W-1:0] aid_rate_q;
+  loop_limits_t limits_q;
+
   always_ff @(posedge clk) begin
-    if (take_disc) job_q <= disc.disc;
+    if (take_disc) begin
+      job_q <= disc.disc;
+      aid_valid_q <= aid_valid;
+      monitor_q <= monitor;
+      limits_q <= limits;
+    end
+    if (phase_q == RUN && step_q == 5'd1) aid_rate_q <= aid_rate;
     if (take_init) begin
       init_ch_q   <= init.ch;
       init_gen_q  <= init.gen;
@@ -96,15 +71,18 @@ module rb_loop
   logic ram_en;
   logic ram_we;
   logic [$clog2(StateDepth)-1:0] ram_addr;
-  state_t ram_wdata;
-  logic [StateWidth-1:0] ram_rdata;
+  logic [StateWidth-1:0] ram_wdata;
   // verilator lint_off UNUSEDSIGNAL
   // spare bits of the state word
-  state_t state_q;
+  logic [StateWidth-1:0] ram_rdata;
   // verilator lint_on UNUSEDSIGNAL
+  loop_state_t state_q;
+  loop_state_t state_new;
+  loop_state_t init_state;
   logic stale_q;
-  logic signed [Wide-1:0] acc_new_q;
-  logic signed [47:0] vel_new_q;
+  logic state_free;
+  logic status_read;
+  logic [CH_W-1:0] status_ch;
 
   rb_ram_sp #(
       .DEPTH(StateDepth),
@@ -123,24 +101,30 @@ module rb_loop
 
   assign init_write   = phase_q == RUN && is_init_q && step_q == 5'd1;
   assign closed_write = phase_q == RUN && !is_init_q && !is_null_q && step_q == 5'(StepDone);
+  assign state_free   = !(init_write || closed_write || take_disc);
+
+  always_comb begin
+    init_state = '0;
+    init_state.gen = init_gen_q;
+    init_state.w = {init_carr_q, 16'd0};
+    init_state.mode = MODE_CODE_ONLY;
+  end
 
   always_comb begin
     ram_wdata = '0;
     if (init_write) begin
-      ram_wdata.gen = init_gen_q;
-      ram_wdata.vel = {init_carr_q, 16'd0};
-      ram_wdata.acc = '0;
-      ram_addr = init_ch_q;
+      ram_wdata = StateWidth'(init_state);
+      ram_addr  = init_ch_q;
     end else if (closed_write) begin
-      ram_wdata.gen = job_q.gen;
-      ram_wdata.vel = vel_new_q;
-      ram_wdata.acc = acc_new_q[47:0];
-      ram_addr = job_q.ch;
-    end else begin
+      ram_wdata = StateWidth'(state_new);
+      ram_addr  = job_q.ch;
+    end else if (take_disc) begin
       ram_addr = disc.disc.ch;
+    end else begin
+      ram_addr = status_ch;
     end
     ram_we = init_write || closed_write;
-    ram_en = ram_we || take_disc;
+    ram_en = ram_we || take_disc || status_read;
   end
 
   always_ff @(posedge clk) begin
@@ -157,7 +141,7 @@ module rb_loop
   // step 1 captures the state
   always_ff @(posedge clk) begin
     if (phase_q == RUN && step_q == 5'd1) begin
-      state_q <= state_t'(ram_rdata);
+      state_q <= loop_state_t'(ram_rdata[$bits(loop_state_t)-1:0]);
       stale_q <= !initialized_q[job_q.ch];
     end
   end
@@ -166,207 +150,57 @@ module rb_loop
 
   assign null_now = stale_q || state_q.gen != job_q.gen || job_q.null_disc || !job_q.cfg.loop_closed;
 
-  // shared multiplier
-  logic signed [16:0] mul_a_q;
-  logic signed [16:0] mul_b_q;
-  logic [4:0] mul_shift_q;
-  logic signed [33:0] product_q;
-  logic [4:0] product_shift_q;
-  logic signed [Wide-1:0] term_q;
-  logic signed [16:0] operand_a;
-  logic signed [16:0] operand_b;
-  logic [4:0] operand_shift;
-  logic signed [RATE_W-1:0] rate_new_q;
+  // registers
+  logic sp_event;
+  logic lock_lost;
+  logic coast_timeout;
 
-  function automatic logic signed [16:0] gain_mantissa(input logic [10:0] mantissa);
-    return {6'd0, mantissa};
-  endfunction
+  rb_loop_regs u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs          (regs),
+      .loop_take     (take_disc),
+      .loop_ch       (disc.disc.ch),
+      .loop_aid_valid(aid_valid),
+      .loop_monitor  (monitor),
+      .loop_aid_rate (aid_rate),
+      .limits        (limits),
+      .rmw_busy      (rmw_busy),
+      .state_free    (state_free),
+      .status_read   (status_read),
+      .status_ch     (status_ch),
+      .status_started(initialized_q[status_ch]),
+      .status_data   (loop_state_t'(ram_rdata[$bits(loop_state_t)-1:0])),
+      .sp_step       (closed_write && sp_event),
+      .coast_timeout (closed_write && coast_timeout)
+  );
 
-  always_comb begin
-    operand_a = '0;
-    operand_b = '0;
-    operand_shift = '0;
-    unique case (step_q)
-      5'd1: begin
-        operand_a = gain_mantissa(job_q.cfg.pll_k3[10:0]);
-        operand_b = 17'(job_q.pll_disc);
-        operand_shift = job_q.cfg.pll_k3[15:11];
-      end
-      5'd2: begin
-        operand_a = gain_mantissa(job_q.cfg.fll_k2[10:0]);
-        operand_b = 17'(job_q.fll_disc);
-        operand_shift = job_q.cfg.fll_k2[15:11];
-      end
-      5'd3: begin
-        operand_a = gain_mantissa(job_q.cfg.pll_k2[10:0]);
-        operand_b = 17'(job_q.pll_disc);
-        operand_shift = job_q.cfg.pll_k2[15:11];
-      end
-      5'd4: begin
-        operand_a = gain_mantissa(job_q.cfg.fll_k1[10:0]);
-        operand_b = 17'(job_q.fll_disc);
-        operand_shift = job_q.cfg.fll_k1[15:11];
-      end
-      5'd5: begin
-        operand_a = gain_mantissa(job_q.cfg.pll_k1[10:0]);
-        operand_b = 17'(job_q.pll_disc);
-        operand_shift = job_q.cfg.pll_k1[15:11];
-      end
-      5'd6: begin
-        operand_a = gain_mantissa(job_q.cfg.dll_k1[10:0]);
-        operand_b = 17'(job_q.code_disc);
-        operand_shift = job_q.cfg.dll_k1[15:11];
-      end
-      5'd11: begin
-        operand_a = {1'b0, rate_new_q[15:0]};
-        operand_b = {1'b0, job_q.cfg.carrier_to_code[15:0]};
-      end
-      5'd12: begin
-        operand_a = {1'b0, rate_new_q[15:0]};
-        operand_b = {1'b0, job_q.cfg.carrier_to_code[31:16]};
-      end
-      5'd13: begin
-        operand_a = 17'($signed(rate_new_q[31:16]));
-        operand_b = {1'b0, job_q.cfg.carrier_to_code[15:0]};
-      end
-      5'd14: begin
-        operand_a = 17'($signed(rate_new_q[31:16]));
-        operand_b = {1'b0, job_q.cfg.carrier_to_code[31:16]};
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    mul_a_q <= operand_a;
-    mul_b_q <= operand_b;
-    mul_shift_q <= operand_shift;
-    product_q <= 34'(mul_a_q) * 34'(mul_b_q);
-    product_shift_q <= mul_shift_q;
-    term_q <= scale(product_q, product_shift_q);
-  end
-
-  // loop filter sums
-  // sums wider than 32 bits are split at bit Low. The low half and its carry are registered one
-  // step ahead of the high half, which lets a chain of sums still advance one step per add.
-  logic [Low-1:0] acc_low_q;
-  logic acc_carry_q;
-  logic [High-1:0] acc_high_q;
-  logic [Low-1:0] vel_low_q;
-  logic vel_carry_q;
-  logic [High-1:0] vel_high_q;
-  logic [High-1:0] hold_q;
-  logic signed [Wide-1:0] pll_term_q;
-  logic signed [Wide-1:0] dll_term_q;
-  logic [High-1:0] vel_top;
-  logic [High-1:0] vel_top_q;
-  logic vel_over_q;
-  logic [Low-1:0] rate_low_q;
-  logic rate_carry_q;
-  logic [Low-1:0] max_low_q;
-  logic max_carry_q;
-  logic signed [Wide-1:0] rate_sum;
-  logic [Low-1:0] base_low_q;
-  logic base_carry_q;
-  logic [High-1:0] base_high_q;
-  logic [Low-1:0] code_low_q;
-  logic code_carry_q;
-  logic signed [33:0] cross_q;
-  logic signed [33:0] upper_q;
-  logic signed [Wide-1:0] acc_state;
-  logic signed [Wide-1:0] vel_state;
-  logic signed [Wide-1:0] nominal;
-  logic signed [Wide-1:0] product_wide;
-  logic signed [Wide-1:0] upper_shifted;
-  logic signed [Wide-1:0] code_sum;
-
-  assign acc_state = Wide'(state_q.acc);
-  assign vel_state = Wide'(state_q.vel);
-  assign nominal = $signed(Wide'({1'b0, job_q.cfg.code_rate_nominal}));
-  assign product_wide = Wide'(product_q);
-  assign upper_shifted = Wide'(upper_q >>> 16);
-  assign vel_top = high_sum(vel_high_q, acc_new_q[Wide-1:Low], vel_carry_q);
-
-  // the carrier sum is formed for each saturation outcome of w', which is settled a step too late
-  always_comb begin
-    if (!vel_over_q) begin
-      rate_sum = {high_sum(vel_top_q, pll_term_q[Wide-1:Low], rate_carry_q), rate_low_q};
-    end else if (!vel_top_q[High-1]) begin
-      rate_sum = {high_sum(Max48[Wide-1:Low], pll_term_q[Wide-1:Low], max_carry_q), max_low_q};
-    end else begin
-      rate_sum = {high_sum(Min48[Wide-1:Low], pll_term_q[Wide-1:Low], 1'b0), pll_term_q[Low-1:0]};
-    end
-  end
-
-  assign code_sum = {high_sum(base_high_q, upper_shifted[Wide-1:Low], code_carry_q), code_low_q};
-
-  always_ff @(posedge clk) begin
-    unique case (step_q)
-      5'd4: begin
-        {acc_carry_q, acc_low_q} <= low_sum(acc_state[Low-1:0], term_q[Low-1:0]);
-        hold_q <= term_q[Wide-1:Low];
-      end
-      5'd5: begin
-        acc_high_q <= high_sum(acc_state[Wide-1:Low], hold_q, acc_carry_q);
-        {acc_carry_q, acc_low_q} <= low_sum(acc_low_q, term_q[Low-1:0]);
-        hold_q <= term_q[Wide-1:Low];
-      end
-      5'd6: begin
-        acc_new_q <= sat48({high_sum(acc_high_q, hold_q, acc_carry_q), acc_low_q});
-        {vel_carry_q, vel_low_q} <= low_sum(vel_state[Low-1:0], term_q[Low-1:0]);
-        hold_q <= term_q[Wide-1:Low];
-      end
-      5'd7: begin
-        vel_high_q <= high_sum(vel_state[Wide-1:Low], hold_q, vel_carry_q);
-        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, term_q[Low-1:0]);
-        hold_q <= term_q[Wide-1:Low];
-      end
-      5'd8: begin
-        vel_high_q <= high_sum(vel_high_q, hold_q, vel_carry_q);
-        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, acc_new_q[Low-1:0]);
-        pll_term_q <= term_q;
-      end
-      5'd9: begin
-        vel_new_q <= 48'(sat48({vel_top, vel_low_q}));
-        vel_top_q <= vel_top;
-        vel_over_q <= overflow48(vel_top[High-1:High-3]);
-        {rate_carry_q, rate_low_q} <= low_sum(vel_low_q, pll_term_q[Low-1:0]);
-        {max_carry_q, max_low_q} <= low_sum(Max48[Low-1:0], pll_term_q[Low-1:0]);
-        dll_term_q <= term_q;
-      end
-      5'd10: begin
-        if (!overflow48(rate_sum[Wide-1:Wide-3])) rate_new_q <= rate_sum[47:16];
-        else if (rate_sum[Wide-1]) rate_new_q <= 32'sh8000_0000;
-        else rate_new_q <= 32'sh7fff_ffff;
-        {base_carry_q, base_low_q} <= low_sum(nominal[Low-1:0], dll_term_q[Low-1:0]);
-      end
-      5'd11:   base_high_q <= high_sum(nominal[Wide-1:Low], dll_term_q[Wide-1:Low], base_carry_q);
-      5'd13:   upper_q <= 34'(product_q[31:16]);
-      5'd14:   cross_q <= product_q;
-      5'd15:   cross_q <= cross_q + product_q;
-      5'd16: begin
-        upper_q <= upper_q + cross_q;
-        {base_carry_q, base_low_q} <= low_sum(base_low_q, product_wide[Low-1:0]);
-        hold_q <= product_wide[Wide-1:Low];
-      end
-      5'd17: begin
-        base_high_q <= high_sum(base_high_q, hold_q, base_carry_q);
-        {code_carry_q, code_low_q} <= low_sum(base_low_q, upper_shifted[Low-1:0]);
-      end
-      default: ;
-    endcase
-  end
-
-  // update register
-  nco_update_t update_q;
+  // loop arithmetic
+  logic signed [RATE_W-1:0] carr_new;
   logic [RATE_W-1:0] code_new;
+  logic signed [31:0] sc_new;
+  loop_mode_t mode_new;
 
-  always_comb begin
-    if (code_sum < 0) code_new = '0;
-    else if (code_sum > Wide'(MaxCodeRate)) code_new = MaxCodeRate;
-    else code_new = code_sum[31:0];
-  end
+  rb_loop_calc u_calc (
+      .clk          (clk),
+      .step         (step_q),
+      .job          (job_q),
+      .state        (state_q),
+      .aid_rate     (aid_rate_q),
+      .aid_valid    (aid_valid_q),
+      .monitor      (monitor_q),
+      .limits       (limits_q),
+      .state_new    (state_new),
+      .carr_rate    (carr_new),
+      .code_rate    (code_new),
+      .sc_offset    (sc_new),
+      .mode         (mode_new),
+      .lock_lost    (lock_lost),
+      .coast_timeout(coast_timeout),
+      .sp_event     (sp_event)
+  );
 
+  // sequencing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q <= IDLE;
@@ -400,6 +234,11 @@ module rb_loop
     end
   end
 
+  // update register
+  nco_update_t update_q;
+  logic lost_q;
+  logic coast_out_q;
+
   always_ff @(posedge clk) begin
     if (phase_q == RUN && is_init_q && step_q == 5'd1) begin
       update_q <= '0;
@@ -409,24 +248,33 @@ module rb_loop
       update_q.ctl.mode <= MODE_CODE_ONLY;
       update_q.ctl.code_rate <= init_code_q;
       update_q.ctl.carr_rate <= init_carr_q;
+      lost_q <= 1'b0;
+      coast_out_q <= 1'b0;
     end else if (phase_q == RUN && !is_init_q && step_q == 5'd2 && null_now) begin
       update_q.ch <= job_q.ch;
       update_q.gen <= job_q.gen;
       update_q.write <= 1'b1;
       update_q.ctl <= job_q.ctl;
       if (!(stale_q || state_q.gen != job_q.gen || job_q.null_disc)) update_q.ctl.mode <= MODE_OPEN;
+      lost_q <= 1'b0;
+      coast_out_q <= 1'b0;
     end else if (phase_q == RUN && step_q == 5'(StepDone)) begin
       update_q.ch <= job_q.ch;
       update_q.gen <= job_q.gen;
       update_q.write <= 1'b1;
       update_q.ctl <= job_q.ctl;
-      update_q.ctl.mode <= MODE_PLL;
-      update_q.ctl.carr_rate <= rate_new_q;
+      update_q.ctl.mode <= mode_new;
+      update_q.ctl.carr_rate <= carr_new;
       update_q.ctl.code_rate <= code_new;
+      update_q.ctl.sc_offset <= sc_new;
+      lost_q <= lock_lost;
+      coast_out_q <= coast_timeout;
     end
   end
 
-  assign update.valid  = phase_q == OFFER && rst_n;
+  assign update.valid = phase_q == OFFER && rst_n;
   assign update.update = update_q;
+  assign irq_lock = update.valid && update.ready && lost_q;
+  assign irq_coast_timeout = update.valid && update.ready && coast_out_q;
 
 endmodule

@@ -227,8 +227,9 @@ package rb_pkg;
   } pll_type_t;
 
   typedef struct packed {
-    logic [31:0]             reserved;
-    logic [15:0]             pad_pli;
+    logic [15:0]             dll_k2;
+    logic [15:0]             sc_half_period;
+    logic [15:0]             sdll_k1;
     logic [15:0]             pli_threshold;
     logic [RATE_W-1:0]       carrier_to_code;
     logic [RATE_W-1:0]       code_rate_nominal;
@@ -299,6 +300,35 @@ package rb_pkg;
     logic [RATE_W-1:0]                 code_rate;
     logic signed [RATE_W-1:0]          carr_rate;
   } nco_ctl_t;
+
+  // per-channel loop state, one word of the loop's state RAM
+  localparam int unsigned LOOP_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [7:0]                sp_steps;
+    logic [3:0]                sp_events;
+    logic [LOOP_COUNT_W-1:0]   count;
+    logic                      cf_valid;
+    logic signed [15:0]        cf;
+    logic signed [RATE_W-1:0]  aid_prev;
+    logic                      aid_on;
+    loop_mode_t                mode;
+    logic [GEN_W-1:0]          gen;
+    logic signed [47:0]        w;
+    logic signed [47:0]        a;
+  } loop_state_t;
+
+  // global loop registers, sampled by each update when its set is taken
+  typedef struct packed {
+    logic [31:0]               aid_limit;
+    logic [14:0]               sp_threshold;
+    logic [3:0]                sp_limit;
+    logic [LOOP_COUNT_W-1:0]   coast_timeout;
+    logic [LOOP_COUNT_W-1:0]   flock_dumps;
+    logic [15:0]               flock_threshold;
+    logic [LOOP_COUNT_W-1:0]   settle_dumps;
+    logic [15:0]               settle_threshold;
+  } loop_limits_t;
 
   // scheduler to lane
   typedef struct packed {

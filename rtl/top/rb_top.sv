@@ -126,6 +126,8 @@ module rb_top
   logic [31:0] overrun_count;
   logic irq_late;
   logic irq_restart;
+  logic irq_loop_lock;
+  logic irq_coast_timeout;
   logic irq_overrun;
   logic [N_IRQ-1:0] irq_event;
   logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate;
@@ -256,11 +258,14 @@ module rb_top
   );
 
   rb_loop u_loop (
-      .clk   (core_clk),
-      .rst_n (core_rst_sync_n),
-      .disc  (comb_disc),
-      .update(nco_update),
-      .init  (loop_init)
+      .clk              (core_clk),
+      .rst_n            (core_rst_sync_n),
+      .disc             (comb_disc),
+      .update           (nco_update),
+      .init             (loop_init),
+      .regs             (unit_reg[REG_UNIT_LOOP]),
+      .irq_lock         (irq_loop_lock),
+      .irq_coast_timeout(irq_coast_timeout)
   );
 
   // measurement records: idle until the measurement unit lands
@@ -364,32 +369,14 @@ module rb_top
     unit_reg[REG_UNIT_COMB].req_wstrb
   };
 
-  // loop register port
-  logic loop_reg_answer_q;
-  logic loop_reg_unused;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_sync_n) loop_reg_answer_q <= 1'b0;
-    else loop_reg_answer_q <= unit_reg[REG_UNIT_LOOP].req_valid;
-  end
-
-  assign unit_reg[REG_UNIT_LOOP].req_ready = core_rst_sync_n;
-  assign unit_reg[REG_UNIT_LOOP].resp_valid = loop_reg_answer_q;
-  assign unit_reg[REG_UNIT_LOOP].resp_err = 1'b1;
-  assign unit_reg[REG_UNIT_LOOP].resp_rdata = '0;
-  assign loop_reg_unused = ^{
-    unit_reg[REG_UNIT_LOOP].req_write,
-    unit_reg[REG_UNIT_LOOP].req_addr,
-    unit_reg[REG_UNIT_LOOP].req_wdata,
-    unit_reg[REG_UNIT_LOOP].req_wstrb
-  };
-
   // interrupt events from the units
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_OVERRUN] = irq_overrun;
     irq_event[IRQ_LATE] = irq_late;
     irq_event[IRQ_STREAM_RESTART] = irq_restart;
+    irq_event[IRQ_LOCK] = irq_loop_lock;
+    irq_event[IRQ_COAST_TIMEOUT] = irq_coast_timeout;
   end
 
   // host interface and DMA

@@ -1,0 +1,591 @@
+module rb_loop_calc
+  import rb_pkg::*;
+(
+    input  logic                      clk,
+    input  logic         [       4:0] step,
+    // verilator lint_off UNUSEDSIGNAL
+    // the set and the state are passed whole; the generation, position and detector fields
+    // serve the unit top
+    input  disc_t                     job,
+    input  loop_state_t               state,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic signed  [RATE_W-1:0] aid_rate,
+    input  logic                      aid_valid,
+    input  logic                      monitor,
+    input  loop_limits_t              limits,
+    output loop_state_t               state_new,
+    output logic signed  [RATE_W-1:0] carr_rate,
+    output logic         [RATE_W-1:0] code_rate,
+    output logic signed  [      31:0] sc_offset,
+    output loop_mode_t                mode,
+    output logic                      lock_lost,
+    output logic                      coast_timeout,
+    output logic                      sp_event
+);
+
+  localparam int Wide = 50;
+  localparam int Low = 25;
+  localparam int High = Wide - Low;
+  localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
+  localparam logic signed [Wide-1:0] Min48 = -Wide'({1'b1, {47{1'b0}}});
+  localparam logic [RATE_W-1:0] MaxCodeRate = 32'h4000_0000;
+  localparam logic [LOOP_COUNT_W-1:0] MaxCount = '1;
+
+  // sum halves
+  function automatic logic [Low:0] low_sum(input logic [Low-1:0] left, input logic [Low-1:0] right);
+    return {1'b0, left} + {1'b0, right};
+  endfunction
+
+  function automatic logic [High-1:0] high_sum(input logic [High-1:0] left,
+                                               input logic [High-1:0] right, input logic carry);
+    return left + right + High'(carry);
+  endfunction
+
+  // a 50-bit sum is outside the 48-bit range when its top three bits differ
+  function automatic logic overflow48(input logic [2:0] top);
+    return top != 3'b000 && top != 3'b111;
+  endfunction
+
+  function automatic logic signed [Wide-1:0] sat48(input logic signed [Wide-1:0] value);
+    if (!overflow48(value[Wide-1:Wide-3])) return value;
+    return value[Wide-1] ? Min48 : Max48;
+  endfunction
+
+  function automatic logic signed [31:0] sat32_wide(input logic signed [Wide-1:0] value);
+    if (value[Wide-1:31] == '0 || value[Wide-1:31] == '1) return value[31:0];
+    return value[Wide-1] ? 32'sh8000_0000 : 32'sh7fff_ffff;
+  endfunction
+
+  function automatic logic signed [31:0] sat32(input logic signed [33:0] value);
+    if (value > 34'sh0_7fff_ffff) return 32'sh7fff_ffff;
+    if (value < -34'sh0_8000_0000) return 32'sh8000_0000;
+    return value[31:0];
+  endfunction
+
+  // gain product scaled by 2^(12 - shift)
+  function automatic logic signed [Wide-1:0] scale(input logic signed [33:0] product,
+                                                   input logic [4:0] shift);
+    logic signed [Wide-1:0] wide;
+    wide = Wide'(product);
+    if (shift <= 5'd12) return wide <<< (5'd12 - shift);
+    return wide >>> (shift - 5'd12);
+  endfunction
+
+  function automatic logic signed [31:0] clamp_rate(input logic signed [Wide-1:0] value);
+    if (!overflow48(value[Wide-1:Wide-3])) return value[47:16];
+    return value[Wide-1] ? 32'sh8000_0000 : 32'sh7fff_ffff;
+  endfunction
+
+  function automatic logic signed [16:0] gain_mantissa(input logic [10:0] mantissa);
+    return {6'd0, mantissa};
+  endfunction
+
+  function automatic logic [LOOP_COUNT_W-1:0] count_up(input logic [LOOP_COUNT_W-1:0] value);
+    return value == MaxCount ? value : value + 1'b1;
+  endfunction
+
+  // mode decision
+  loop_mode_t                    track;
+  loop_mode_t                    run_mode;
+  logic                          lost_now;
+  logic                          run_track_q;
+  logic                          run_coast_q;
+  logic                          run_fll_q;
+  logic                          run_code_only_q;
+  logic                          lost_q;
+  logic       [LOOP_COUNT_W-1:0] count_in_q;
+
+  assign track = job.split ? MODE_SUBCARRIER : MODE_PLL;
+
+  always_comb begin
+    run_mode = track;
+    lost_now = 1'b0;
+    if (!monitor) begin
+      if (job.split && state.mode == MODE_CODE_ONLY) run_mode = MODE_CODE_ONLY;
+    end else begin
+      unique case (state.mode)
+        MODE_CODE_ONLY: run_mode = MODE_CODE_ONLY;
+        MODE_FLL: run_mode = job.code_lock ? MODE_FLL : MODE_COAST;
+        MODE_COAST: run_mode = job.code_lock ? MODE_FLL : MODE_COAST;
+        default: begin
+          if (!job.code_lock) run_mode = MODE_COAST;
+          else if (!job.phase_lock) run_mode = MODE_FLL;
+        end
+      endcase
+      lost_now = ((state.mode == MODE_PLL || state.mode == MODE_SUBCARRIER) && run_mode != track)
+          || (state.mode == MODE_FLL && run_mode == MODE_COAST);
+    end
+  end
+
+  // aiding monitor
+  logic signed [32:0] aid_rise_q;
+  logic signed [32:0] aid_fall_q;
+  logic signed [32:0] aid_limit;
+  logic aid_switch_on;
+  logic aid_switch_off;
+  logic jump_now;
+  logic jump_q;
+  logic signed [Wide-1:0] shift_q;
+
+  assign aid_switch_on = aid_valid && !state.aid_on;
+  assign aid_switch_off = !aid_valid && state.aid_on;
+  assign aid_limit = $signed({1'b0, limits.aid_limit});
+  assign jump_now = aid_valid && state.aid_on && (aid_rise_q > aid_limit || aid_fall_q > aid_limit);
+
+  logic signed [RATE_W-1:0] aid_high_q;
+  logic signed [RATE_W-1:0] aid_low_q;
+
+  // code discriminator filter
+  logic signed [16:0] cf_delta_q;
+  logic signed [15:0] cf_new_q;
+  logic signed [16:0] cf_magnitude;
+  logic signed [16:0] fll_magnitude;
+  logic settle_ok_q;
+  logic flock_ok_q;
+  logic [LOOP_COUNT_W-1:0] count_next_q;
+
+  assign cf_magnitude  = cf_new_q < 0 ? -17'(cf_new_q) : 17'(cf_new_q);
+  assign fll_magnitude = job.fll_disc < 0 ? -17'(job.fll_disc) : 17'(job.fll_disc);
+
+  // term enables
+  logic pll_on_q;
+  logic fll_on_q;
+
+  always_ff @(posedge clk) begin
+    unique case (step)
+      5'd2: begin
+        run_track_q <= run_mode == track;
+        run_coast_q <= run_mode == MODE_COAST;
+        run_fll_q <= run_mode == MODE_FLL;
+        run_code_only_q <= run_mode == MODE_CODE_ONLY;
+        lost_q <= lost_now;
+        count_in_q <= run_mode == state.mode ? state.count : '0;
+        aid_rise_q <= 33'(aid_rate) - 33'(state.aid_prev);
+        aid_fall_q <= 33'(state.aid_prev) - 33'(aid_rate);
+        if (aid_switch_on) shift_q <= -(Wide'(aid_rate) <<< 16);
+        else if (aid_switch_off) shift_q <= Wide'(state.aid_prev) <<< 16;
+        else shift_q <= '0;
+        cf_delta_q <= 17'(job.code_disc) - 17'(state.cf);
+        flock_ok_q <= fll_magnitude <= $signed({1'b0, limits.flock_threshold});
+      end
+      5'd3: begin
+        jump_q   <= jump_now;
+        pll_on_q <= run_track_q && !jump_now;
+        fll_on_q <= !run_coast_q && !jump_now;
+        if (state.cf_valid) cf_new_q <= state.cf + 16'(cf_delta_q >>> 4);
+        else cf_new_q <= job.code_disc;
+        count_next_q <= count_up(count_in_q);
+        aid_high_q <= sat32(34'(aid_rate) + 34'sh0_7fff_ffff);
+        aid_low_q <= sat32(34'(aid_rate) - 34'sh0_8000_0000);
+      end
+      5'd4: begin
+        settle_ok_q <= cf_magnitude < $signed({1'b0, limits.settle_threshold});
+      end
+      default: ;
+    endcase
+  end
+
+  // shared multiplier
+  logic signed [16:0] mul_a_q;
+  logic signed [16:0] mul_b_q;
+  logic [4:0] mul_shift_q;
+  logic signed [33:0] product_q;
+  logic [4:0] product_shift_q;
+  logic signed [Wide-1:0] term_q;
+  logic signed [16:0] operand_a;
+  logic signed [16:0] operand_b;
+  logic [4:0] operand_shift;
+  logic signed [RATE_W-1:0] rate_total_q;
+  logic [15:0] dll_gain;
+
+  assign dll_gain = job.split && !run_code_only_q ? job.cfg.dll_k2 : job.cfg.dll_k1;
+
+  always_comb begin
+    operand_a = '0;
+    operand_b = '0;
+    operand_shift = '0;
+    unique case (step)
+      5'd1: begin
+        operand_a = gain_mantissa(job.cfg.pll_k3[10:0]);
+        operand_b = 17'(job.pll_disc);
+        operand_shift = job.cfg.pll_k3[15:11];
+      end
+      5'd2: begin
+        operand_a = gain_mantissa(job.cfg.fll_k2[10:0]);
+        operand_b = 17'(job.fll_disc);
+        operand_shift = job.cfg.fll_k2[15:11];
+      end
+      5'd3: begin
+        operand_a = gain_mantissa(job.cfg.pll_k2[10:0]);
+        operand_b = 17'(job.pll_disc);
+        operand_shift = job.cfg.pll_k2[15:11];
+      end
+      5'd4: begin
+        operand_a = gain_mantissa(job.cfg.fll_k1[10:0]);
+        operand_b = 17'(job.fll_disc);
+        operand_shift = job.cfg.fll_k1[15:11];
+      end
+      5'd5: begin
+        operand_a = gain_mantissa(job.cfg.pll_k1[10:0]);
+        operand_b = 17'(job.pll_disc);
+        operand_shift = job.cfg.pll_k1[15:11];
+      end
+      5'd6: begin
+        operand_a = gain_mantissa(dll_gain[10:0]);
+        operand_b = 17'(job.code_disc);
+        operand_shift = dll_gain[15:11];
+      end
+      5'd7: begin
+        operand_a = gain_mantissa(job.cfg.sdll_k1[10:0]);
+        operand_b = 17'(job.sc_disc);
+        operand_shift = job.cfg.sdll_k1[15:11];
+      end
+      5'd11: begin
+        operand_a = {1'b0, rate_total_q[15:0]};
+        operand_b = {1'b0, job.cfg.carrier_to_code[15:0]};
+      end
+      5'd12: begin
+        operand_a = {1'b0, rate_total_q[15:0]};
+        operand_b = {1'b0, job.cfg.carrier_to_code[31:16]};
+      end
+      5'd13: begin
+        operand_a = 17'($signed(rate_total_q[31:16]));
+        operand_b = {1'b0, job.cfg.carrier_to_code[15:0]};
+      end
+      5'd14: begin
+        operand_a = 17'($signed(rate_total_q[31:16]));
+        operand_b = {1'b0, job.cfg.carrier_to_code[31:16]};
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    mul_a_q <= operand_a;
+    mul_b_q <= operand_b;
+    mul_shift_q <= operand_shift;
+    product_q <= 34'(mul_a_q) * 34'(mul_b_q);
+    product_shift_q <= mul_shift_q;
+    term_q <= scale(product_q, product_shift_q);
+  end
+
+  // gain terms of open paths enter the sums as zero
+  logic signed [Wide-1:0] pll_term;
+  logic signed [Wide-1:0] fll_term;
+
+  assign pll_term = pll_on_q ? term_q : '0;
+  assign fll_term = fll_on_q ? term_q : '0;
+
+  // loop filter sums
+  // sums wider than 32 bits are split at bit Low. The low half and its carry are registered one
+  // step ahead of the high half, which lets a chain of sums still advance one step per add.
+  logic [Low-1:0] acc_low_q;
+  logic acc_carry_q;
+  logic [High-1:0] acc_high_q;
+  logic signed [Wide-1:0] acc_new_q;
+  logic [Low-1:0] vel_low_q;
+  logic vel_carry_q;
+  logic [High-1:0] vel_high_q;
+  logic signed [47:0] vel_new_q;
+  logic [Low-1:0] base_vel_low_q;
+  logic base_vel_carry_q;
+  logic signed [Wide-1:0] base_vel_sum;
+  logic signed [Wide-1:0] base_vel_q;
+  logic [High-1:0] hold_q;
+  logic signed [Wide-1:0] pll_term_q;
+  logic signed [Wide-1:0] dll_term_q;
+  logic [High-1:0] vel_top;
+  logic [High-1:0] vel_top_q;
+  logic vel_over_q;
+  logic [Low-1:0] rate_low_q;
+  logic rate_carry_q;
+  logic [Low-1:0] max_low_q;
+  logic max_carry_q;
+  logic signed [Wide-1:0] rate_sum;
+  logic [Low-1:0] aided_low_q;
+  logic aided_carry_q;
+  logic [Low-1:0] aided_max_low_q;
+  logic aided_max_carry_q;
+  logic [Low-1:0] term_aid_low_q;
+  logic term_aid_carry_q;
+  logic [High-1:0] term_aid_hold_q;
+  logic [High-1:0] term_aid_high_q;
+  logic signed [Wide-1:0] aided_sum;
+  logic signed [Wide-1:0] aid_wide;
+  logic [Low-1:0] base_low_q;
+  logic base_carry_q;
+  logic [High-1:0] base_high_q;
+  logic [Low-1:0] code_low_q;
+  logic code_carry_q;
+  logic signed [33:0] cross_q;
+  logic signed [33:0] upper_q;
+  logic signed [Wide-1:0] acc_state;
+  logic signed [Wide-1:0] vel_state;
+  logic signed [Wide-1:0] acc_feed;
+  logic signed [Wide-1:0] nominal;
+  logic signed [Wide-1:0] product_wide;
+  logic signed [Wide-1:0] upper_shifted;
+  logic signed [Wide-1:0] code_sum;
+
+  // an aiding jump restarts both integrators from zero
+  assign acc_state = jump_q ? '0 : Wide'(state.a);
+  assign vel_state = Wide'(state.w);
+  assign acc_feed = run_coast_q ? '0 : acc_new_q;
+  assign nominal = $signed(Wide'({1'b0, job.cfg.code_rate_nominal}));
+  assign product_wide = Wide'(product_q);
+  assign upper_shifted = Wide'(upper_q >>> 16);
+  assign vel_top = high_sum(vel_high_q, acc_feed[Wide-1:Low], vel_carry_q);
+  assign base_vel_sum = {
+    high_sum(vel_state[Wide-1:Low], shift_q[Wide-1:Low], base_vel_carry_q), base_vel_low_q
+  };
+
+  // the carrier sum is formed for each saturation outcome of w', which is settled a step too late
+  always_comb begin
+    if (!vel_over_q) begin
+      rate_sum = {high_sum(vel_top_q, pll_term_q[Wide-1:Low], rate_carry_q), rate_low_q};
+    end else if (!vel_top_q[High-1]) begin
+      rate_sum = {high_sum(Max48[Wide-1:Low], pll_term_q[Wide-1:Low], max_carry_q), max_low_q};
+    end else begin
+      rate_sum = {high_sum(Min48[Wide-1:Low], pll_term_q[Wide-1:Low], 1'b0), pll_term_q[Low-1:0]};
+    end
+  end
+
+  // the same sum with the aiding rate added at bit 16, exact while w' + P(pll_k1) needs no clamp
+  always_comb begin
+    if (!vel_over_q) begin
+      aided_sum = {high_sum(vel_top_q, term_aid_high_q, aided_carry_q), aided_low_q};
+    end else if (!vel_top_q[High-1]) begin
+      aided_sum = {
+        high_sum(Max48[Wide-1:Low], term_aid_high_q, aided_max_carry_q), aided_max_low_q
+      };
+    end else begin
+      aided_sum = {high_sum(Min48[Wide-1:Low], term_aid_high_q, 1'b0), term_aid_low_q};
+    end
+  end
+
+  assign aid_wide = Wide'(aid_rate) <<< 16;
+
+  assign code_sum = {high_sum(base_high_q, upper_shifted[Wide-1:Low], code_carry_q), code_low_q};
+
+  always_ff @(posedge clk) begin
+    unique case (step)
+      5'd3: begin
+        {base_vel_carry_q, base_vel_low_q} <= low_sum(vel_state[Low-1:0], shift_q[Low-1:0]);
+      end
+      5'd4: begin
+        {acc_carry_q, acc_low_q} <= low_sum(acc_state[Low-1:0], pll_term[Low-1:0]);
+        hold_q <= pll_term[Wide-1:Low];
+        base_vel_q <= jump_q ? '0 : sat48(base_vel_sum);
+      end
+      5'd5: begin
+        acc_high_q <= high_sum(acc_state[Wide-1:Low], hold_q, acc_carry_q);
+        {acc_carry_q, acc_low_q} <= low_sum(acc_low_q, fll_term[Low-1:0]);
+        hold_q <= fll_term[Wide-1:Low];
+      end
+      5'd6: begin
+        acc_new_q <= sat48({high_sum(acc_high_q, hold_q, acc_carry_q), acc_low_q});
+        {vel_carry_q, vel_low_q} <= low_sum(base_vel_q[Low-1:0], pll_term[Low-1:0]);
+        hold_q <= pll_term[Wide-1:Low];
+      end
+      5'd7: begin
+        vel_high_q <= high_sum(base_vel_q[Wide-1:Low], hold_q, vel_carry_q);
+        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, fll_term[Low-1:0]);
+        hold_q <= fll_term[Wide-1:Low];
+      end
+      5'd8: begin
+        vel_high_q <= high_sum(vel_high_q, hold_q, vel_carry_q);
+        {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, acc_feed[Low-1:0]);
+        pll_term_q <= pll_term;
+        {term_aid_carry_q, term_aid_low_q} <= low_sum(pll_term[Low-1:0], aid_wide[Low-1:0]);
+        term_aid_hold_q <= pll_term[Wide-1:Low];
+      end
+      5'd9: begin
+        vel_new_q <= 48'(sat48({vel_top, vel_low_q}));
+        vel_top_q <= vel_top;
+        vel_over_q <= overflow48(vel_top[High-1:High-3]);
+        {rate_carry_q, rate_low_q} <= low_sum(vel_low_q, pll_term_q[Low-1:0]);
+        {max_carry_q, max_low_q} <= low_sum(Max48[Low-1:0], pll_term_q[Low-1:0]);
+        term_aid_high_q <= high_sum(term_aid_hold_q, aid_wide[Wide-1:Low], term_aid_carry_q);
+        {aided_carry_q, aided_low_q} <= low_sum(vel_low_q, term_aid_low_q);
+        {aided_max_carry_q, aided_max_low_q} <= low_sum(Max48[Low-1:0], term_aid_low_q);
+        dll_term_q <= run_coast_q ? '0 : term_q;
+      end
+      5'd10: begin
+        if (!aid_valid) rate_total_q <= clamp_rate(rate_sum);
+        else if (!overflow48(rate_sum[Wide-1:Wide-3])) rate_total_q <= clamp_rate(aided_sum);
+        else if (rate_sum[Wide-1]) rate_total_q <= aid_low_q;
+        else rate_total_q <= aid_high_q;
+        {base_carry_q, base_low_q} <= low_sum(nominal[Low-1:0], dll_term_q[Low-1:0]);
+      end
+      5'd11: begin
+        base_high_q <= high_sum(nominal[Wide-1:Low], dll_term_q[Wide-1:Low], base_carry_q);
+      end
+      5'd13:   upper_q <= 34'(product_q[31:16]);
+      5'd14:   cross_q <= product_q;
+      5'd15:   cross_q <= cross_q + product_q;
+      5'd16: begin
+        upper_q <= upper_q + cross_q;
+        {base_carry_q, base_low_q} <= low_sum(base_low_q, product_wide[Low-1:0]);
+        hold_q <= product_wide[Wide-1:Low];
+      end
+      5'd17: begin
+        base_high_q <= high_sum(base_high_q, hold_q, base_carry_q);
+        {code_carry_q, code_low_q} <= low_sum(base_low_q, upper_shifted[Low-1:0]);
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    if (code_sum < 0) code_rate = '0;
+    else if (code_sum > Wide'(MaxCodeRate)) code_rate = MaxCodeRate;
+    else code_rate = code_sum[31:0];
+  end
+
+  assign carr_rate = rate_total_q;
+
+  // subcarrier loop and side-peak check
+  logic signed [31:0] sc_state;
+  logic [Low-1:0] sc_low_q;
+  logic sc_carry_q;
+  logic [High-1:0] sc_hold_q;
+  logic signed [Wide-1:0] sc_sum_q;
+  logic signed [31:0] sc_first_q;
+  logic signed [33:0] half_period;
+  logic signed [33:0] quarter_period;
+  logic sc_above_q;
+  logic sc_below_q;
+  logic centred_q;
+  logic sc_step_q;
+  logic signed [31:0] sc_stepped_q;
+  logic signed [Wide-1:0] sc_wide;
+  logic signed [Wide-1:0] sc_term;
+  logic [3:0] sp_events_up_q;
+  logic [7:0] sp_steps_up_q;
+  logic sp_return_q;
+  logic sp_step_taken;
+
+  assign sc_state = job.ctl.sc_offset;
+  assign sc_wide = Wide'(sc_state);
+  assign sc_term = term_q;
+  assign half_period = 34'({job.cfg.sc_half_period, 16'd0});
+  assign quarter_period = 34'({job.cfg.sc_half_period, 15'd0});
+
+  always_ff @(posedge clk) begin
+    unique case (step)
+      5'd10: begin
+        {sc_carry_q, sc_low_q} <= low_sum(sc_wide[Low-1:0], sc_term[Low-1:0]);
+        sc_hold_q <= sc_term[Wide-1:Low];
+      end
+      5'd11:   sc_sum_q <= {high_sum(sc_wide[Wide-1:Low], sc_hold_q, sc_carry_q), sc_low_q};
+      5'd12:   sc_first_q <= sat32_wide(sc_sum_q);
+      5'd13: begin
+        sc_above_q <= 34'(sc_first_q) > quarter_period;
+        sc_below_q <= 34'(sc_first_q) < -quarter_period;
+        centred_q <= limits.sp_threshold == '0 || (job.sp_disc <= $signed(
+            16'(limits.sp_threshold)
+        ) && job.sp_disc >= -$signed(
+            16'(limits.sp_threshold)
+        ));
+      end
+      5'd14: begin
+        sc_step_q <= job.cfg.sc_half_period != '0 && centred_q && (sc_above_q || sc_below_q);
+        if (job.cfg.sc_half_period == '0 || !centred_q) sc_stepped_q <= sc_first_q;
+        else if (sc_above_q) sc_stepped_q <= sat32(34'(sc_first_q) - half_period);
+        else if (sc_below_q) sc_stepped_q <= sat32(34'(sc_first_q) + half_period);
+        else sc_stepped_q <= sc_first_q;
+      end
+      5'd15: begin
+        sp_events_up_q <= state.sp_events == 4'hf ? 4'hf : state.sp_events + 4'd1;
+        sp_steps_up_q  <= state.sp_steps == 8'hff ? 8'hff : state.sp_steps + 8'd1;
+      end
+      5'd16: begin
+        sp_return_q <= sp_step_taken && limits.sp_limit != '0 && sp_events_up_q == limits.sp_limit;
+      end
+      default: ;
+    endcase
+  end
+
+  assign sp_step_taken = job.split && run_track_q && sc_step_q;
+
+  // next mode and counters
+  logic settle_q;
+  logic flock_q;
+  logic coast_out_q;
+  loop_mode_t mode_q;
+  logic [LOOP_COUNT_W-1:0] count_q;
+  logic signed [15:0] cf_q;
+  logic cf_valid_q;
+  logic [3:0] sp_events_q;
+  logic [7:0] sp_steps_q;
+  logic signed [31:0] sc_out_q;
+
+  always_ff @(posedge clk) begin
+    if (step == 5'd5) begin
+      settle_q <= run_code_only_q && settle_ok_q && count_next_q >= limits.settle_dumps;
+      flock_q <= run_fll_q && flock_ok_q && count_next_q >= limits.flock_dumps;
+      coast_out_q <= run_coast_q && limits.coast_timeout != '0
+          && count_next_q >= limits.coast_timeout;
+    end
+
+    if (step == 5'd17) begin
+      cf_q <= state.cf;
+      cf_valid_q <= state.cf_valid;
+      if (run_code_only_q) begin
+        if (settle_q) begin
+          mode_q <= track;
+          count_q <= '0;
+          cf_valid_q <= 1'b0;
+        end else begin
+          mode_q <= MODE_CODE_ONLY;
+          count_q <= settle_ok_q ? count_next_q : '0;
+          cf_q <= cf_new_q;
+          cf_valid_q <= 1'b1;
+        end
+      end else if (run_track_q) begin
+        mode_q  <= sp_return_q ? MODE_CODE_ONLY : track;
+        count_q <= sp_return_q ? '0 : count_in_q;
+        if (sp_return_q) cf_valid_q <= 1'b0;
+      end else if (run_fll_q) begin
+        mode_q  <= flock_q ? track : MODE_FLL;
+        count_q <= flock_q || !flock_ok_q ? '0 : count_next_q;
+      end else begin
+        mode_q  <= coast_out_q ? MODE_CODE_ONLY : MODE_COAST;
+        count_q <= coast_out_q ? '0 : count_next_q;
+        if (coast_out_q) cf_valid_q <= 1'b0;
+      end
+
+      if (settle_q) sp_events_q <= '0;
+      else if (sp_step_taken) sp_events_q <= sp_events_up_q;
+      else sp_events_q <= state.sp_events;
+      sp_steps_q <= sp_step_taken ? sp_steps_up_q : state.sp_steps;
+
+      if (job.split && settle_q) sc_out_q <= '0;
+      else if (job.split && run_track_q) sc_out_q <= sc_stepped_q;
+      else sc_out_q <= sc_state;
+    end
+  end
+
+  // results, valid at step 18
+  always_comb begin
+    state_new = '0;
+    state_new.a = acc_new_q[47:0];
+    state_new.w = vel_new_q;
+    state_new.gen = job.gen;
+    state_new.mode = mode_q;
+    state_new.aid_on = aid_valid;
+    state_new.aid_prev = aid_valid ? aid_rate : state.aid_prev;
+    state_new.cf = cf_q;
+    state_new.cf_valid = cf_valid_q;
+    state_new.count = count_q;
+    state_new.sp_events = sp_events_q;
+    state_new.sp_steps = sp_steps_q;
+  end
+
+  assign mode = mode_q;
+  assign sc_offset = sc_out_q;
+  assign lock_lost = lost_q;
+  assign coast_timeout = coast_out_q;
+  assign sp_event = sp_step_taken;
+
+endmodule
