@@ -258,6 +258,53 @@
 #define RB_CFG_PLI_THRESHOLD_REG      14u
 #define RB_CFG_PLI_THRESHOLD_SHIFT    0
 #define RB_CFG_PLI_THRESHOLD_MASK     0x0000FFFFu
+#define RB_CFG_SDLL_K1_REG            14u
+#define RB_CFG_SDLL_K1_SHIFT          16
+#define RB_CFG_SC_HALF_PERIOD_REG     15u
+#define RB_CFG_SC_HALF_PERIOD_SHIFT   0
+#define RB_CFG_SC_HALF_PERIOD_MASK    0x0000FFFFu
+#define RB_CFG_DLL_K2_REG             15u
+#define RB_CFG_DLL_K2_SHIFT           16
+
+/* global loop registers */
+#define RB_LOOP_SETTLE              (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x00u)
+#define RB_LOOP_SETTLE_THRESHOLD_MASK 0x0000FFFFu
+#define RB_LOOP_SETTLE_DUMPS_SHIFT  16
+#define RB_LOOP_FLOCK               (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x04u)
+#define RB_LOOP_FLOCK_THRESHOLD_MASK 0x0000FFFFu
+#define RB_LOOP_FLOCK_DUMPS_SHIFT   16
+#define RB_LOOP_COAST               (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x08u)
+#define RB_LOOP_COAST_TIMEOUT_MASK  0x0000FFFFu
+#define RB_LOOP_SIDEPEAK            (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x0Cu)
+#define RB_LOOP_SIDEPEAK_LIMIT_MASK 0x0000000Fu
+#define RB_LOOP_SIDEPEAK_THRESHOLD_SHIFT 16
+#define RB_LOOP_SIDEPEAK_THRESHOLD_MASK  0x7FFF0000u
+#define RB_LOOP_AID_LIMIT           (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x10u)
+#define RB_LOOP_EVENTS              (RB_UNIT_BASE(RB_UNIT_LOOP) + 0x14u)
+#define RB_LOOP_EVENTS_SP_MASK      0x0000FFFFu
+#define RB_LOOP_EVENTS_COAST_SHIFT  16
+
+/* per-channel loop registers */
+#define RB_CHAN_AID_RATE(c)         (RB_CHAN(c) + 0xC0u)
+#define RB_CHAN_AID_CTL(c)          (RB_CHAN(c) + 0xC4u)
+#define RB_AID_CTL_VALID            0x00000001u
+#define RB_AID_CTL_MONITOR          0x00000002u
+#define RB_CHAN_LOOP_STATUS(c)      (RB_CHAN(c) + 0xC8u)
+#define RB_LOOP_STATUS_MODE_MASK    0x00000007u
+#define RB_LOOP_STATUS_AID_ON       0x00000008u
+#define RB_LOOP_STATUS_SP_EVENTS_SHIFT 4
+#define RB_LOOP_STATUS_SP_EVENTS_MASK  0x000000F0u
+#define RB_LOOP_STATUS_SP_STEPS_SHIFT  8
+#define RB_LOOP_STATUS_SP_STEPS_MASK   0x0000FF00u
+#define RB_LOOP_STATUS_COUNT_SHIFT  16
+
+/* loop modes (loop_mode_t) */
+#define RB_MODE_OPEN                0u
+#define RB_MODE_CODE_ONLY           1u
+#define RB_MODE_FLL                 2u
+#define RB_MODE_PLL                 3u
+#define RB_MODE_SUBCARRIER          4u
+#define RB_MODE_COAST               5u
 
 /*
  * Fields of the start parameters as the bit position of their least
