@@ -8,5 +8,7 @@
 -F lane/lane.f
 -F comb/comb.f
 -F loop/loop.f
+-F acq/acq.f
+-F meas/meas.f
 -F host/host.f
 -F top/top.f
