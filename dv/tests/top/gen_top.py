@@ -1047,7 +1047,43 @@ def case_closed_loop(seed=1):
     return case
 
 
+def case_loop_regs():
+    """The loop's global and channel registers through the AXI4-Lite port: reset values, byte
+    strobes as the host passes them, read-only and unmapped words answered SLVERR."""
+    case = Case("loop_regs")
+    script = case.script
+    loop = 0x05000
+    script.wait(0x100)
+    script.rd(loop + 0x00, 0x0010_0800)
+    script.rd(loop + 0x0C, 0x0000_0003)
+    script.rd(loop + 0x10, MASK32)
+    script.wr(loop + 0x04, 0x1234_5678)
+    script.rd(loop + 0x04, 0x1234_5678)
+    script.wr(loop + 0x0C, MASK32)
+    script.rd(loop + 0x0C, 0x7FFF_000F)
+    script.wr(loop + 0x08, MASK32)
+    script.rd(loop + 0x08, 0x0000_FFFF)
+    script.rd(loop + 0x14, 0)
+    script.rd(loop + 0x18, 0, 0, resp=2)
+    script.wr(loop + 0x18, 1, resp=2)
+    for ch in (0, 3, 7):
+        script.rd(reg_chan(ch, 0xC0), 0)
+        script.wr(reg_chan(ch, 0xC0), 0xCAFE_F00D + ch)
+        script.rd(reg_chan(ch, 0xC0), 0xCAFE_F00D + ch)
+        script.wr(reg_chan(ch, 0xC4), MASK32)
+        script.rd(reg_chan(ch, 0xC4), 3)
+        script.rd(reg_chan(ch, 0xC8), 0)
+        script.wr(reg_chan(ch, 0xC8), 1, resp=2)
+        script.rd(reg_chan(ch, 0xCC), 0, 0, resp=2)
+        script.rd(reg_chan(ch, 0xFC), 0, 0, resp=2)
+    script.wr(reg_chan(3, 0xC4), 0)
+    script.rd(reg_chan(3, 0xC4), 0)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "loop_regs": case_loop_regs,
     "core_reset": case_core_reset,
     "fe_reset": case_fe_reset,
     "ring_full": case_ring_full,
