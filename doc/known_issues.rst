@@ -12,9 +12,10 @@ Features not yet built
 
    * - Item
      - Reason
-   * - conditioning chain (DC removal, notch filters, pulse blanker, AGC)
-     - not built yet; ``agc_l1_gain``, ``agc_e5a_gain`` and
-       ``agc_e5b_gain`` hold their reset value
+   * - conditioning chain, top-level figures
+     - the chain is built and checked in its unit tests; the suppression
+       in dB and the C/N0 held with interference are not yet measured at
+       top level
    * - measurement unit
      - not built yet; ``pps_out`` is held low and ``time_mark`` is
        ignored

@@ -99,6 +99,46 @@
 #define RB_CHAN_LOOP_OFFSET     0xC0u
 #define RB_CHAN_LOOP_WORD(c, offset) (0x8000u + 16u * (c) + (((offset) - 0xC0u) >> 2))
 
+/* intake conditioning registers, path p: 0 L1, 1 E5 or E5L, 2 E5U */
+#define RB_INTAKE_PATH(p)               (RB_UNIT_BASE(RB_UNIT_INTAKE) + 0x100u * (p))
+#define RB_INTAKE_CTRL(p)               (RB_INTAKE_PATH(p) + 0x00u)
+#define RB_INTAKE_CTRL_DC_SHIFT_MASK    0x0000000Fu
+#define RB_INTAKE_CTRL_BLANK_EN         0x00000010u
+#define RB_INTAKE_CTRL_NOTCH_EN(k)      (0x00000020u << (2u * (k)))
+#define RB_INTAKE_CTRL_NOTCH_FREEZE(k)  (0x00000040u << (2u * (k)))
+#define RB_INTAKE_CTRL_AGC_EN           0x00000200u
+#define RB_INTAKE_CTRL_REQUANT_SHIFT    10
+#define RB_INTAKE_CTRL_REQUANT_MASK     0x00000C00u
+#define RB_INTAKE_BLANK(p)              (RB_INTAKE_PATH(p) + 0x04u)
+#define RB_INTAKE_BLANK_THRESHOLD_MASK  0x00000FFFu
+#define RB_INTAKE_BLANK_HOLD_SHIFT      16
+#define RB_INTAKE_BLANK_HOLD_MASK       0x00FF0000u
+#define RB_INTAKE_NOTCH(p)              (RB_INTAKE_PATH(p) + 0x08u)
+#define RB_INTAKE_NOTCH_MU_SHIFT(k)     (8u * (k))
+#define RB_INTAKE_NOTCH_MU_MASK(k)      (0x0000001Fu << (8u * (k)))
+#define RB_INTAKE_NOTCH_R_SHIFT(k)      (5u + 8u * (k))
+#define RB_INTAKE_NOTCH_R_MASK(k)       (0x000000E0u << (8u * (k)))
+#define RB_INTAKE_AGC(p)                (RB_INTAKE_PATH(p) + 0x0Cu)
+#define RB_INTAKE_AGC_WINDOW_MASK       0x0000000Fu
+#define RB_INTAKE_AGC_BIN_SHIFT         4
+#define RB_INTAKE_AGC_BIN_MASK          0x00000070u
+#define RB_INTAKE_AGC_SHIFT_SHIFT       8
+#define RB_INTAKE_AGC_SHIFT_MASK        0x00000F00u
+#define RB_INTAKE_AGC_PRESET_SHIFT      16
+#define RB_INTAKE_AGC_PRESET_MASK       0x00FF0000u
+#define RB_INTAKE_AGC_TARGET(p)         (RB_INTAKE_PATH(p) + 0x10u)
+#define RB_INTAKE_NOTCH_PRESET(p, k)    (RB_INTAKE_PATH(p) + 0x14u + 4u * (k))
+#define RB_INTAKE_HIST(p, j)            (RB_INTAKE_PATH(p) + 0x20u + 4u * (j))
+#define RB_INTAKE_AGC_STATUS(p)         (RB_INTAKE_PATH(p) + 0x30u)
+#define RB_INTAKE_AGC_STATUS_GAIN_MASK  0x000000FFu
+#define RB_INTAKE_AGC_STATUS_WINDOWS_SHIFT 8
+#define RB_INTAKE_AGC_STATUS_WINDOWS_MASK  0x0000FF00u
+#define RB_INTAKE_BLANK_COUNT(p)        (RB_INTAKE_PATH(p) + 0x34u)
+#define RB_INTAKE_NOTCH_Z(p, k)         (RB_INTAKE_PATH(p) + 0x38u + 4u * (k))
+#define RB_INTAKE_DC(p)                 (RB_INTAKE_PATH(p) + 0x40u)
+#define RB_INTAKE_STATUS_HOLD           (RB_UNIT_BASE(RB_UNIT_INTAKE) + 0x300u)
+#define RB_INTAKE_STATUS_COUNT          (RB_UNIT_BASE(RB_UNIT_INTAKE) + 0x304u)
+
 /* host ring registers */
 #define RB_RING(r)              (0x00100u + 0x40u * (r))
 #define RB_RING_BASE_LO(r)      (RB_RING(r) + 0x00u)

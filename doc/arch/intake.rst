@@ -2,10 +2,10 @@ Sample intake microarchitecture
 -------------------------------
 
 The intake is split at the clock boundary into ``rb_intake_fe`` on fe_clk and
-``rb_intake_core`` on core_clk, joined by two ``rb_afifo`` instances (one per
-band, 131 bits wide, eight groups deep) and two ``rb_hs_cross`` instances
-(configuration forward, status back). ``rb_intake`` only instantiates and
-connects them.
+``rb_intake_core`` with ``rb_intake_regs`` on core_clk, joined by two
+``rb_afifo`` instances (one per band, 131 bits wide, eight groups deep) and
+two ``rb_hs_cross`` instances (configuration forward, status back).
+``rb_intake`` only instantiates and connects them.
 
 Front end
 ~~~~~~~~~
@@ -18,6 +18,43 @@ band's holding register, which drives the FIFO write port and is held until
 the FIFO takes it. A sticky restart flag per packer is set by the front-end
 reset, by a mode change and by a discarded group, and is cleared when a group
 of that packer enters the holding register.
+
+Conditioning chain
+~~~~~~~~~~~~~~~~~~
+
+Each band has one ``rb_intake_chain`` between its port and its packers. The
+L1 chain serves one path. The E5 chain serves two (E5 or E5L, and E5U), and
+every stage of it keeps one state set per path, selected by the path index
+that travels with the sample. A stage reads its path's state, updates it and
+writes it back in the same cycle, so samples of either path may follow each
+other in any order at one per cycle. The chain is six registers deep: port
+register, DC removal (``rb_intake_dc``), blanker (``rb_intake_blank``), two
+notch filters (``rb_intake_notch``) and the requantizer. The packers stamp
+each group with ``fe_tick`` less six, which is the tick of its first sample
+at the port, because a reset or mode change empties the chain.
+
+Each notch stage holds eight 16 x 16 multipliers. The pole product ``z s``
+and the one-sample-late gradient ``y1 conj(s2)`` both come from registers
+and end in a register after one add and a saturation, so each recursion
+holds one multiplication. That path is about a third of the 12.2 ns fe_clk
+period, so the recursions are not pipelined further. Pipelining them would
+change the filter, because the state of a path must be complete before the
+path's next sample, which can follow in the next cycle in full-band mode.
+
+``rb_intake_agc`` works on the port register, beside the chain. Each path
+has eight 16-bit bins, a high count and a window count, and the gain word
+register that drives the path's ``agc_*_gain`` output. The window close adds
+the error, shifts it and clamps the gain in one cycle.
+
+The conditioning registers of the three paths (163 bits each) travel with
+the tag and mode in the forward crossing, and the status of the three paths
+(272 bits each) with the open flag and drop counts in the status crossing.
+Each crossing's word is held in a source register, the crossing's own hold
+register and the destination register, so the two words cost about 1,500 and
+2,500 flops. The core side also keeps the status copy, which
+``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
+filter, and the front end loads the preset when a word brings a count that
+differs from the last one it received.
 
 The tick counter and the drop counters are plain 64-bit and 32-bit
 incrementers, well inside the 12.2 ns fe_clk period.

@@ -10,9 +10,6 @@ module rb_intake_chk
     input logic core_rst_n,
 
     input logic [TICK_W-1:0] fe_tick,
-    input logic [       7:0] agc_l1_gain,
-    input logic [       7:0] agc_e5a_gain,
-    input logic [       7:0] agc_e5b_gain,
 
     input logic   l1_w_valid,
     input logic   l1_w_ready,
@@ -36,8 +33,6 @@ module rb_intake_chk
     input group_t e5_out_group
 );
 
-  localparam logic [7:0] AgcGainReset = 8'h80;
-
   logic [N_STREAMS-1:0] seen_q;
   logic [TICK_W-1:0] last_tick_q[N_STREAMS];
 
@@ -53,12 +48,6 @@ module rb_intake_chk
       fe_tick
   ) + TICK_W'(1))
   else $error("intake: fe_tick skipped");
-
-  a_gains :
-  assert property (@(posedge fe_clk) disable iff (!fe_rst_n)
-      agc_l1_gain == AgcGainReset && agc_e5a_gain == AgcGainReset &&
-      agc_e5b_gain == AgcGainReset)
-  else $error("intake: gain word is not its reset value");
 
   // FIFO write handshakes
   a_l1_write_held :

@@ -1,5 +1,6 @@
 module rb_intake
   import rb_pkg::*;
+  import rb_intake_pkg::*;
 (
     input  logic                fe_clk,
     input  logic                fe_rst_n,
@@ -26,21 +27,26 @@ module rb_intake
     output e5_mode_t        fe_e5_mode,
     output logic            fe_configured,
     output logic     [31:0] l1_drop_count,
-    output logic     [31:0] e5_drop_count
+    output logic     [31:0] e5_drop_count,
+
+    rb_reg_if.unit reg_bus
 );
 
   localparam int unsigned TagWidth = 4;
   localparam int unsigned CountWidth = 32;
-  localparam int unsigned SendWidth = TagWidth + 1;
-  localparam int unsigned StatusWidth = 1 + TagWidth + 1 + 2 * CountWidth;
+  localparam int unsigned PathsCfgWidth = N_PATHS * $bits(path_cfg_t);
+  localparam int unsigned PathsStatusWidth = N_PATHS * $bits(path_status_t);
+  localparam int unsigned SendWidth = PathsCfgWidth + TagWidth + 1;
+  localparam int unsigned StatusWidth = 1 + TagWidth + 1 + 2 * CountWidth + PathsStatusWidth;
   localparam int unsigned GroupWidth = $bits(group_t);
   localparam int unsigned FifoDepthLog2 = 3;
-  localparam logic [7:0] AgcGainReset = 8'h80;
 
   logic send_valid;
   logic send_ready;
   logic [TagWidth-1:0] send_tag;
   e5_mode_t send_mode;
+  path_cfg_t [N_PATHS-1:0] send_paths;
+  path_cfg_t [N_PATHS-1:0] core_paths;
   logic cfg_valid;
   logic [SendWidth-1:0] cfg_word;
 
@@ -51,6 +57,7 @@ module rb_intake
   e5_mode_t status_mode;
   logic [CountWidth-1:0] status_l1_drops;
   logic [CountWidth-1:0] status_e5_drops;
+  path_status_t [N_PATHS-1:0] status_paths;
   logic status_arrived;
   logic [StatusWidth-1:0] status_word;
 
@@ -67,11 +74,6 @@ module rb_intake
   logic e5_r_ready;
   group_t e5_r_group;
 
-  // gain words until the AGC is built
-  assign agc_l1_gain  = AgcGainReset;
-  assign agc_e5a_gain = AgcGainReset;
-  assign agc_e5b_gain = AgcGainReset;
-
   // front-end side
   rb_intake_fe #(
       .TAG_W  (TagWidth),
@@ -87,9 +89,13 @@ module rb_intake
       .e5_q           (e5_q),
       .e5_sb          (e5_sb),
       .tick           (fe_tick),
+      .agc_l1_gain    (agc_l1_gain),
+      .agc_e5a_gain   (agc_e5a_gain),
+      .agc_e5b_gain   (agc_e5b_gain),
       .cfg_valid      (cfg_valid),
-      .cfg_tag        (cfg_word[SendWidth-1:1]),
+      .cfg_tag        (cfg_word[TagWidth:1]),
       .cfg_mode       (e5_mode_t'(cfg_word[0])),
+      .cfg_paths      (cfg_word[SendWidth-1-:PathsCfgWidth]),
       .status_valid   (status_valid),
       .status_ready   (status_ready),
       .status_open    (status_open),
@@ -97,6 +103,7 @@ module rb_intake
       .status_mode    (status_mode),
       .status_l1_drops(status_l1_drops),
       .status_e5_drops(status_e5_drops),
+      .status_paths   (status_paths),
       .l1_w_valid     (l1_w_valid),
       .l1_w_ready     (l1_w_ready),
       .l1_w_group     (l1_w_group),
@@ -113,7 +120,7 @@ module rb_intake
       .srst_n (core_rst_n),
       .s_valid(send_valid),
       .s_ready(send_ready),
-      .s_data ({send_tag, send_mode}),
+      .s_data ({send_paths, send_tag, send_mode}),
       .dclk   (fe_clk),
       .drst_n (fe_rst_n),
       .d_valid(cfg_valid),
@@ -123,15 +130,17 @@ module rb_intake
   rb_hs_cross #(
       .WIDTH(StatusWidth)
   ) u_status_cross (
-      .sclk   (fe_clk),
-      .srst_n (fe_rst_n),
+      .sclk(fe_clk),
+      .srst_n(fe_rst_n),
       .s_valid(status_valid),
       .s_ready(status_ready),
-      .s_data ({status_open, status_tag, status_mode, status_l1_drops, status_e5_drops}),
-      .dclk   (core_clk),
-      .drst_n (core_rst_n),
+      .s_data({
+        status_paths, status_open, status_tag, status_mode, status_l1_drops, status_e5_drops
+      }),
+      .dclk(core_clk),
+      .drst_n(core_rst_n),
       .d_valid(status_arrived),
-      .d_data (status_word)
+      .d_data(status_word)
   );
 
   rb_afifo #(
@@ -175,13 +184,15 @@ module rb_intake
       .rst_n          (core_rst_n),
       .cfg_e5_mode    (cfg_e5_mode),
       .cfg_req        (cfg_req),
+      .cfg_paths      (core_paths),
       .send_valid     (send_valid),
       .send_ready     (send_ready),
       .send_tag       (send_tag),
       .send_mode      (send_mode),
+      .send_paths     (send_paths),
       .status_valid   (status_arrived),
-      .status_open    (status_word[StatusWidth-1]),
-      .status_tag     (status_word[StatusWidth-2-:TagWidth]),
+      .status_open    (status_word[2*CountWidth+1+TagWidth]),
+      .status_tag     (status_word[2*CountWidth+1+:TagWidth]),
       .status_mode    (e5_mode_t'(status_word[2*CountWidth])),
       .status_l1_drops(status_word[2*CountWidth-1-:CountWidth]),
       .status_e5_drops(status_word[CountWidth-1:0]),
@@ -197,6 +208,16 @@ module rb_intake
       .fe_configured  (fe_configured),
       .l1_drop_count  (l1_drop_count),
       .e5_drop_count  (e5_drop_count)
+  );
+
+  // conditioning registers and status copy
+  rb_intake_regs u_regs (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .reg_bus     (reg_bus),
+      .cfg         (core_paths),
+      .status_valid(status_arrived),
+      .status      (status_word[StatusWidth-1-:PathsStatusWidth])
   );
 
 endmodule

@@ -156,7 +156,8 @@ module rb_top
       .fe_e5_mode   (fe_e5_mode),
       .fe_configured(fe_configured),
       .l1_drop_count(l1_drop_count),
-      .e5_drop_count(e5_drop_count)
+      .e5_drop_count(e5_drop_count),
+      .reg_bus      (unit_reg[REG_UNIT_INTAKE])
   );
 
   // ring buffers
@@ -288,26 +289,6 @@ module rb_top
 
   // Each unit register port below answers every access with an error one cycle after taking it,
   // until the unit that owns the range lands and replaces its own block.
-
-  // intake register port
-  logic intake_reg_answer_q;
-  logic intake_reg_unused;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_sync_n) intake_reg_answer_q <= 1'b0;
-    else intake_reg_answer_q <= unit_reg[REG_UNIT_INTAKE].req_valid;
-  end
-
-  assign unit_reg[REG_UNIT_INTAKE].req_ready = core_rst_sync_n;
-  assign unit_reg[REG_UNIT_INTAKE].resp_valid = intake_reg_answer_q;
-  assign unit_reg[REG_UNIT_INTAKE].resp_err = 1'b1;
-  assign unit_reg[REG_UNIT_INTAKE].resp_rdata = '0;
-  assign intake_reg_unused = ^{
-    unit_reg[REG_UNIT_INTAKE].req_write,
-    unit_reg[REG_UNIT_INTAKE].req_addr,
-    unit_reg[REG_UNIT_INTAKE].req_wdata,
-    unit_reg[REG_UNIT_INTAKE].req_wstrb
-  };
 
   // measurement register port
   logic meas_reg_answer_q;

@@ -75,6 +75,14 @@ module tb_ring;
   rb_ring_rd_if snap_rd ();
   rb_ring_status_if status ();
 
+  // the intake's conditioning registers stay at their reset values here
+  rb_reg_if intake_reg ();
+  assign intake_reg.req_valid = 1'b0;
+  assign intake_reg.req_write = 1'b0;
+  assign intake_reg.req_addr  = '0;
+  assign intake_reg.req_wdata = '0;
+  assign intake_reg.req_wstrb = '0;
+
   rb_intake u_intake (
       .fe_clk       (fe_clk),
       .fe_rst_n     (fe_rst_n),
@@ -98,7 +106,8 @@ module tb_ring;
       .fe_e5_mode   (fe_e5_mode),
       .fe_configured(fe_configured),
       .l1_drop_count(l1_drop_count),
-      .e5_drop_count(e5_drop_count)
+      .e5_drop_count(e5_drop_count),
+      .reg_bus      (intake_reg)
   );
 
   rb_ring #(

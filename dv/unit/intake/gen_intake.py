@@ -1,0 +1,391 @@
+#!/usr/bin/env python3
+"""Stimulus, expected codes and register checks for the intake unit tests."""
+
+import argparse
+import math
+import sys
+from pathlib import Path as FilePath
+
+import numpy as np
+
+sys.path.insert(0, str(FilePath(__file__).resolve().parent))
+from intake_ref import Path, Settings, Z_ONE  # noqa: E402
+
+L1, E5A, E5B = 0, 1, 2
+SETTLE = 48
+BLOCK = 0x100
+STATUS_HOLD = 0x300
+STATUS_COUNT = 0x304
+
+
+def quantize(values):
+    codes = np.clip(np.floor(values / 2.0), -8, 7).astype(int)
+    return [int(c) for c in codes]
+
+
+class Source:
+    """Complex baseband test signal of one path: noise, CW tones, DC, pulses."""
+
+    def __init__(self, seed, sigma=3.0, tones=(), dc=(0.0, 0.0), pulses=None, steps=None):
+        self.rng = np.random.default_rng(seed)
+        self.sigma = sigma
+        self.tones = tones
+        self.dc = dc
+        self.pulses = pulses
+        self.steps = steps or []
+        self.index = 0
+
+    def take(self, count):
+        n = np.arange(self.index, self.index + count)
+        sigma = np.full(count, self.sigma)
+        for start, value in self.steps:
+            sigma[n >= start] = value
+        x = (self.rng.normal(size=count) + 1j * self.rng.normal(size=count)) * sigma
+        for amplitude, frequency in self.tones:
+            x = x + amplitude * np.exp(2j * np.pi * frequency * n)
+        x = x + self.dc[0] + 1j * self.dc[1]
+        if self.pulses:
+            period, width, amplitude = self.pulses
+            x = np.where(n % period < width, x + amplitude * (1 + 1j), x)
+        self.index += count
+        return list(zip(quantize(x.real), quantize(x.imag)))
+
+
+class Scenario:
+    def __init__(self):
+        self.words = []
+        self.script = []
+        self.settings = [Settings(), Settings(), Settings()]
+        self.paths = [Path(), Path(), Path()]
+        self.sideband = False
+        self.sb_phase = 0
+        self.l1_phase = 0
+        self.outputs = {L1: [], E5A: [], E5B: []}
+        self.gain_history = {L1: [], E5A: [], E5B: []}
+
+    def note_gain(self, path):
+        history = self.gain_history[path]
+        if self.paths[path].gain != (history[-1] if history else 0x80):
+            history.append(self.paths[path].gain)
+
+    # host side
+    def write(self, offset, value, strobe=0xF, error=0):
+        self.script.append(f"W {offset:x} {value & 0xFFFFFFFF:x} {strobe:x} {error}")
+
+    def read(self, offset, value, mask=0xFFFFFFFF, error=0):
+        self.script.append(f"R {offset:x} {value & 0xFFFFFFFF:x} {mask:x} {error}")
+
+    def set(self, path, **fields):
+        settings = self.settings[path]
+        before = settings.registers()
+        for name, value in fields.items():
+            setattr(settings, name, value)
+        for offset, value in settings.registers().items():
+            if value != before[offset] or offset == 0x00 and "force" in fields:
+                self.write(BLOCK * path + offset, value)
+        self.idle(SETTLE)
+        self.paths[path].settle(settings)
+        self.note_gain(path)
+
+    def preset(self, path, k, re, im):
+        settings = self.settings[path]
+        presets = list(settings.preset)
+        presets[k] = (re, im)
+        settings.preset = tuple(presets)
+        self.write(BLOCK * path + 0x14 + 4 * k, (re & 0xFFFF) | (im & 0xFFFF) << 16)
+        self.idle(SETTLE)
+        self.paths[path].settle(settings)
+        self.paths[path].load_preset(settings, k)
+
+    def sideband_mode(self):
+        self.script.append("M 1")
+        self.sideband = True
+        for path in (E5A, E5B):
+            self.paths[path].clear()
+
+    def idle(self, cycles):
+        self.script.append(f"I {cycles}")
+
+    # sample side
+    def samples(self, cycles, l1=None, e5a=None, e5b=None, check=True, l1_every=2):
+        schedule = []
+        for _ in range(cycles):
+            self.l1_phase ^= 1
+            take_l1 = bool(l1) and (l1_every == 1 or self.l1_phase == 1)
+            e5_path = None
+            if self.sideband:
+                self.sb_phase ^= 1
+                path = E5B if self.sb_phase == 0 else E5A
+                if (e5b if path == E5B else e5a):
+                    e5_path = path
+            elif e5a:
+                e5_path = E5A
+            schedule.append((take_l1, e5_path))
+        codes = {}
+        for path, source in ((L1, l1), (E5A, e5a), (E5B, e5b)):
+            if source:
+                wanted = sum(1 for take_l1, e5_path in schedule
+                             if (path == L1 and take_l1) or (path != L1 and e5_path == path))
+                codes[path] = iter(source.take(wanted))
+        for take_l1, e5_path in schedule:
+            word = 0
+            if take_l1:
+                ci, cq = next(codes[L1])
+                oi, oq = self.paths[L1].sample(ci, cq, self.settings[L1])
+                self.outputs[L1].append((oi, oq))
+                self.note_gain(L1)
+                word |= 1 << 32 | (ci & 15) | (cq & 15) << 4
+                word |= ((oi & 15) | (oq & 15) << 4) << 16 | int(check) << 35
+            if e5_path is not None:
+                ci, cq = next(codes[e5_path])
+                oi, oq = self.paths[e5_path].sample(ci, cq, self.settings[e5_path])
+                self.outputs[e5_path].append((oi, oq))
+                self.note_gain(e5_path)
+                word |= 1 << 33 | int(e5_path == E5B) << 34 | ((ci & 15) | (cq & 15) << 4) << 8
+                word |= ((oi & 15) | (oq & 15) << 4) << 24 | int(check) << 36
+            self.words.append(word)
+        self.script.append(f"S {cycles}")
+
+    def uncheck_tail(self, cycles):
+        for index in range(max(len(self.words) - cycles, 0), len(self.words)):
+            self.words[index] &= ~(3 << 35)
+
+    def fe_reset(self, cycles, l1=None, e5a=None):
+        """Front-end reset for `cycles` while samples keep arriving, then reopen."""
+        self.uncheck_tail(256)
+        start = len(self.words)
+        for _ in range(cycles):
+            word = 0
+            self.l1_phase ^= 1
+            if l1 and self.l1_phase:
+                ci, cq = l1.take(1)[0]
+                word |= 1 << 32 | (ci & 15) | (cq & 15) << 4
+            if e5a:
+                ci, cq = e5a.take(1)[0]
+                word |= 1 << 33 | ((ci & 15) | (cq & 15) << 4) << 8
+            self.words.append(word)
+        assert len(self.words) - start == cycles
+        self.script.append(f"F {cycles}")
+        self.script.append("C")
+        self.idle(SETTLE)
+        self.paths = [Path(), Path(), Path()]
+        for path in range(3):
+            self.note_gain(path)
+            self.paths[path].settle(self.settings[path])
+            self.note_gain(path)
+            for k in range(2):
+                self.paths[path].load_preset(self.settings[path], k)
+
+    # status checks against the model
+    def check_status(self, path):
+        model = self.paths[path]
+        base = BLOCK * path
+        for j in range(4):
+            self.read(base + 0x20 + 4 * j, model.readback[2 * j] | model.readback[2 * j + 1] << 16)
+        self.read(base + 0x30, model.gain | model.windows << 8)
+        self.read(base + 0x34, model.blanked)
+        for k in range(2):
+            z = model.notches[k].z
+            self.read(base + 0x38 + 4 * k, (z[0] & 0xFFFF) | (z[1] & 0xFFFF) << 16)
+        dc = model.dc_readback()
+        self.read(base + 0x40, dc[0] | dc[1] << 16)
+
+    def check_gains(self, path):
+        changes = self.gain_history[path]
+        self.script.append(f"G {path} {len(changes)} " + " ".join(f"{v:02x}" for v in changes))
+
+    def finish(self, out):
+        self.script.append("E")
+        out.mkdir(parents=True, exist_ok=True)
+        (out / "stimulus.hex").write_text("".join(f"{w:010x}\n" for w in self.words))
+        (out / "script.txt").write_text("\n".join(self.script) + "\n")
+
+
+def pad(scenario, **sources):
+    """Idle samples so that every stream ends on a whole group."""
+    scenario.samples(64, **sources)
+
+
+def suppression(inputs, outputs, frequency):
+    """Tone power through the chain, in dB."""
+    def tone(codes):
+        x = np.array([complex(2 * i + 1, 2 * q + 1) for i, q in codes])
+        n = np.arange(len(x))
+        return abs(np.mean(x * np.exp(-2j * np.pi * frequency * n))) ** 2
+    return 10 * math.log10(tone(outputs) / tone(inputs))
+
+
+def z_frequency(z):
+    return math.atan2(z[1], z[0]) / (2 * math.pi)
+
+
+# scenarios
+def case_passthrough(s):
+    l1 = Source(11, sigma=4.0)
+    e5 = Source(12, sigma=5.0, dc=(1.0, -1.0))
+    s.samples(4096, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(L1)
+    s.check_status(E5A)
+    s.read(BLOCK * E5B + 0x30, 0x80)
+
+
+def case_cw(s):
+    tone = (8.0, 0.0731)
+    l1 = Source(21, sigma=3.0, tones=[tone])
+    s.set(L1, notch_en=(1, 0), notch_mu=(12, 0), notch_r=(3, 0))
+    s.samples(16384, l1=l1)
+    s.idle(200)
+    s.check_status(L1)
+    z = s.paths[L1].notches[0].z
+    print(f"cw: notch at {z_frequency(z):.5f} cycles/sample for a tone at {tone[1]}")
+    inputs = Source(21, sigma=3.0, tones=[tone]).take(len(s.outputs[L1]))
+    print(f"cw: tone change {suppression(inputs[4096:], s.outputs[L1][4096:], tone[1]):.1f} dB")
+
+
+def case_two_cw(s):
+    tones = [(7.0, 0.0613), (5.0, -0.1552)]
+    e5 = Source(31, sigma=3.0, tones=tones)
+    s.preset(E5A, 0, int(Z_ONE * math.cos(2 * math.pi * 0.05)),
+             int(Z_ONE * math.sin(2 * math.pi * 0.05)))
+    s.preset(E5A, 1, int(Z_ONE * math.cos(2 * math.pi * -0.14)),
+             int(Z_ONE * math.sin(2 * math.pi * -0.14)))
+    s.set(E5A, notch_en=(1, 1), notch_mu=(13, 13), notch_r=(3, 3))
+    s.samples(16384, e5a=e5)
+    s.idle(200)
+    s.check_status(E5A)
+    for k in range(2):
+        print(f"two_cw: notch {k} at {z_frequency(s.paths[E5A].notches[k].z):.5f} cycles/sample")
+
+
+def case_pulses(s):
+    e5 = Source(41, sigma=3.0, pulses=(700, 12, 20.0))
+    s.set(E5A, blank_en=1, blank_threshold=16 * 20, blank_hold=6)
+    s.samples(6000, e5a=e5)
+    s.idle(200)
+    s.check_status(E5A)
+    print(f"pulses: {s.paths[E5A].blanked} samples blanked")
+
+
+def case_dc(s):
+    e5 = Source(51, sigma=3.0, dc=(3.0, -2.0))
+    l1 = Source(52, sigma=3.0, dc=(-4.0, 1.5))
+    s.set(E5A, dc_shift=7)
+    s.set(L1, dc_shift=6, requant_shift=1)
+    s.samples(6000, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(E5A)
+    s.check_status(L1)
+    print("dc: estimates", s.paths[E5A].dc_readback(), s.paths[L1].dc_readback())
+
+
+def case_agc_step(s):
+    l1 = Source(61, sigma=2.0, steps=[(3000, 5.0)])
+    s.set(L1, agc_en=1, agc_window=2, agc_bin=4, agc_shift=4, agc_target=40, agc_preset=0x60)
+    for _ in range(24):
+        s.samples(512, l1=l1)
+    s.idle(200)
+    s.check_status(L1)
+    s.check_gains(L1)
+    print("agc_step: gain words", s.gain_history[L1])
+
+
+def case_sideband(s):
+    s.sideband_mode()
+    lower = Source(71, sigma=2.0, dc=(2.0, 0.0))
+    upper = Source(72, sigma=5.0, dc=(0.0, -3.0), tones=[(6.0, 0.11)])
+    s.set(E5A, dc_shift=6, agc_en=1, agc_window=1, agc_bin=3, agc_shift=5, agc_target=60)
+    s.set(E5B, dc_shift=8, agc_en=1, agc_window=1, agc_bin=3, agc_shift=5, agc_target=60,
+          notch_en=(1, 0), notch_mu=(13, 0), notch_r=(2, 0))
+    s.samples(8192, e5a=lower, e5b=upper)
+    s.idle(200)
+    s.check_status(E5A)
+    s.check_status(E5B)
+    s.check_gains(E5A)
+    s.check_gains(E5B)
+    print("sideband: gains", s.paths[E5A].gain, s.paths[E5B].gain)
+
+
+def case_fe_reset(s):
+    l1 = Source(81, sigma=3.0, tones=[(6.0, 0.09)], dc=(1.0, 0.0))
+    e5 = Source(82, sigma=3.0, pulses=(500, 8, 20.0), dc=(0.0, 2.0))
+    s.set(L1, dc_shift=6, notch_en=(1, 0), notch_mu=(12, 0), notch_r=(3, 0), agc_en=1,
+          agc_window=1, agc_bin=3, agc_shift=3, agc_target=50)
+    s.set(E5A, dc_shift=7, blank_en=1, blank_threshold=16 * 18, blank_hold=4)
+    s.samples(3000, l1=l1, e5a=e5)
+    s.fe_reset(40, l1=l1, e5a=e5)
+    s.samples(3200, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(L1)
+    s.check_status(E5A)
+
+
+def case_regs(s):
+    # reset values, then every setting register through its strobes
+    for path in range(3):
+        base = BLOCK * path
+        for offset, value in Settings().registers().items():
+            s.read(base + offset, value)
+        s.read(base + 0x14, Z_ONE)
+        s.read(base + 0x18, Z_ONE)
+    s.write(0x104, 0xFFFFFFFF, 0x5)
+    s.read(0x104, 0x00FF00FF)
+    s.write(0x104, 0x00000000, 0x1)
+    s.read(0x104, 0x00FF0000)
+    s.write(0x104, 0, 0xF)
+    s.write(0x00C, 0xFFFFFFFF)
+    s.read(0x00C, 0x00FF0F7F)
+    s.write(0x00C, 0x00800000)
+    # status registers refuse writes, unmapped offsets answer errors
+    s.write(0x020, 1, error=1)
+    s.write(0x304, 1, error=1)
+    s.read(0x01C, 0, error=1)
+    s.read(0x244, 0, error=1)
+    s.read(0x308, 0, error=1)
+    s.read(0x400, 0, error=1)
+    s.read(0xFFC, 0, error=1)
+    s.write(0x3FC, 1, error=1)
+    # status hold freezes the copy and its count
+    s.write(STATUS_HOLD, 1)
+    s.read(STATUS_HOLD, 1)
+    s.script.append("R 304 0 0 0")
+    l1 = Source(91, sigma=3.0)
+    s.set(L1, blank_en=1, blank_threshold=0, blank_hold=0)
+    s.samples(800, l1=l1)
+    s.idle(100)
+    s.read(0x034, 0)
+    s.write(STATUS_HOLD, 0)
+    s.idle(100)
+    s.read(0x034, s.paths[L1].blanked)
+    # a core reset returns the registers to reset, and the front end passes samples again
+    s.set(L1, blank_en=0)
+    s.set(E5A, dc_shift=5, notch_en=(1, 0), notch_mu=(10, 0))
+    s.script.append("K 20")
+    s.script.append("C")
+    s.idle(SETTLE)
+    s.read(0x100, 0)
+    s.read(0x300, 0)
+    s.settings = [Settings(), Settings(), Settings()]
+    for path in range(3):
+        s.paths[path].settle(s.settings[path])
+    e5 = Source(92, sigma=4.0)
+    s.samples(2000, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(E5A)
+
+
+CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--out", default=".")
+    args = parser.parse_args()
+    scenario = Scenario()
+    CASES[args.case](scenario)
+    scenario.finish(FilePath(args.out))
+
+
+if __name__ == "__main__":
+    main()
