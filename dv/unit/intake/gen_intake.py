@@ -8,10 +8,79 @@ from pathlib import Path as FilePath
 
 import numpy as np
 
-sys.path.insert(0, str(FilePath(__file__).resolve().parent))
-from intake_ref import Path, Settings, Z_ONE  # noqa: E402
+HERE = FilePath(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[2]))
+import intake_ref  # noqa: E402
+from dv.model import intake as model  # noqa: E402
+
+Settings = model.Settings
+Z_ONE = model.Z_ONE
 
 L1, E5A, E5B = 0, 1, 2
+
+
+REGISTER_FIELDS = (
+    (0x04, ("blank_threshold", "blank_hold")),
+    (0x08, ("notch_mu", "notch_r")),
+    (0x0C, ("agc_window", "agc_bin", "agc_shift", "agc_preset")),
+    (0x10, ("agc_target",)),
+    (0x00, ("dc_shift", "blank_en", "notch_en", "notch_freeze", "agc_en", "requant_shift")),
+)
+
+
+def registers(settings):
+    """Setting registers of a path block by offset, the control register last."""
+    return {offset: value for offset, value in settings.registers() if offset <= 0x10}
+
+
+class Path:
+    """One conditioning path in the reference model, checked sample by sample against an
+    independent implementation of the same rules."""
+
+    def __init__(self):
+        self.model = model.Path()
+        self.check = intake_ref.Path()
+
+    def __getattr__(self, name):
+        return getattr(self.model, name)
+
+    def own(self, settings):
+        return intake_ref.Settings(**{name: getattr(settings, name)
+                                      for name in intake_ref.Settings.__dataclass_fields__})
+
+    def sample(self, code_i, code_q, settings):
+        expected = tuple(int(x) for x in self.model.sample(code_i, code_q, settings))
+        checked = self.check.sample(code_i, code_q, self.own(settings))
+        if expected != checked:
+            sys.exit(f"model gives {expected}, independent check {checked}")
+        return expected
+
+    def settle(self, settings):
+        """Settings that act every cycle, applied once the front end holds them."""
+        if not settings.agc_en:
+            self.model.gain = settings.agc_preset
+        if settings.dc_shift == 0:
+            self.model.dc = [0, 0]
+        for k, notch in enumerate(self.model.notches):
+            if not settings.notch_en[k]:
+                notch.z = list(settings.preset[k])
+                notch.s, notch.s2, notch.y1 = [0, 0], [0, 0], [0, 0]
+        self.check.settle(self.own(settings))
+
+    def load_preset(self, settings, k):
+        self.model.load_preset(settings, k)
+        self.check.load_preset(self.own(settings), k)
+
+    def clear(self):
+        """E5 mode change: state to reset, blank count, window count and gain kept."""
+        kept = self.model.blanked, self.model.windows, self.model.gain, self.model.readback
+        self.model = model.Path()
+        self.model.blanked, self.model.windows, self.model.gain, self.model.readback = kept
+        self.check.clear()
+
+    def dc_readback(self):
+        return [value & 0xFFFF for value in self.model.dc_readback()]
 SETTLE = 48
 BLOCK = 0x100
 STATUS_HOLD = 0x300
@@ -76,16 +145,19 @@ class Scenario:
         self.script.append(f"R {offset:x} {value & 0xFFFFFFFF:x} {mask:x} {error}")
 
     def set(self, path, **fields):
+        """Write the changed setting registers one at a time, the control register last,
+        each followed by time for the front end to take it."""
         settings = self.settings[path]
-        before = settings.registers()
-        for name, value in fields.items():
-            setattr(settings, name, value)
-        for offset, value in settings.registers().items():
-            if value != before[offset] or offset == 0x00 and "force" in fields:
-                self.write(BLOCK * path + offset, value)
-        self.idle(SETTLE)
-        self.paths[path].settle(settings)
-        self.note_gain(path)
+        for offset, names in REGISTER_FIELDS:
+            changed = {name: fields[name] for name in names if name in fields}
+            if not changed:
+                continue
+            for name, value in changed.items():
+                setattr(settings, name, value)
+            self.write(BLOCK * path + offset, registers(settings)[offset])
+            self.idle(SETTLE)
+            self.paths[path].settle(settings)
+            self.note_gain(path)
 
     def preset(self, path, k, re, im):
         settings = self.settings[path]
@@ -324,7 +396,7 @@ def case_regs(s):
     # reset values, then every setting register through its strobes
     for path in range(3):
         base = BLOCK * path
-        for offset, value in Settings().registers().items():
+        for offset, value in registers(Settings()).items():
             s.read(base + offset, value)
         s.read(base + 0x14, Z_ONE)
         s.read(base + 0x18, Z_ONE)
