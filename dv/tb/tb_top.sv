@@ -541,6 +541,85 @@ module tb_top;
         failed, memory.bursts, received_since_reset, lost);
   endtask
 
+  // acquisition records, checked in order against the model
+  localparam int unsigned MaxAcqRecords = 64;
+  localparam int unsigned AcqBeats = 4;
+  localparam int unsigned AcqRecordBytes = 16 * AcqBeats;
+  localparam logic [19:0] RegAcqRingWrIndex = 20'h001CC;
+  localparam logic [19:0] RegAcqRingRdIndex = 20'h001D0;
+  localparam logic [19:0] RegAcqRingRecordCount = 20'h001E0;
+  localparam logic [19:0] RegAcqRingDropCount = 20'h001DC;
+
+  logic [128*AcqBeats-1:0] acq_expected[MaxAcqRecords];
+  logic [128*AcqBeats-1:0] acq_mask[MaxAcqRecords];
+  int unsigned acq_expected_count = 0;
+  int unsigned acq_received = 0;
+  bit acq_ring_on = 1'b0;
+  logic [39:12] acq_ring_base = '0;
+  int unsigned acq_ring_size_log2 = 12;
+  int unsigned acq_ring_read = 0;
+
+  task automatic load_acq_expected(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/acq_records.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", acq_expected_count);
+    $fclose(handle);
+    if (found != 1 || acq_expected_count > MaxAcqRecords) $fatal(1, "unreadable acq_records.txt");
+    if (acq_expected_count != 0) begin
+      $readmemh({dir, "/acq_records.hex"}, acq_expected);
+      $readmemh({dir, "/acq_masks.hex"}, acq_mask);
+    end
+  endtask
+
+  task automatic drain_acq();
+    logic [31:0] write_index;
+    logic [2:0] resp;
+    logic [128*AcqBeats-1:0] record;
+    logic [39:4] address;
+    int unsigned moved = 0;
+    host.read(RegAcqRingWrIndex, write_index, resp);
+    if (resp != 0) report($sformatf("acquisition WR_INDEX read answered %0d", resp));
+    while (resp == 0 && acq_ring_read != write_index) begin
+      address = {acq_ring_base, 8'h00} | 36'(acq_ring_read >> 4);
+      for (int beat = 0; beat < AcqBeats; beat++)
+      record[128*beat+:128] = memory.peek(address + 36'(beat));
+      if (acq_received >= acq_expected_count)
+        report($sformatf("unexpected acquisition record %0d", acq_received));
+      else if ((record & acq_mask[acq_received]) !== acq_expected[acq_received]) begin
+        report($sformatf("acquisition record %0d differs from the model", acq_received));
+        for (int beat = 0; beat < AcqBeats; beat++)
+        $display(
+            "  beat %0d got %h\n         want %h",
+            beat,
+            record[128*beat+:128],
+            acq_expected[acq_received][128*beat+:128]
+        );
+      end
+      acq_received++;
+      acq_ring_read = (acq_ring_read + AcqRecordBytes) % (1 << acq_ring_size_log2);
+      moved++;
+    end
+    if (moved != 0) begin
+      host.write(RegAcqRingRdIndex, acq_ring_read, 4'hf, resp);
+      if (resp != 0) report($sformatf("acquisition RD_INDEX write answered %0d", resp));
+    end
+  endtask
+
+  task automatic acq_final();
+    logic [31:0] value;
+    drain_acq();
+    if (acq_received != acq_expected_count)
+      report($sformatf("%0d acquisition records, want %0d", acq_received, acq_expected_count));
+    checked_read(RegAcqRingRecordCount, value);
+    if (value != acq_received)
+      report($sformatf("acquisition RECORD_COUNT %0d, %0d records seen", value, acq_received));
+    checked_read(RegAcqRingDropCount, value);
+    if (value != 0) report($sformatf("acquisition DROP_COUNT %0d", value));
+    $display("acquisition scoreboard: %0d records checked", acq_received);
+  endtask
+
   // poll a channel until a lane holds its chunk `chunk`, so the script lines after it land
   // while that job is in flight; passing the chunk without seeing it held fails the test
   task automatic await_busy(input int unsigned channel, input logic [31:0] chunk,
@@ -796,6 +875,39 @@ module tb_top;
                    ));
         end
         "drain": drain();
+        "acq_ring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          acq_ring_base = {b[7:0], a[31:12]};
+          acq_ring_size_log2 = c < 12 ? 12 : int'(c);
+          acq_ring_read = 0;
+          acq_ring_on = 1'b1;
+        end
+        "acq_records": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(b);
+          while (acq_received < a && core_cycle < limit) begin
+            drain_acq();
+            if (acq_received < a) repeat (2000) @(posedge core_clk);
+          end
+          if (acq_received < a)
+            report($sformatf(
+                   "line %0d: %0d acquisition records after %0d cycles, want %0d",
+                   line_number,
+                   acq_received,
+                   b,
+                   a
+                   ));
+        end
+        "acq_final": acq_final();
+        "limit": begin
+          fields = $sscanf(line, "%s %s %h", command, word, a);
+          case (word)
+            "l1": samples.l1_count = a;
+            "e5": samples.e5_count = a;
+            "e5l": samples.e5l_count = a;
+            default: samples.e5u_count = a;
+          endcase
+        end
         "allow_drops": begin
           fields = $sscanf(line, "%s %h", command, a);
           allow_drops = a[0];
@@ -906,6 +1018,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     samples.load(dir);
     load_expected(dir);
+    load_acq_expected(dir);
 
     // the design state is undefined until each reset has been held for four cycles, so the
     // bound checkers are held off until then
