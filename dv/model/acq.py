@@ -347,7 +347,7 @@ class Scenario:
     decimation: int
     chip_rate: float
     code_len: int
-    shift: int = 7
+    shift: int = None
     folds: int = 1
     blocks: int = 1
     hyps: int = 1
@@ -375,7 +375,11 @@ class Scenario:
         period = self.period()
         if first_bin is None:
             first_bin = truth.doppler - self.bin_step * (self.bins // 2)
-        cfg = AcqCfg(stream=self.stream_id, decim=self.decimation, shift=self.shift,
+        shift = self.shift
+        if shift is None:
+            # snapshot codes of about 2.5 sigma from mixed ring samples of about 155 sigma
+            shift = int(round(np.log2(62.0 * np.sqrt(self.decimation))))
+        cfg = AcqCfg(stream=self.stream_id, decim=self.decimation, shift=shift,
                      freq=signals.rate_word(self.stream.intermediate, self.stream.rate),
                      slot=slot, ch=ch, code_len=self.code_len, period=period,
                      code_rate=(self.code_len << 32) // period, folds=self.folds,
