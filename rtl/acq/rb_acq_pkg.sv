@@ -54,6 +54,122 @@ package rb_acq_pkg;
     return total;
   endfunction
 
+  // search limits and register fields
+  localparam int unsigned WINDOW_LAGS = FFT_HALF;
+  localparam int unsigned WINDOW_LOG2 = FFT_LOG2 - 1;
+  localparam int unsigned SNAP_SAMPLES = 65536;
+  localparam int unsigned SNAP_WORDS = SNAP_SAMPLES / 32;
+  localparam int unsigned SNAP_WORD_W = 12;
+  localparam int unsigned SNAP_INDEX_W = 26;
+  localparam int unsigned PERIOD_W = 16;
+  localparam int unsigned PERIODS_W = 5;
+  localparam int unsigned BLOCKS_W = 5;
+  localparam int unsigned HYP_W = 7;
+  localparam int unsigned BIN_W = 8;
+  localparam int unsigned WIN_W = 5;
+  localparam int unsigned SEG_W = 9;
+  localparam int unsigned CODE_LEN_W = 14;
+  localparam int unsigned CODE_WORDS = 512;
+  localparam int unsigned PATTERN_W = 64;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned POWER_W = 32;
+  localparam int unsigned POWER_SUM_W = 64;
+  localparam int unsigned MIXED_W = 12;
+  localparam int unsigned DECIM_SUM_W = 16;
+  localparam int unsigned PEAKS = 4;
+  localparam int signed REPLICA_LEVEL = 16384;
+
+  typedef struct packed {
+    logic [1:0]             stream;
+    logic [3:0]             decim;
+    logic [3:0]             shift;
+    logic [SNAP_WORD_W-1:0] words;
+    logic [31:0]            freq;
+    logic [5:0]             slot;
+    logic [3:0]             sym;
+    logic [6:0]             ch;
+    logic [CODE_LEN_W-1:0]  code_len;
+    logic [PERIOD_W-1:0]    period;
+    logic [31:0]            code_rate;
+    logic [13:0]            lfsr_a;
+    logic [13:0]            lfsr_b;
+    logic [PERIODS_W-1:0]   periods;
+    logic [BLOCKS_W-1:0]    blocks;
+    logic [HYP_W-1:0]       hyps;
+    logic [PATTERN_W-1:0]   pattern;
+    logic [31:0]            bin_first;
+    logic [31:0]            bin_step;
+    logic [BIN_W-1:0]       bin_count;
+    logic [FFT_LOG2-1:0]    mask_signal;
+    logic [FFT_LOG2-1:0]    mask_replica;
+    logic [FFT_LOG2-1:0]    mask_inverse;
+    logic [SHIFT_W-1:0]     product_shift;
+  } acq_cfg_t;
+
+  // one transform frame, from the feeder to the spectrum side
+  typedef struct packed {
+    frame_kind_t      kind;
+    logic             first_segment;
+    logic             first_block;
+    logic             last_block;
+    logic             last_frame;
+    logic [WIN_W-1:0] window;
+    logic [BIN_W-1:0] bin;
+    logic [HYP_W-1:0] hyp;
+  } frame_t;
+
+  // one searched cell
+  typedef struct packed {
+    logic                valid;
+    logic                pad;
+    logic [HYP_W-2:0]    hyp;
+    logic [BIN_W-1:0]    bin;
+    logic [PERIOD_W-1:0] tau;
+    logic [POWER_W-1:0]  power;
+  } peak_t;
+
+  // wipeoff table of the lanes: round(31 cos) and round(31 sin) at the centre of each of 64 phases
+  function automatic logic [5:0] trig_quarter(input logic [3:0] step);
+    unique case (step)
+      4'd0: return 6'd31;
+      4'd1: return 6'd31;
+      4'd2: return 6'd30;
+      4'd3: return 6'd29;
+      4'd4: return 6'd28;
+      4'd5: return 6'd27;
+      4'd6: return 6'd25;
+      4'd7: return 6'd23;
+      4'd8: return 6'd21;
+      4'd9: return 6'd18;
+      4'd10: return 6'd16;
+      4'd11: return 6'd13;
+      4'd12: return 6'd10;
+      4'd13: return 6'd8;
+      4'd14: return 6'd5;
+      default: return 6'd2;
+    endcase
+  endfunction
+
+  // {cos, sin} of a 6-bit phase
+  function automatic logic [11:0] trig(input logic [5:0] phase);
+    logic [5:0] near;
+    logic [5:0] far;
+    near = trig_quarter(phase[3:0]);
+    far  = trig_quarter(~phase[3:0]);
+    unique case (phase[5:4])
+      2'd0: return {near, far};
+      2'd1: return {-far, near};
+      2'd2: return {-near, -far};
+      default: return {far, -near};
+    endcase
+  endfunction
+
+  function automatic logic [FFT_LOG2-1:0] bitrev13(input logic [FFT_LOG2-1:0] value);
+    logic [FFT_LOG2-1:0] result;
+    for (int index = 0; index < int'(FFT_LOG2); index++) result[index] = value[FFT_LOG2-1-index];
+    return result;
+  endfunction
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage

@@ -1,1 +1,2 @@
 tb_acq_fft.sv
+tb_acq.sv

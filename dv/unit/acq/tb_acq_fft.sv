@@ -8,7 +8,7 @@ module tb_acq_fft;
   // verilator lint_off PROCASSINIT
   // verilator lint_off BLKSEQ
 
-  localparam int MaxTransforms = 8;
+  localparam int MaxTransforms = 16;
   localparam int MaxSamples = MaxTransforms * FFT_POINTS;
 
   logic clk = 1'b0;
