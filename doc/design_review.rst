@@ -85,7 +85,11 @@ First review
      - serious
      - Every code is searched window by window against zero-padded code
        segments covering the whole period (folding as amended by R1).
-     - not yet covered (acquisition not built)
+     - model self-tests in ``test_acq`` (C/A-length lags near zero, half
+       and one period, 10,230-chip lags on window edges on the full band
+       and the sideband, and the windowed search against a direct
+       correlation); unit cases ``ca_period_end`` and ``e5_window``;
+       ``top_acq_e5``, which fails until the engine is connected
    * - DR8
      - The sideband deadline was taken from the full ring, 150% of a
        sideband half ring, so an overwritten chunk would count as on time.
@@ -178,7 +182,9 @@ Second review
      - The folded sequence is formed from real samples up to the window's
        last lag plus one period, never extended periodically, and the
        snapshot holds one extra code period.
-     - not yet covered (acquisition not built)
+     - model self-test ``test_secondary_epoch_half_a_period_in``, unit
+       case ``secondary`` and ``top_acq_secondary``, which fails until the
+       engine is connected
    * - R2
      - Bit synchronization finds the bit edge at epoch 7 of 20, but nothing
        can move a running channel's epoch counter, so every 20-epoch

@@ -28,6 +28,9 @@ codes, cases and figures.
    * - ``tlm``
      - the transaction-level model of a channel: ring, jobs, dumps,
        records and updates
+   * - ``acq``
+     - the bit-exact acquisition search, snapshot scenarios and a
+       double-precision reference search
    * - ``packing``, ``stimulus``, ``cases``
      - packed structures, hex files and the lane test cases
 
@@ -162,6 +165,31 @@ A closed-loop test runs an L1 channel at 48 dB-Hz through the block for
 250 ms, from a 3 Hz carrier error and an eighth of a chip of code error. It
 expects both lock indicators in the last 50 dumps, a C/N0 estimate within
 2 dB and a code error below 0.05 chip.
+
+Acquisition
+-----------
+
+``acq`` follows the acquisition section bit for bit: the snapshot mixer,
+decimator and requantizer, the 13-stage transform with its rounding and
+twiddle tables, the replica, windows and segments, the cell powers, the peak
+list and the record. Its self-tests check the transform against
+``numpy.fft`` (impulses within 5 LSB unscaled, random input with every stage
+scaled within 12 LSB at full scale and 6 LSB at 2,000), the windowed search
+against a direct correlation of the same snapshot, and the snapshot
+scenarios against a double-precision search of the same snapshot. The
+bit-exact search must find each planted signal in its cell and bin, with at
+most 0.3 dB less peak over mean power. The scenarios are an L1 code on a
+4.092 MHz IF, three C/A-length codes at lags near zero, half and one period,
+three 10,230-chip codes on window edges on the full E5 band and on the E5L
+path, and a pilot whose secondary epoch starts half a period into the
+snapshot.
+
+``dv/unit/acq/gen_acq_cases.py`` writes the transform and search cases of
+the unit testbench, and ``dv/tests/top/gen_acq.py`` the top-level cases. A
+top-level case holds the stream at a chosen sample count before START, so
+the snapshot's first sample is known. The testbench compares every
+acquisition record with the model under a mask that leaves out the cycle
+count, and the results of an aborted search.
 
 Test case files
 ---------------
