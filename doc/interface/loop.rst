@@ -178,9 +178,11 @@ Global loop registers, byte offsets from ``0x05000``:
    * - 0x08
      - LOOP_COAST
      - RW
-     - 15:0 ``coast_timeout``
-     - 0x0000_03E8
-     - coast time limit in dumps; 0 coasts without limit
+     - 15:0 ``coast_timeout``, 31:16 ``pll_grace``
+     - 0x0014_03E8
+     - coast time limit in dumps (0 coasts without limit), and the dumps
+       after the PLL closes during which a low phase lock indicator does not
+       open it
    * - 0x0C
      - LOOP_SIDEPEAK
      - RW
@@ -291,8 +293,8 @@ Loop state
      - ``cf`` holds a value
    * - ``count``
      - 16
-     - dumps counted in the present mode (settling, frequency lock or
-       coast)
+     - dumps counted in the present mode (settling, frequency lock, coast,
+       or tracking since the PLL closed), saturating at 65,535
    * - ``sp_events``
      - 4
      - side-peak events since the channel last entered its tracking mode
@@ -401,7 +403,7 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_CODE_ONLY``
       * - ``MODE_PLL``, ``MODE_SUBCARRIER``
         - ``MODE_COAST``
-        - ``MODE_FLL``
+        - ``MODE_FLL`` if ``count >= pll_grace``, else ``T``
         - ``T``
       * - ``MODE_FLL``
         - ``MODE_COAST``
@@ -412,7 +414,10 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_FLL``
         - ``MODE_FLL``
 
-   Lock is lost when ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C``
+   The phase lock indicator is filtered in the combiner and lags the phase
+   error, so a PLL that has just closed keeps running for ``pll_grace``
+   dumps whatever the indicator shows, and only a C/N0 loss opens it at
+   once. Lock is lost when ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C``
    is ``MODE_FLL`` or ``MODE_COAST``, or when ``M = MODE_FLL`` and
    ``C = MODE_COAST``. The counter entering the update is
    ``n0 = count`` if ``C = M`` and 0 otherwise.
@@ -470,7 +475,8 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
      split-lobe set's update carries ``sc_offset = 0``. Otherwise
      ``N = MODE_CODE_ONLY``, ``count = n1``, ``cf = cf1`` and
      ``cf_valid = 1``.
-   * ``T``: ``N = T`` and ``count = n0``, except that a side-peak event that
+   * ``T``: ``N = T`` and ``count = min(65535, n0 + 1)``, except that a
+     side-peak event that
      brings ``sp_events`` to ``sp_limit`` (``sp_limit`` not 0) gives
      ``N = MODE_CODE_ONLY``, ``count = 0`` and ``cf_valid = 0``, with the
      stepped ``s`` carried.

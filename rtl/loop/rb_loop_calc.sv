@@ -109,7 +109,7 @@ module rb_loop_calc
         MODE_COAST: run_mode = job.code_lock ? MODE_FLL : MODE_COAST;
         default: begin
           if (!job.code_lock) run_mode = MODE_COAST;
-          else if (!job.phase_lock) run_mode = MODE_FLL;
+          else if (!job.phase_lock && state.count >= limits.pll_grace) run_mode = MODE_FLL;
         end
       endcase
       lost_now = ((state.mode == MODE_PLL || state.mode == MODE_SUBCARRIER) && run_mode != track)
@@ -544,7 +544,7 @@ module rb_loop_calc
         end
       end else if (run_track_q) begin
         mode_q  <= sp_return_q ? MODE_CODE_ONLY : track;
-        count_q <= sp_return_q ? '0 : count_in_q;
+        count_q <= sp_return_q ? '0 : count_next_q;
         if (sp_return_q) cf_valid_q <= 1'b0;
       end else if (run_fll_q) begin
         mode_q  <= flock_q ? track : MODE_FLL;

@@ -122,7 +122,7 @@ module rb_loop_regs
     unique case (name)
       REG_SETTLE: global_value = {limits_q.settle_dumps, limits_q.settle_threshold};
       REG_FLOCK: global_value = {limits_q.flock_dumps, limits_q.flock_threshold};
-      REG_COAST: global_value = {16'd0, limits_q.coast_timeout};
+      REG_COAST: global_value = {limits_q.pll_grace, limits_q.coast_timeout};
       REG_SIDEPEAK: global_value = {1'b0, limits_q.sp_threshold, 12'd0, limits_q.sp_limit};
       REG_AID_LIMIT: global_value = limits_q.aid_limit;
       REG_EVENTS: global_value = {coast_total_q, sp_total_q};
@@ -147,6 +147,7 @@ module rb_loop_regs
       limits_q.flock_threshold <= 16'h0200;
       limits_q.flock_dumps <= 16'd8;
       limits_q.coast_timeout <= 16'd1000;
+      limits_q.pll_grace <= 16'd20;
       limits_q.sp_limit <= 4'd3;
       limits_q.sp_threshold <= '0;
       limits_q.aid_limit <= 32'hffff_ffff;
@@ -154,7 +155,7 @@ module rb_loop_regs
       unique case (name)
         REG_SETTLE: {limits_q.settle_dumps, limits_q.settle_threshold} <= global_next;
         REG_FLOCK: {limits_q.flock_dumps, limits_q.flock_threshold} <= global_next;
-        REG_COAST: limits_q.coast_timeout <= global_next[15:0];
+        REG_COAST: {limits_q.pll_grace, limits_q.coast_timeout} <= global_next;
         REG_SIDEPEAK: begin
           limits_q.sp_limit <= global_next[3:0];
           limits_q.sp_threshold <= global_next[30:16];

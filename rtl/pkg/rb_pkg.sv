@@ -323,6 +323,7 @@ package rb_pkg;
     logic [31:0]               aid_limit;
     logic [14:0]               sp_threshold;
     logic [3:0]                sp_limit;
+    logic [LOOP_COUNT_W-1:0]   pll_grace;
     logic [LOOP_COUNT_W-1:0]   coast_timeout;
     logic [LOOP_COUNT_W-1:0]   flock_dumps;
     logic [15:0]               flock_threshold;

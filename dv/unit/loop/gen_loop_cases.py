@@ -8,9 +8,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-import model.loop as loop_model  # noqa: E402
-from model.loop import (Loop, MASK32, MODE_CODE_ONLY, MODE_PLL,  # noqa: E402
-                        MODE_SUBCARRIER, gain, saturate)
+from model.loop import (Loop, MASK32, MODE_CODE_ONLY, MODE_COAST, MODE_FLL,  # noqa: E402
+                        MODE_OPEN, MODE_PLL, MODE_SUBCARRIER, gain, saturate, to_signed)
 
 GLOBAL_BASE = 0x0000
 CHANNEL_FLAG = 0x8000
@@ -18,22 +17,138 @@ AID_RATE, AID_CTL, LOOP_STATUS = 0, 1, 2
 SETTLE, FLOCK, COAST, SIDEPEAK, AID_LIMIT, EVENTS = range(6)
 
 
-def side_peak_step(sc, e_s, e_x, cfg, regs):
-    """Closed update step 5: the SDLL, then a half-period step when the code estimate is trusted."""
-    s1 = saturate(sc + gain(cfg.get("sdll_k1", 0), e_s), 32)
-    half = cfg.get("sc_half_period", 0) & 0xFFFF
-    trusted = regs.sp_threshold == 0 or abs(e_x) <= regs.sp_threshold
-    if half == 0 or not trusted:
-        return s1, False
-    if s1 > half << 15:
-        return s1 - (half << 16), True
-    if s1 < -(half << 15):
-        return s1 + (half << 16), True
-    return s1, False
+class SpecLoop(Loop):
+    """The loop unit's closed update as doc/interface/loop.rst gives it, on the model's state,
+    registers and start initialization, with the PLL grace count of the tracking mode."""
 
+    def __init__(self, channels=128):
+        super().__init__(channels)
+        self.pll_grace = 20
 
-# the reference model predates the trusted-estimate form of the side-peak check
-loop_model.side_peak_step = side_peak_step
+    def update(self, disc):
+        state = self.state[disc["ch"]]
+        cfg = disc["cfg"]
+        ctl = dict(disc["ctl"])
+        ctl["sec_delta"] = list(ctl["sec_delta"])
+        out = {"ch": disc["ch"], "gen": disc["gen"], "write": 1, "ctl": ctl, "irq_lock": 0,
+               "irq_coast_timeout": 0}
+        if not state.started or disc["gen"] != state.gen or disc["null_disc"]:
+            return out
+        if not cfg["loop_closed"]:
+            ctl["mode"] = MODE_OPEN
+            return out
+        regs, aid = self.regs, self.aid[disc["ch"]]
+        split = bool(disc["split"])
+        track = MODE_SUBCARRIER if split else MODE_PLL
+        e_p, e_f, e_c, e_s, e_x = (to_signed(disc[name], 16) for name in (
+            "pll_disc", "fll_disc", "code_disc", "sc_disc", "sp_disc"))
+        sc = to_signed(ctl["sc_offset"], 32)
+        valid, rate = aid.valid & 1, to_signed(aid.rate, 32)
+
+        # 1. aiding monitor
+        jump = valid and state.aid_on and abs(rate - state.aid_prev) > regs.aid_limit
+        a0, w0 = state.a, state.w
+        if jump:
+            a0, w0 = 0, 0
+        elif valid and not state.aid_on:
+            w0 = saturate(state.w - rate * 2 ** 16, 48)
+        elif state.aid_on and not valid:
+            w0 = saturate(state.w + state.aid_prev * 2 ** 16, 48)
+
+        # 2. mode decision
+        mode = state.mode
+        if not aid.monitor:
+            run = MODE_CODE_ONLY if split and mode == MODE_CODE_ONLY else track
+        elif mode == MODE_CODE_ONLY:
+            run = MODE_CODE_ONLY
+        elif mode in (MODE_PLL, MODE_SUBCARRIER):
+            if not disc["code_lock"]:
+                run = MODE_COAST
+            elif not disc["phase_lock"] and state.count >= self.pll_grace:
+                run = MODE_FLL
+            else:
+                run = track
+        else:
+            run = MODE_FLL if disc["code_lock"] else MODE_COAST
+        lost = (mode in (MODE_PLL, MODE_SUBCARRIER) and run in (MODE_FLL, MODE_COAST)) or \
+            (mode == MODE_FLL and run == MODE_COAST)
+        n0 = state.count if run == mode else 0
+        n1 = min(65535, n0 + 1)
+
+        # 3. carrier loop
+        pll_on = run == track and not jump
+        fll_on = run != MODE_COAST and not jump
+
+        def p_term(name):
+            return gain(cfg[name], e_p) if pll_on else 0
+
+        def f_term(name):
+            return gain(cfg[name], e_f) if fll_on else 0
+
+        a1 = saturate(a0 + p_term("pll_k3") + f_term("fll_k2"), 48)
+        w1 = saturate(w0 + (0 if run == MODE_COAST else a1) + p_term("pll_k2")
+                      + f_term("fll_k1"), 48)
+        residual = saturate((w1 + p_term("pll_k1")) >> 16, 32)
+        carrier = saturate(rate + residual, 32) if valid else residual
+
+        # 4. code loop
+        dll_gain = cfg["dll_k2"] if split and run != MODE_CODE_ONLY else cfg["dll_k1"]
+        dll = 0 if run == MODE_COAST else gain(dll_gain, e_c)
+        code = min(1 << 30, max(0, cfg["code_rate_nominal"] + ((carrier * cfg["carrier_to_code"])
+                                                                >> 32) + dll))
+
+        # 5. subcarrier loop and side-peak check
+        offset, event = sc, False
+        if split and run == MODE_SUBCARRIER:
+            offset = saturate(sc + gain(cfg["sdll_k1"], e_s), 32)
+            half = cfg["sc_half_period"]
+            trusted = regs.sp_threshold == 0 or abs(e_x) <= regs.sp_threshold
+            if half and trusted and abs(offset) > half << 15:
+                offset += -(half << 16) if offset > 0 else half << 16
+                event = True
+        if event:
+            state.sp_events = min(15, state.sp_events + 1)
+            state.sp_steps = min(255, state.sp_steps + 1)
+            regs.sp_total = min(65535, regs.sp_total + 1)
+
+        # 6. counters and the next mode
+        timed_out = False
+        if run == MODE_CODE_ONLY:
+            filtered = state.cf + ((e_c - state.cf) >> 4) if state.cf_valid else e_c
+            quiet = abs(filtered) < regs.settle_threshold
+            if quiet and n1 >= regs.settle_dumps:
+                next_mode = track
+                state.count, state.cf_valid, state.sp_events = 0, 0, 0
+                if split:
+                    offset = 0
+            else:
+                next_mode = MODE_CODE_ONLY
+                state.count, state.cf, state.cf_valid = n1 if quiet else 0, filtered, 1
+        elif run == track:
+            next_mode, state.count = track, n1
+            if event and regs.sp_limit and state.sp_events == regs.sp_limit:
+                next_mode, state.count, state.cf_valid = MODE_CODE_ONLY, 0, 0
+        elif run == MODE_FLL:
+            locked = abs(e_f) <= regs.flock_threshold
+            if locked and n1 >= regs.flock_dumps:
+                next_mode, state.count = track, 0
+            else:
+                next_mode, state.count = MODE_FLL, n1 if locked else 0
+        elif regs.coast_timeout and n1 >= regs.coast_timeout:
+            next_mode, state.count, state.cf_valid = MODE_CODE_ONLY, 0, 0
+            regs.coast_total = min(65535, regs.coast_total + 1)
+            timed_out = True
+        else:
+            next_mode, state.count = MODE_COAST, n1
+
+        # 7. state and update
+        state.a, state.w, state.mode = a1, w1, next_mode
+        state.aid_on = int(bool(valid))
+        if valid:
+            state.aid_prev = rate
+        ctl.update(carr_rate=carrier & MASK32, code_rate=code, sc_offset=offset, mode=next_mode)
+        out["irq_lock"], out["irq_coast_timeout"] = int(lost), int(timed_out)
+        return out
 
 
 def chan_addr(ch, word):
@@ -57,7 +172,7 @@ class Bench:
         self.reset()
 
     def reset(self):
-        self.loop = Loop(128)
+        self.loop = SpecLoop(128)
         self.rate_written = [False] * 128
         self.ctl = {}
         self.gen = {}
@@ -70,6 +185,7 @@ class Bench:
 
     def global_word(self, word):
         words = self.loop.regs.words()
+        words[COAST] |= self.loop.pll_grace << 16
         return words[word] if word < len(words) else None
 
     def reg_read_value(self, addr):
@@ -110,7 +226,7 @@ class Bench:
             elif addr == FLOCK:
                 regs.flock_threshold, regs.flock_dumps = value & 0xFFFF, value >> 16
             elif addr == COAST:
-                regs.coast_timeout = value & 0xFFFF
+                regs.coast_timeout, self.loop.pll_grace = value & 0xFFFF, value >> 16
             elif addr == SIDEPEAK:
                 regs.sp_limit, regs.sp_threshold = value & 0xF, (value >> 16) & 0x7FFF
             elif addr == AID_LIMIT:
