@@ -226,5 +226,4 @@ Second review
      - serious
      - Separate conditioning state per sideband path, selected by the
        sideband flag, and a gain word output for each RF path.
-     - ports only (``agc_e5a_gain``, ``agc_e5b_gain``); conditioning not
-       built
+     - ``intake_sideband``
