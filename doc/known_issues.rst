@@ -19,8 +19,7 @@ Features not yet built
    * - measurement unit
      - not built yet; ``pps_out`` is held low and ``time_mark`` is
        ignored
-   * - split-lobe combination, subcarrier-delay loop, ambiguity
-       sequencing, aiding, bit and secondary-code synchronization
+   * - split-lobe combination, bit and secondary-code synchronization
      - not built yet
    * - acquisition engine
      - not built yet
@@ -58,6 +57,11 @@ Weaknesses
        array's end, where simulation gives an unknown value and the
        netlist any value. No such index is reachable in operation, but an
        equivalence check will report the difference
+   * - loop reference model behind the specification
+     - the model of the loop unit does not yet have the trusted-estimate
+       form of the side-peak check or the PLL grace count, so the loop unit
+       tests take expected values from the closed update written into their
+       own case generator
    * - thin timing margin
      - the full build meets the core clock with 34 ps to spare by the
        synthesis estimate (``make synth``); no layout has been run, so
@@ -78,8 +82,11 @@ Missed targets
        joins the run once the acquisition engine is at the top level
    * - AltBOC code jitter within 15% of theory; settling on the main peak
        in 98 of 100 trials
-     - not measured: the split-lobe combination and subcarrier loop are not
-       built
+     - not measured: the split-lobe combination is not built. The loop's
+       own closed-loop trials (``loop_trials_sidepeak``, 24 AltBOC starts
+       within half a chip with textbook discriminators in place of the
+       split correlator statistics) end every trial on the main peak, which
+       is no measure of the target
 
 Checks not yet run
 ------------------
