@@ -59,7 +59,11 @@ First review
      - The rate is the aiding value plus the filter residual, the
        integrator shifts when aiding switches, and the monitor opens and
        closes the PLL, FLL and coast states in a fixed order.
-     - not yet covered (aiding not built)
+     - ``loop_trials_outage`` (aided and unaided outages, aiding switched
+       on while locked, an aiding jump, a coast past its limit, at dump
+       level on the loop unit), ``loop_aiding`` and ``loop_random`` (an
+       aiding write in the same cycle as the take of a set of the channel);
+       not yet run through the combiner
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
        pointers behind, which shift every later transfer.
@@ -113,7 +117,8 @@ First review
      - serious
      - The fine delay is the code delay plus the subcarrier-delay offset,
        and the measurement latch reports it.
-     - not yet covered (subcarrier loop and measurement not built)
+     - ``loop_split`` and ``loop_trials_sidepeak`` check the subcarrier
+       offset that the loop writes; the measurement latch is not built
    * - DR11
      - A two-pass job dispatched just before its deadline reads its last
        word up to 544 cycles later.
