@@ -536,7 +536,7 @@ is offered 2 cycles after a start initialization is taken, 3 cycles after a
 discriminator set that gets a null update and 19 cycles after one that gets a
 closed update. The next request can be taken in the cycle after the update
 port accepts, so the loop answers one dump per 20 cycles. No discriminator
-set is taken while a register write with some strobes low is between its
+set is taken while an AID_RATE write with some strobes low is between its
 read and its write.
 
 The combiner takes at most one dump per 4 cycles and offers a dump's
@@ -545,8 +545,8 @@ written update within 8,184 cycles of the lane offering it, with a wide
 margin. The worst case is a dump from every lane at once. Each lane offers at
 most one dump per job of at least 256 cycles, and the last of ``LANES``
 simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
-eight lanes) when the record port and the update port accept at once. That is less than a job, so no queue carries
-over from one burst to the next.
+eight lanes) when the record port and the update port accept at once. That
+is less than a job, so no queue carries over from one burst to the next.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -554,7 +554,7 @@ Where requests meet
 The register port takes no access in a cycle in which the loop takes a
 discriminator set, and a LOOP_STATUS read waits for a cycle in which the
 loop does not use its state RAM. An access is answered one cycle after it is
-taken, or two cycles for a write with some strobes low.
+taken, or two cycles for an AID_RATE write with some strobes low.
 
 .. list-table::
    :header-rows: 1
