@@ -237,13 +237,13 @@ Per-channel loop registers, byte offsets from the channel block
      - 2:0 ``mode``, 3 ``aid_on``, 7:4 ``sp_events``, 15:8 ``sp_steps``,
        31:16 ``count``
      - 0
-     - the channel's loop state after its last update or start
+     - the channel's loop state after its last closed update or start
        initialization; 0 for a channel with no start initialization since
        reset
 
 The aiding rate is held in a single-port RAM without write mask. A write with
 some strobes low is performed as a read followed by a write of the merged
-word, and the loop takes no request between the two. Neither register is
+word, and the loop takes no discriminator set between the two. Neither register is
 shadowed, and both are read by an update when its discriminator set is taken.
 The global registers are also sampled when the set is taken, so an update
 uses one consistent set of values.
