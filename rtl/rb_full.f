@@ -9,5 +9,6 @@
 -F comb/comb.f
 -F loop/loop.f
 -F acq/acq.f
+-F meas/meas.f
 -F host/host.f
 -F top/top.f

@@ -1,24 +1,67 @@
 module rb_comb
   import rb_pkg::*;
 #(
-    parameter int LANES = 8
+    parameter int LANES = 8,
+    parameter int L1_CHANNELS = 48
 ) (
     input logic clk,
     input logic rst_n,
     rb_dump_if.comb dump[LANES],
     rb_disc_if.comb disc,
-    rb_record_if.source record
+    rb_record_if.source record,
+    rb_reg_if.unit regs,
+    input e5_mode_t e5_mode
 );
 
   localparam int Slots = 4;
   localparam int SlotW = $clog2(Slots);
   localparam int LaneW = LANES > 1 ? $clog2(LANES) : 1;
+  // a take this many cycles after another puts its state read on that dump's state write
+  localparam int StateClash = 13;
+  localparam int TakeGap = 4;
+
+  // combiner registers
+  localparam logic [REG_ADDR_W-1:0] RegSidebandCal = '0;
+
+  logic [ANGLE_W-1:0] sideband_cal_q;
+  logic reg_answer_q;
+  logic reg_error_q;
+  logic [31:0] reg_rdata_q;
+  logic reg_hit;
+
+  assign reg_hit = regs.req_addr == RegSidebandCal;
+  assign regs.req_ready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sideband_cal_q <= '0;
+      reg_answer_q <= 1'b0;
+      reg_error_q <= 1'b0;
+      reg_rdata_q <= '0;
+    end else begin
+      reg_answer_q <= regs.req_valid;
+      if (regs.req_valid) begin
+        reg_error_q <= !reg_hit;
+        reg_rdata_q <= reg_hit && !regs.req_write ? 32'(sideband_cal_q) : '0;
+        if (reg_hit && regs.req_write) begin
+          if (regs.req_wstrb[0]) sideband_cal_q[7:0] <= regs.req_wdata[7:0];
+          if (regs.req_wstrb[1]) sideband_cal_q[15:8] <= regs.req_wdata[15:8];
+        end
+      end
+    end
+  end
+
+  assign regs.resp_valid = reg_answer_q;
+  assign regs.resp_err   = reg_error_q;
+  assign regs.resp_rdata = reg_rdata_q;
 
   typedef struct packed {
     logic [SEQ_W-1:0]         seq;
     logic signed [DISC_W-1:0] code_disc;
     logic signed [DISC_W-1:0] pll_disc;
     logic signed [DISC_W-1:0] fll_disc;
+    logic signed [DISC_W-1:0] sc_disc;
+    logic signed [DISC_W-1:0] sp_disc;
     logic [15:0]              cn0;
     logic                     phase_lock;
     logic                     code_lock;
@@ -46,6 +89,7 @@ module rb_comb
   logic [SlotW:0] read_ptr_q;
   logic slots_full;
   logic accept_block;
+  logic [StateClash-1:0] take_history_q;
 
   assign slots_full = (write_ptr_q ^ read_ptr_q) == {1'b1, {SlotW{1'b0}}};
 
@@ -87,34 +131,155 @@ module rb_comb
     if (take) slot_dump_q[write_ptr_q[SlotW-1:0]] <= taken;
   end
 
+  // takes are at least four cycles apart for the lobe rotations and never meet a state write
+  assign accept_block = |take_history_q[TakeGap-2:0] || take_history_q[StateClash-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) take_history_q <= '0;
+    else take_history_q <= {take_history_q[StateClash-2:0], take};
+  end
+
+  // lobe rotations
+  logic sideband;
+  logic [SlotW-1:0] split_read_slot;
+  logic split_valid;
+  logic [SlotW-1:0] split_slot;
+  logic [4:0] split_shift;
+  logic signed [15:0] rotated[N_LOBES][3][2];
+  logic signed [15:0] prompt_sum[2];
+  logic signed [15:0] prompt_diff[2];
+  logic signed [15:0] data_sum[2];
+
+  assign sideband = int'(taken.ch) >= L1_CHANNELS && e5_mode == E5_SIDEBAND;
+
+  rb_comb_split #(
+      .SLOT_INDEX_W(SlotW)
+  ) u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (take),
+      .in_slot        (write_ptr_q[SlotW-1:0]),
+      .in_sc_offset   (taken.ctl.sc_offset),
+      .in_lobe_ratio  (taken.lobe_ratio),
+      .in_lobe_phase  (taken.cfg.lobe_phase),
+      .in_calibration (sideband ? sideband_cal_q : '0),
+      .read_slot      (split_read_slot),
+      .read_sums      (slot_dump_q[split_read_slot].sums),
+      .out_valid      (split_valid),
+      .out_slot       (split_slot),
+      .out_shift      (split_shift),
+      .out_rotated    (rotated),
+      .out_prompt_sum (prompt_sum),
+      .out_prompt_diff(prompt_diff),
+      .out_data_sum   (data_sum)
+  );
+
+  // operands at the scale of the sums
+  // verilator lint_off UNUSEDSIGNAL
+  // the lane's code phase, flags and the loop-owned rates are not needed here
+  dump_t calc_dump;
+  // verilator lint_on UNUSEDSIGNAL
+  logic calc_envelope;
+  comb_op_t early_op[N_LOBES];
+  comb_op_t prompt_op[N_LOBES];
+  comb_op_t late_op[N_LOBES];
+  comb_op_t very_early_op[N_LOBES];
+  comb_op_t very_late_op[N_LOBES];
+  comb_op_t coherent_op;
+  comb_op_t quadrature_op;
+  comb_op_t data_op;
+
+  function automatic comb_op_t raw_op(input csum_t sum);
+    return '{q: COMB_OP_W'(sum.q), i: COMB_OP_W'(sum.i)};
+  endfunction
+
+  function automatic comb_op_t scaled_op(input logic signed [15:0] value[2],
+                                         input logic [4:0] shift);
+    return '{q: COMB_OP_W'(value[1]) <<< shift, i: COMB_OP_W'(value[0]) <<< shift};
+  endfunction
+
+  assign calc_dump = slot_dump_q[split_slot];
+  assign calc_envelope = calc_dump.split &&
+      (calc_dump.ctl.mode == MODE_OPEN || calc_dump.ctl.mode == MODE_CODE_ONLY);
+
+  always_comb begin
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      if (calc_dump.split) begin
+        early_op[lobe] = scaled_op(rotated[1-lobe][0], split_shift);
+        prompt_op[lobe] = scaled_op(rotated[1-lobe][1], split_shift);
+        late_op[lobe] = scaled_op(rotated[1-lobe][2], split_shift);
+        very_early_op[lobe] = raw_op(calc_dump.sums[1-lobe][TAP_VE]);
+        very_late_op[lobe] = raw_op(calc_dump.sums[1-lobe][TAP_VL]);
+      end else if (lobe == 0) begin
+        early_op[lobe] = raw_op(calc_dump.sums[0][TAP_E]);
+        prompt_op[lobe] = raw_op(calc_dump.sums[0][TAP_P]);
+        late_op[lobe] = raw_op(calc_dump.sums[0][TAP_L]);
+        very_early_op[lobe] = raw_op(calc_dump.sums[0][TAP_VE]);
+        very_late_op[lobe] = raw_op(calc_dump.sums[0][TAP_VL]);
+      end else begin
+        early_op[lobe] = '0;
+        prompt_op[lobe] = '0;
+        late_op[lobe] = '0;
+        very_early_op[lobe] = '0;
+        very_late_op[lobe] = '0;
+      end
+    end
+    if (calc_dump.split) begin
+      coherent_op = scaled_op(prompt_sum, split_shift);
+      quadrature_op = scaled_op(prompt_diff, split_shift);
+      data_op = scaled_op(data_sum, split_shift);
+    end else begin
+      coherent_op = raw_op(calc_dump.sums[0][TAP_P]);
+      quadrature_op = '0;
+      data_op = raw_op(calc_dump.sums[0][TAP_DP]);
+    end
+  end
+
   // discriminators and detectors
   logic calc_valid;
   logic [SlotW-1:0] calc_slot;
   result_t calc_result;
+  logic sym_valid;
+  logic [SlotW-1:0] sym_slot;
+  logic signed [DISC_W-1:0] sym_prompt;
+  logic signed [DISC_W-1:0] sym_data;
+  logic signed [DISC_W-1:0] slot_sym_prompt_q[Slots];
+  logic signed [DISC_W-1:0] slot_sym_data_q[Slots];
 
   rb_comb_calc #(
       .SLOT_INDEX_W(SlotW)
   ) u_calc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (take),
-      .in_slot       (write_ptr_q[SlotW-1:0]),
-      .in_ch         (taken.ch),
-      .in_gen        (taken.gen),
-      .in_split      (taken.split),
-      .in_early      (taken.sums[0][TAP_E]),
-      .in_prompt     (taken.sums[0][TAP_P]),
-      .in_late       (taken.sums[0][TAP_L]),
-      .in_cfg        (taken.cfg),
-      .accept_block  (accept_block),
+      .in_valid      (split_valid),
+      .in_slot       (split_slot),
+      .in_ch         (calc_dump.ch),
+      .in_gen        (calc_dump.gen),
+      .in_split      (calc_dump.split),
+      .in_envelope   (calc_envelope),
+      .in_early      (early_op),
+      .in_prompt     (prompt_op),
+      .in_late       (late_op),
+      .in_very_early (very_early_op),
+      .in_very_late  (very_late_op),
+      .in_coherent   (coherent_op),
+      .in_quadrature (quadrature_op),
+      .in_data       (data_op),
+      .in_cfg        (calc_dump.cfg),
       .clear         (disc.clear),
       .clear_ch      (disc.clear_ch),
+      .sym_valid     (sym_valid),
+      .sym_slot      (sym_slot),
+      .sym_prompt    (sym_prompt),
+      .sym_data      (sym_data),
       .out_valid     (calc_valid),
       .out_slot      (calc_slot),
       .out_seq       (calc_result.seq),
       .out_code_disc (calc_result.code_disc),
       .out_pll_disc  (calc_result.pll_disc),
       .out_fll_disc  (calc_result.fll_disc),
+      .out_sc_disc   (calc_result.sc_disc),
+      .out_sp_disc   (calc_result.sp_disc),
       .out_cn0       (calc_result.cn0),
       .out_phase_lock(calc_result.phase_lock),
       .out_code_lock (calc_result.code_lock),
@@ -123,6 +288,10 @@ module rb_comb
 
   always_ff @(posedge clk) begin
     if (calc_valid) slot_result_q[calc_slot] <= calc_result;
+    if (sym_valid) begin
+      slot_sym_prompt_q[sym_slot] <= sym_prompt;
+      slot_sym_data_q[sym_slot]   <= sym_data;
+    end
   end
 
   // head slot out as record and discriminator set
@@ -163,14 +332,13 @@ module rb_comb
       3'd1:
       beat_data = {
         head_dump.ctl.sc_offset,
-        9'd0,
-        head_dump.split,
+        10'd0,
         head_result.prev_valid,
         head_dump.ctl.mode,
         head_result.code_lock,
         head_result.phase_lock,
         head_result.cn0,
-        16'd0,
+        head_result.sc_disc,
         head_result.fll_disc,
         head_result.pll_disc,
         head_result.code_disc
@@ -196,12 +364,16 @@ module rb_comb
     disc.disc.gen = head_dump.gen;
     disc.disc.chunk = head_dump.chunk;
     disc.disc.offset = head_dump.offset;
-    disc.disc.null_disc = head_dump.split;
+    disc.disc.split = head_dump.split;
+    disc.disc.null_disc = 1'b0;
     disc.disc.prev_valid = head_result.prev_valid;
     disc.disc.code_lock = head_result.code_lock;
     disc.disc.phase_lock = head_result.phase_lock;
     disc.disc.cn0 = head_result.cn0;
-    disc.disc.sc_disc = '0;
+    disc.disc.sc_disc = head_result.sc_disc;
+    disc.disc.sp_disc = head_result.sp_disc;
+    disc.disc.sym_p = slot_sym_prompt_q[head];
+    disc.disc.sym_dp = slot_sym_data_q[head];
     disc.disc.code_disc = head_result.code_disc;
     disc.disc.fll_disc = head_result.fll_disc;
     disc.disc.pll_disc = head_result.pll_disc;

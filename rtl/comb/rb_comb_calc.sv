@@ -10,22 +10,34 @@ module rb_comb_calc
     input  logic        [        CH_W-1:0] in_ch,
     input  logic        [       GEN_W-1:0] in_gen,
     input  logic                           in_split,
-    input  csum_t                          in_early,
-    input  csum_t                          in_prompt,
-    input  csum_t                          in_late,
+    input  logic                           in_envelope,
+    input  comb_op_t                       in_early      [N_LOBES],
+    input  comb_op_t                       in_prompt     [N_LOBES],
+    input  comb_op_t                       in_late       [N_LOBES],
+    input  comb_op_t                       in_very_early [N_LOBES],
+    input  comb_op_t                       in_very_late  [N_LOBES],
+    input  comb_op_t                       in_coherent,
+    input  comb_op_t                       in_quadrature,
     // verilator lint_off UNUSEDSIGNAL
-    // the configuration arrives whole and the loop fields are not needed here
+    // the configuration arrives whole and the loop fields are not needed here, nor the data
+    // prompt's quadrature part
     input  loop_cfg_t                      in_cfg,
+    input  comb_op_t                       in_data,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                           accept_block,
     input  logic                           clear,
     input  logic        [        CH_W-1:0] clear_ch,
+    output logic                           sym_valid,
+    output logic        [SLOT_INDEX_W-1:0] sym_slot,
+    output logic signed [      DISC_W-1:0] sym_prompt,
+    output logic signed [      DISC_W-1:0] sym_data,
     output logic                           out_valid,
     output logic        [SLOT_INDEX_W-1:0] out_slot,
     output logic        [       SEQ_W-1:0] out_seq,
     output logic signed [      DISC_W-1:0] out_code_disc,
     output logic signed [      DISC_W-1:0] out_pll_disc,
     output logic signed [      DISC_W-1:0] out_fll_disc,
+    output logic signed [      DISC_W-1:0] out_sc_disc,
+    output logic signed [      DISC_W-1:0] out_sp_disc,
     output logic        [            15:0] out_cn0,
     output logic                           out_phase_lock,
     output logic                           out_code_lock,
@@ -40,16 +52,20 @@ module rb_comb_calc
   localparam int StageRead = 20;
   localparam int StageWrite = 33;
   localparam int Stages = StageWrite + 1;
-  localparam int BlockStage = StageWrite - StageRead - 1;
   localparam int StateDepth = 128;
   localparam int StateWidth = 128;
   localparam int WarmDumps = 16;
+  localparam int CodeOps = 8;
+  localparam int LobeOps = 4;
+  localparam int SubcarrierOps = 4;
+  localparam int SideOps = 8;
 
   typedef struct packed {
     logic [SLOT_INDEX_W-1:0] slot;
     logic [CH_W-1:0]         ch;
     logic [GEN_W-1:0]        gen;
     logic                    split;
+    logic                    envelope;
     logic                    dot;
     logic                    norm;
     logic                    four_quad;
@@ -59,6 +75,8 @@ module rb_comb_calc
   } ctx_t;
 
   typedef struct packed {
+    logic        envelope;
+    logic [15:0] angle_b;
     logic [4:0]  count;
     logic [15:0] lock_filter;
     logic [31:0] variance;
@@ -81,9 +99,12 @@ module rb_comb_calc
   logic signed [ANGLE_W-1:0] pll_d_q[24:StageWrite];
   logic signed [ANGLE_W-1:0] fll_d_q[24:StageWrite];
   logic signed [ANGLE_W-1:0] angle_d_q[23:StageWrite];
+  logic signed [ANGLE_W-1:0] angle_b_d_q[23:StageWrite];
   logic prev_valid_d_q[24:StageWrite];
   logic [15:0] seq_d_q[24:StageWrite];
   logic signed [DISC_W-1:0] code_d_q[25:StageWrite];
+  logic signed [DISC_W-1:0] sc_d_q[25:StageWrite];
+  logic signed [DISC_W-1:0] sp_d_q[25:StageWrite];
   logic [15:0] cn0_d_q[33:StageWrite];
 
   // index of the highest set bit, -1 for zero
@@ -97,6 +118,12 @@ module rb_comb_calc
 
   function automatic logic [33:0] ones_magnitude(input logic signed [33:0] value);
     return value ^ {34{value[33]}};
+  endfunction
+
+  function automatic logic [4:0] block_shift(input logic [33:0] mask);
+    int top;
+    top = highest_bit(mask);
+    return top > 14 ? 5'(top - 14) : '0;
   endfunction
 
   function automatic logic signed [15:0] sat16(input logic signed [33:0] value);
@@ -131,6 +158,7 @@ module rb_comb_calc
         ch: in_ch,
         gen: in_gen,
         split: in_split,
+        envelope: in_envelope,
         dot: in_cfg.dll_type == DLL_DOT,
         norm: in_cfg.dll_norm,
         four_quad: in_cfg.pll_type == PLL_FOUR_QUAD,
@@ -141,127 +169,243 @@ module rb_comb_calc
     for (int stage = 1; stage < Stages; stage++) ctx_q[stage] <= ctx_q[stage-1];
   end
 
-  assign accept_block = valid_q[BlockStage];
-
-  // stage 0: sums
-  csum_t early_q, prompt_q, late_q;
+  // stage 0: operands
+  comb_op_t early_q[N_LOBES];
+  comb_op_t late_q[N_LOBES];
+  comb_op_t lobe_prompt_q[N_LOBES];
+  comb_op_t very_early_q[N_LOBES];
+  comb_op_t very_late_q[N_LOBES];
+  comb_op_t prompt_q;
+  comb_op_t quadrature_q;
+  logic signed [COMB_OP_W-1:0] data_q;
 
   always_ff @(posedge clk) begin
-    early_q  <= in_early;
-    prompt_q <= in_prompt;
-    late_q   <= in_late;
+    early_q       <= in_early;
+    late_q        <= in_late;
+    lobe_prompt_q <= in_prompt;
+    very_early_q  <= in_very_early;
+    very_late_q   <= in_very_late;
+    prompt_q      <= in_coherent;
+    quadrature_q  <= in_quadrature;
+    data_q        <= in_data.i;
   end
 
-  // stage 1: early-minus-late differences
+  // stage 1: early-minus-late differences, symbol values
   // the differences are formed whatever the discriminator type and selected a stage later, because
   // a select folded into the subtract becomes its carry-in and synthesis may then build a ripple
-  logic signed [33:0] diff_q     [2];
-  logic signed [33:0] early_op_q [2];
-  logic signed [33:0] late_op_q  [2];
-  logic signed [33:0] prompt_op_q[2];
+  logic signed [      33:0] diff_q       [N_LOBES] [2];
+  logic signed [      33:0] early_op_q   [N_LOBES] [2];
+  logic signed [      33:0] late_op_q    [N_LOBES] [2];
+  logic signed [      33:0] lobe_op_q    [N_LOBES] [2];
+  logic signed [      33:0] side_op_q    [SideOps];
+  logic signed [      33:0] prompt_op_q  [      2];
+  logic signed [      33:0] quad_op_q    [      2];
+  logic signed [DISC_W-1:0] sym_prompt_q;
+  logic signed [DISC_W-1:0] sym_data_q;
+  logic        [       5:0] sym_shift;
+
+  assign sym_shift = 6'd9 + 6'(ctx_q[0].ms_log2);
 
   always_ff @(posedge clk) begin
-    diff_q[0]      <= 34'(early_q.i) - 34'(late_q.i);
-    diff_q[1]      <= 34'(early_q.q) - 34'(late_q.q);
-    early_op_q[0]  <= 34'(early_q.i);
-    early_op_q[1]  <= 34'(early_q.q);
-    late_op_q[0]   <= 34'(late_q.i);
-    late_op_q[1]   <= 34'(late_q.q);
-    prompt_op_q[0] <= 34'(prompt_q.i);
-    prompt_op_q[1] <= 34'(prompt_q.q);
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      diff_q[lobe][0]     <= early_q[lobe].i - late_q[lobe].i;
+      diff_q[lobe][1]     <= early_q[lobe].q - late_q[lobe].q;
+      early_op_q[lobe][0] <= early_q[lobe].i;
+      early_op_q[lobe][1] <= early_q[lobe].q;
+      late_op_q[lobe][0]  <= late_q[lobe].i;
+      late_op_q[lobe][1]  <= late_q[lobe].q;
+      lobe_op_q[lobe][0]  <= lobe_prompt_q[lobe].i;
+      lobe_op_q[lobe][1]  <= lobe_prompt_q[lobe].q;
+      side_op_q[2*lobe]   <= very_early_q[lobe].i;
+      side_op_q[2*lobe+1] <= very_early_q[lobe].q;
+      side_op_q[2*lobe+4] <= very_late_q[lobe].i;
+      side_op_q[2*lobe+5] <= very_late_q[lobe].q;
+    end
+    prompt_op_q[0] <= prompt_q.i;
+    prompt_op_q[1] <= prompt_q.q;
+    quad_op_q[0]   <= quadrature_q.i;
+    quad_op_q[1]   <= quadrature_q.q;
+    sym_prompt_q   <= sat16(prompt_q.i >>> sym_shift);
+    sym_data_q     <= sat16(data_q >>> sym_shift);
   end
 
+  assign sym_valid  = valid_q[1];
+  assign sym_slot   = ctx_q[1].slot;
+  assign sym_prompt = sym_prompt_q;
+  assign sym_data   = sym_data_q;
+
   // stage 2: operand groups and block shifts
-  logic signed [33:0] code_op[4];
-  logic signed [33:0] code_op2_q[4];
+  logic signed [33:0] code_op[CodeOps];
+  logic signed [33:0] code_op2_q[CodeOps];
   logic signed [33:0] prompt_op2_q[2];
+  logic signed [33:0] lobe_op2_q[LobeOps];
+  logic signed [33:0] sub_op2_q[SubcarrierOps];
+  logic signed [33:0] side_op2_q[SideOps];
   logic [4:0] code_shift_q;
   logic [4:0] prompt_shift_q;
+  logic [4:0] lobe_shift_q;
+  logic [4:0] sub_shift_q;
+  logic [4:0] side_shift_q;
   logic [33:0] code_mask;
   logic [33:0] prompt_mask;
-  int code_top;
-  int prompt_top;
+  logic [33:0] lobe_mask;
+  logic [33:0] sub_mask;
+  logic [33:0] side_mask;
 
   always_comb begin
-    if (ctx_q[1].dot) begin
-      code_op[0] = diff_q[0];
-      code_op[1] = diff_q[1];
-      code_op[2] = prompt_op_q[0];
-      code_op[3] = prompt_op_q[1];
-    end else begin
-      code_op[0] = early_op_q[0];
-      code_op[1] = early_op_q[1];
-      code_op[2] = late_op_q[0];
-      code_op[3] = late_op_q[1];
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      for (int part = 0; part < 2; part++) begin
+        if (ctx_q[1].dot) begin
+          code_op[2*lobe+part]   = diff_q[lobe][part];
+          code_op[2*lobe+part+4] = lobe_op_q[lobe][part];
+        end else begin
+          code_op[2*lobe+part]   = early_op_q[lobe][part];
+          code_op[2*lobe+part+4] = late_op_q[lobe][part];
+        end
+      end
     end
     code_mask = '0;
-    for (int index = 0; index < 4; index++) code_mask |= ones_magnitude(code_op[index]);
+    for (int index = 0; index < CodeOps; index++) code_mask |= ones_magnitude(code_op[index]);
     prompt_mask = ones_magnitude(prompt_op_q[0]) | ones_magnitude(prompt_op_q[1]);
-    code_top = highest_bit(code_mask);
-    prompt_top = highest_bit(prompt_mask);
+    lobe_mask = '0;
+    sub_mask = prompt_mask | ones_magnitude(quad_op_q[0]) | ones_magnitude(quad_op_q[1]);
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      lobe_mask |= ones_magnitude(lobe_op_q[lobe][0]) | ones_magnitude(lobe_op_q[lobe][1]);
+    end
+    side_mask = '0;
+    for (int index = 0; index < SideOps; index++) side_mask |= ones_magnitude(side_op_q[index]);
   end
 
   always_ff @(posedge clk) begin
     code_op2_q   <= code_op;
     prompt_op2_q <= prompt_op_q;
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      lobe_op2_q[2*lobe]   <= lobe_op_q[lobe][0];
+      lobe_op2_q[2*lobe+1] <= lobe_op_q[lobe][1];
+    end
+    sub_op2_q[0] <= prompt_op_q[0];
+    sub_op2_q[1] <= prompt_op_q[1];
+    sub_op2_q[2] <= quad_op_q[0];
+    sub_op2_q[3] <= quad_op_q[1];
+    side_op2_q   <= side_op_q;
     if (!ctx_q[1].norm) code_shift_q <= 5'd9 + 5'(ctx_q[1].ms_log2);
-    else if (code_top > 14) code_shift_q <= 5'(code_top - 14);
-    else code_shift_q <= '0;
-    prompt_shift_q <= prompt_top > 14 ? 5'(prompt_top - 14) : '0;
+    else code_shift_q <= block_shift(code_mask);
+    prompt_shift_q <= block_shift(prompt_mask);
+    lobe_shift_q   <= block_shift(lobe_mask);
+    sub_shift_q    <= block_shift(sub_mask);
+    side_shift_q   <= block_shift(side_mask);
   end
 
   // stage 3: scaled operands
-  logic signed [15:0] code_s_q[4];
+  logic signed [15:0] code_s_q[CodeOps];
   logic signed [15:0] prompt_s_q[2];
+  logic signed [15:0] lobe_s_q[LobeOps];
+  logic signed [15:0] sub_s_q[SubcarrierOps];
+  logic signed [15:0] side_s_q[SideOps];
   logic [4:0] prompt_shift3_q;
+  logic [4:0] lobe_shift3_q;
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < CodeOps; index++) begin
       code_s_q[index] <= sat16(code_op2_q[index] >>> code_shift_q);
     end
     for (int index = 0; index < 2; index++) begin
       prompt_s_q[index] <= sat16(prompt_op2_q[index] >>> prompt_shift_q);
     end
+    for (int index = 0; index < LobeOps; index++) begin
+      lobe_s_q[index] <= sat16(lobe_op2_q[index] >>> lobe_shift_q);
+    end
+    for (int index = 0; index < SubcarrierOps; index++) begin
+      sub_s_q[index] <= sat16(sub_op2_q[index] >>> sub_shift_q);
+    end
+    for (int index = 0; index < SideOps; index++) begin
+      side_s_q[index] <= sat16(side_op2_q[index] >>> side_shift_q);
+    end
     prompt_shift3_q <= prompt_shift_q;
+    lobe_shift3_q   <= lobe_shift_q;
   end
 
   // stage 4: products
-  logic signed [31:0] code_product_q  [4];
+  logic signed [31:0] code_product_q  [CodeOps];
   logic signed [31:0] prompt_product_q[2];
+  logic signed [31:0] lobe_product_q  [LobeOps];
+  logic signed [31:0] sub_product_q   [SubcarrierOps + 2];
+  logic signed [31:0] side_product_q  [SideOps];
 
   always_ff @(posedge clk) begin
-    code_product_q[0]   <= 32'(code_s_q[0]) * 32'(ctx_q[3].dot ? code_s_q[2] : code_s_q[0]);
-    code_product_q[1]   <= 32'(code_s_q[1]) * 32'(ctx_q[3].dot ? code_s_q[3] : code_s_q[1]);
-    code_product_q[2]   <= 32'(code_s_q[2]) * 32'(code_s_q[2]);
-    code_product_q[3]   <= 32'(code_s_q[3]) * 32'(code_s_q[3]);
-    prompt_product_q[0] <= 32'(prompt_s_q[0]) * 32'(prompt_s_q[0]);
-    prompt_product_q[1] <= 32'(prompt_s_q[1]) * 32'(prompt_s_q[1]);
+    for (int index = 0; index < CodeOps / 2; index++) begin
+      code_product_q[index] <= 32'(code_s_q[index]) *
+          32'(ctx_q[3].dot ? code_s_q[index+CodeOps/2] : code_s_q[index]);
+      code_product_q[index+CodeOps/2] <= 32'(code_s_q[index+CodeOps/2]) *
+          32'(code_s_q[index+CodeOps/2]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      prompt_product_q[index] <= 32'(prompt_s_q[index]) * 32'(prompt_s_q[index]);
+    end
+    for (int index = 0; index < LobeOps; index++) begin
+      lobe_product_q[index] <= 32'(lobe_s_q[index]) * 32'(lobe_s_q[index]);
+    end
+    for (int index = 0; index < SubcarrierOps; index++) begin
+      sub_product_q[index] <= 32'(sub_s_q[index]) * 32'(sub_s_q[index]);
+    end
+    sub_product_q[SubcarrierOps]   <= 32'(sub_s_q[0]) * 32'(sub_s_q[3]);
+    sub_product_q[SubcarrierOps+1] <= 32'(sub_s_q[1]) * 32'(sub_s_q[2]);
+    for (int index = 0; index < SideOps; index++) begin
+      side_product_q[index] <= 32'(side_s_q[index]) * 32'(side_s_q[index]);
+    end
   end
 
   // stage 5: pair sums
-  logic signed [33:0] sum_a_q, sum_b_q, pli_num5_q, pli_den5_q;
+  logic signed [33:0] code_pair_q[4];
+  logic signed [33:0] pli_num5_q, pli_den5_q;
+  logic signed [33:0] lobe_num5_q[N_LOBES];
+  logic signed [33:0] lobe_den5_q[N_LOBES];
+  logic signed [33:0] sub_cross5_q;
+  logic signed [33:0] sub_den5_q[2];
+  logic signed [33:0] side_pair_q[4];
 
   always_ff @(posedge clk) begin
-    sum_a_q <= 34'(code_product_q[0]) + 34'(code_product_q[1]);
-    sum_b_q <= 34'(code_product_q[2]) + 34'(code_product_q[3]);
+    for (int pair = 0; pair < 4; pair++) begin
+      code_pair_q[pair] <= 34'(code_product_q[2*pair]) + 34'(code_product_q[2*pair+1]);
+      side_pair_q[pair] <= 34'(side_product_q[2*pair]) + 34'(side_product_q[2*pair+1]);
+    end
     pli_num5_q <= 34'(prompt_product_q[0]) - 34'(prompt_product_q[1]);
     pli_den5_q <= 34'(prompt_product_q[0]) + 34'(prompt_product_q[1]);
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      lobe_num5_q[lobe] <= 34'(lobe_product_q[2*lobe]) - 34'(lobe_product_q[2*lobe+1]);
+      lobe_den5_q[lobe] <= 34'(lobe_product_q[2*lobe]) + 34'(lobe_product_q[2*lobe+1]);
+    end
+    sub_cross5_q  <= 34'(sub_product_q[SubcarrierOps]) - 34'(sub_product_q[SubcarrierOps+1]);
+    sub_den5_q[0] <= 34'(sub_product_q[0]) + 34'(sub_product_q[1]);
+    sub_den5_q[1] <= 34'(sub_product_q[2]) + 34'(sub_product_q[3]);
   end
 
   // stage 6: numerators and denominators
-  logic signed [34:0] code_num_q, pli_num_q;
-  logic [33:0] code_den_q, pli_den_q;
+  // the four-term sums are one carry-save level in front of a single carry-propagate add
+  logic signed [34:0] code_num_q, pli_num_q, sub_num_q, side_num_q;
+  logic [33:0] code_den_q, pli_den_q, sub_den_q, side_den_q;
 
   always_ff @(posedge clk) begin
     if (ctx_q[5].dot) begin
-      code_num_q <= 35'(sum_a_q);
-      code_den_q <= sum_b_q;
+      code_num_q <= 35'(code_pair_q[0]) + 35'(code_pair_q[1]);
+      code_den_q <= 34'(code_pair_q[2] + code_pair_q[3]);
     end else begin
-      code_num_q <= 35'(sum_a_q) - 35'(sum_b_q);
-      code_den_q <= 34'(sum_a_q + sum_b_q);
+      code_num_q <= 35'(code_pair_q[0]) + 35'(code_pair_q[1]) - 35'(code_pair_q[2]) -
+          35'(code_pair_q[3]);
+      code_den_q <= 34'(code_pair_q[0] + code_pair_q[1] + code_pair_q[2] + code_pair_q[3]);
     end
-    pli_num_q <= 35'(pli_num5_q);
-    pli_den_q <= pli_den5_q;
+    if (ctx_q[5].envelope) begin
+      pli_num_q <= 35'(lobe_num5_q[0]) + 35'(lobe_num5_q[1]);
+      pli_den_q <= 34'(lobe_den5_q[0] + lobe_den5_q[1]);
+    end else begin
+      pli_num_q <= 35'(pli_num5_q);
+      pli_den_q <= pli_den5_q;
+    end
+    sub_num_q <= 35'(sub_cross5_q) <<< 1;
+    sub_den_q <= 34'(sub_den5_q[0] + sub_den5_q[1]);
+    side_num_q <= 35'(side_pair_q[0]) + 35'(side_pair_q[1]) - 35'(side_pair_q[2]) -
+        35'(side_pair_q[3]);
+    side_den_q <= 34'(side_pair_q[0] + side_pair_q[1] + side_pair_q[2] + side_pair_q[3]);
   end
 
   // unnormalized code discriminator
@@ -277,6 +421,8 @@ module rb_comb_calc
   // quotients
   logic signed [DISC_W-1:0] code_quotient;
   logic signed [DISC_W-1:0] pli_quotient;
+  logic signed [DISC_W-1:0] sub_quotient;
+  logic signed [DISC_W-1:0] side_quotient;
 
   rb_comb_div u_code_div (
       .clk        (clk),
@@ -292,10 +438,27 @@ module rb_comb_calc
       .quotient   (pli_quotient)
   );
 
-  // prompt angle and envelope
+  rb_comb_div u_sub_div (
+      .clk        (clk),
+      .numerator  (sub_num_q),
+      .denominator(sub_den_q),
+      .quotient   (sub_quotient)
+  );
+
+  rb_comb_div u_side_div (
+      .clk        (clk),
+      .numerator  (side_num_q),
+      .denominator(side_den_q),
+      .quotient   (side_quotient)
+  );
+
+  // prompt angle and envelope, lobe angles and envelopes
   logic signed [ANGLE_W-1:0] angle;
   logic [16:0] magnitude;
+  logic signed [ANGLE_W-1:0] lobe_angle[N_LOBES];
+  logic [16:0] lobe_magnitude[N_LOBES];
   logic [4:0] prompt_shift_d_q[StageCordicIn+1:StageCordicOut];
+  logic [4:0] lobe_shift_d_q[StageCordicIn+1:StageCordicOut];
 
   rb_comb_cordic u_cordic (
       .clk      (clk),
@@ -305,10 +468,22 @@ module rb_comb_calc
       .magnitude(magnitude)
   );
 
+  for (genvar lobe = 0; lobe < N_LOBES; lobe++) begin : g_lobe_cordic
+    rb_comb_cordic u_cordic (
+        .clk      (clk),
+        .x_in     (lobe_s_q[2*lobe]),
+        .y_in     (lobe_s_q[2*lobe+1]),
+        .angle    (lobe_angle[lobe]),
+        .magnitude(lobe_magnitude[lobe])
+    );
+  end
+
   always_ff @(posedge clk) begin
     prompt_shift_d_q[StageCordicIn+1] <= prompt_shift3_q;
+    lobe_shift_d_q[StageCordicIn+1]   <= lobe_shift3_q;
     for (int stage = StageCordicIn + 2; stage <= StageCordicOut; stage++) begin
       prompt_shift_d_q[stage] <= prompt_shift_d_q[stage-1];
+      lobe_shift_d_q[stage]   <= lobe_shift_d_q[stage-1];
     end
   end
 
@@ -318,10 +493,7 @@ module rb_comb_calc
   logic ram_we;
   logic [$clog2(StateDepth)-1:0] ram_addr;
   logic [StateWidth-1:0] ram_wdata;
-  // verilator lint_off UNUSEDSIGNAL
-  // spare bits of the state word
   logic [StateWidth-1:0] ram_rdata;
-  // verilator lint_on UNUSEDSIGNAL
   state_t state_write;
 
   rb_ram_sp #(
@@ -357,19 +529,25 @@ module rb_comb_calc
   logic first_q;
   logic restart_q;
   logic signed [ANGLE_W-1:0] angle_q;
+  logic signed [ANGLE_W-1:0] lobe_angle_q[N_LOBES];
   logic [16:0] magnitude_q;
+  logic [17:0] lobe_magnitude_q;
   logic [4:0] prompt_shift22_q;
+  logic [4:0] lobe_shift22_q;
 
   always_ff @(posedge clk) begin
-    state_q <= state_t'(ram_rdata[$bits(state_t)-1:0]);
+    state_q <= state_t'(ram_rdata);
     first_q <= !seen_q[ctx_q[StageCordicOut].ch] || ram_rdata[1:0] != ctx_q[StageCordicOut].gen;
     angle_q <= angle;
+    lobe_angle_q <= lobe_angle;
     magnitude_q <= magnitude;
+    lobe_magnitude_q <= 18'(lobe_magnitude[0]) + 18'(lobe_magnitude[1]);
     prompt_shift22_q <= prompt_shift_d_q[StageCordicOut];
+    lobe_shift22_q <= lobe_shift_d_q[StageCordicOut];
   end
 
-  // restart covers a new generation and a channel whose last dump was split
-  assign restart_q = first_q || state_q.count == '0;
+  // restart covers a new generation and a change between the envelope and the other forms
+  assign restart_q = first_q || state_q.count == '0 || state_q.envelope != ctx_q[22].envelope;
 
   // stage 23
   logic [15:0] envelope_q;
@@ -382,6 +560,8 @@ module rb_comb_calc
   logic [5:0] envelope_shift;
   logic [63:0] envelope_wide;
   logic signed [ANGLE_W-1:0] angle_step;
+  logic signed [ANGLE_W-1:0] lobe_step[N_LOBES];
+  logic signed [ANGLE_W-1:0] lobe_fll_q[N_LOBES];
 
   function automatic logic signed [ANGLE_W-1:0] fold(input logic signed [ANGLE_W-1:0] value);
     if (value >= 16'sd16384) return value - 16'sh8000;
@@ -391,8 +571,14 @@ module rb_comb_calc
 
   always_comb begin
     envelope_shift = 6'd9 + 6'(ctx_q[22].ms_log2);
-    envelope_wide = (64'(magnitude_q) << prompt_shift22_q) >> envelope_shift;
-    angle_step = angle_q - state_q.angle;
+    if (ctx_q[22].envelope) begin
+      envelope_wide = (64'(lobe_magnitude_q) << lobe_shift22_q) >> envelope_shift;
+    end else begin
+      envelope_wide = (64'(magnitude_q) << prompt_shift22_q) >> envelope_shift;
+    end
+    angle_step   = angle_q - state_q.angle;
+    lobe_step[0] = lobe_angle_q[0] - state_q.angle;
+    lobe_step[1] = lobe_angle_q[1] - state_q.angle_b;
   end
 
   always_ff @(posedge clk) begin
@@ -401,6 +587,9 @@ module rb_comb_calc
     prev_valid_q <= !restart_q;
     if (restart_q) fll_q <= '0;
     else fll_q <= ctx_q[22].four_quad ? angle_step : fold(angle_step);
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      lobe_fll_q[lobe] <= ctx_q[22].four_quad ? lobe_step[lobe] : fold(lobe_step[lobe]);
+    end
     seq_q <= first_q ? '0 : state_q.seq;
     state23_q <= state_q;
     restart23_q <= restart_q;
@@ -504,10 +693,15 @@ module rb_comb_calc
     state_d_q[24] <= state23_q;
     restart_d_q[24] <= restart23_q;
     pll_d_q[24] <= pll_q;
-    fll_d_q[24] <= fll_q;
+    if (ctx_q[23].envelope && !restart23_q) begin
+      fll_d_q[24] <= 16'((17'(lobe_fll_q[0]) + 17'(lobe_fll_q[1])) >>> 1);
+    end else begin
+      fll_d_q[24] <= fll_q;
+    end
     prev_valid_d_q[24] <= prev_valid_q;
     seq_d_q[24] <= seq_q;
-    angle_d_q[23] <= angle_q;
+    angle_d_q[23] <= ctx_q[22].envelope ? lobe_angle_q[0] : angle_q;
+    angle_b_d_q[23] <= lobe_angle_q[1];
     for (int stage = 25; stage <= StageWrite; stage++) begin
       state_d_q[stage] <= state_d_q[stage-1];
       restart_d_q[stage] <= restart_d_q[stage-1];
@@ -516,10 +710,19 @@ module rb_comb_calc
       prev_valid_d_q[stage] <= prev_valid_d_q[stage-1];
       seq_d_q[stage] <= seq_d_q[stage-1];
     end
-    for (int stage = 24; stage <= StageWrite; stage++) angle_d_q[stage] <= angle_d_q[stage-1];
+    for (int stage = 24; stage <= StageWrite; stage++) begin
+      angle_d_q[stage]   <= angle_d_q[stage-1];
+      angle_b_d_q[stage] <= angle_b_d_q[stage-1];
+    end
 
     code_d_q[25] <= ctx_q[StageQuotient].norm ? code_quotient : code_raw_q[StageQuotient];
-    for (int stage = 26; stage <= StageWrite; stage++) code_d_q[stage] <= code_d_q[stage-1];
+    sc_d_q[25]   <= ctx_q[StageQuotient].split ? sub_quotient : '0;
+    sp_d_q[25]   <= side_quotient;
+    for (int stage = 26; stage <= StageWrite; stage++) begin
+      code_d_q[stage] <= code_d_q[stage-1];
+      sc_d_q[stage]   <= sc_d_q[stage-1];
+      sp_d_q[stage]   <= sp_d_q[stage-1];
+    end
 
     mean_d_q[26] <= mean_q;
     for (int stage = 27; stage <= StageWrite; stage++) mean_d_q[stage] <= mean_d_q[stage-1];
@@ -556,38 +759,28 @@ module rb_comb_calc
     state_write = state33;
     state_write.gen = ctx_q[StageWrite].gen;
     state_write.seq = seq_d_q[StageWrite] + 16'd1;
-    if (ctx_q[StageWrite].split) begin
-      state_write.count = '0;
-    end else begin
-      state_write.count = count_next;
-      state_write.angle = angle_d_q[StageWrite];
-      state_write.mean = mean_d_q[StageWrite];
-      state_write.variance = variance_d_q[StageWrite];
-      state_write.lock_filter = lock_filter_d_q[StageWrite];
-    end
+    state_write.envelope = ctx_q[StageWrite].envelope;
+    state_write.count = count_next;
+    state_write.angle = angle_d_q[StageWrite];
+    state_write.angle_b = angle_b_d_q[StageWrite];
+    state_write.mean = mean_d_q[StageWrite];
+    state_write.variance = variance_d_q[StageWrite];
+    state_write.lock_filter = lock_filter_d_q[StageWrite];
   end
 
   always_comb begin
     out_valid = valid_q[StageWrite];
-    out_slot  = ctx_q[StageWrite].slot;
-    out_seq   = seq_d_q[StageWrite];
-    if (ctx_q[StageWrite].split) begin
-      out_code_disc = '0;
-      out_pll_disc = '0;
-      out_fll_disc = '0;
-      out_cn0 = '0;
-      out_phase_lock = 1'b0;
-      out_code_lock = 1'b0;
-      out_prev_valid = 1'b0;
-    end else begin
-      out_code_disc = code_d_q[StageWrite];
-      out_pll_disc = pll_d_q[StageWrite];
-      out_fll_disc = fll_d_q[StageWrite];
-      out_cn0 = cn0_d_q[StageWrite];
-      out_phase_lock = warm && phase_above_d_q[StageWrite];
-      out_code_lock = warm && (cn0_d_q[StageWrite][15:8] >= ctx_q[StageWrite].cn0_threshold);
-      out_prev_valid = prev_valid_d_q[StageWrite];
-    end
+    out_slot = ctx_q[StageWrite].slot;
+    out_seq = seq_d_q[StageWrite];
+    out_code_disc = code_d_q[StageWrite];
+    out_pll_disc = pll_d_q[StageWrite];
+    out_fll_disc = fll_d_q[StageWrite];
+    out_sc_disc = sc_d_q[StageWrite];
+    out_sp_disc = sp_d_q[StageWrite];
+    out_cn0 = cn0_d_q[StageWrite];
+    out_phase_lock = warm && phase_above_d_q[StageWrite];
+    out_code_lock = warm && (cn0_d_q[StageWrite][15:8] >= ctx_q[StageWrite].cn0_threshold);
+    out_prev_valid = prev_valid_d_q[StageWrite];
   end
 
 endmodule

@@ -22,7 +22,13 @@ module rb_sched
     output logic [         31:0]                refused_start_count,
     output logic                                irq_late,
     output logic                                irq_restart,
-    output logic                                e5_active
+    output logic                                e5_active,
+
+    // channel views for the measurement unit
+    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]               chan_live,
+    output logic    [L1_CHANNELS+E5_CHANNELS-1:0][CHUNK_W-1:0] chan_next_chunk,
+    output stream_t [L1_CHANNELS+E5_CHANNELS-1:0]               chan_stream,
+    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]               chan_ended
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
@@ -530,6 +536,26 @@ module rb_sched
       if (late) late_count <= late_count + 1'b1;
       if (start_refused) refused_start_count <= refused_start_count + 1'b1;
       e5_active <= |((active_q | start_pending_q | busy_q) >> L1_CHANNELS);
+    end
+  end
+
+  // measurement views: a run ends when its generation advances, and the pulse comes with the
+  // first flags that show it
+  always_comb begin
+    for (int ch = 0; ch < Channels; ch++) begin
+      chan_live[ch]       = active_q[ch] || start_pending_q[ch];
+      chan_next_chunk[ch] = next_chunk_q[ch];
+      chan_stream[ch]     = chan_lo[ch];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_ended <= '0;
+    end else begin
+      for (int ch = 0; ch < Channels; ch++) begin
+        chan_ended[ch] <= ((start_accept || stop_fire) && event_ch == CH_W'(ch)) || restart_hit[ch];
+      end
     end
   end
 

@@ -24,10 +24,7 @@ module rb_top
     output logic [7:0] agc_e5a_gain,
     output logic [7:0] agc_e5b_gain,
     output logic       pps_out,
-    // verilator lint_off UNUSEDSIGNAL
-    // read by the measurement unit, which lands later
     input  logic       time_mark,
-    // verilator lint_on UNUSEDSIGNAL
 
     // AXI4-Lite slave
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
@@ -114,10 +111,9 @@ module rb_top
   logic fe_configured;
   logic enable;
   logic e5_active;
-  // verilator lint_off UNUSEDSIGNAL
-  // the time base feeds the measurement unit, which lands later, and the host
-  // counts refused starts itself
   logic [TICK_W-1:0] fe_tick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the host counts refused starts itself
   logic [31:0] refused_start_count;
   // verilator lint_on UNUSEDSIGNAL
   logic [31:0] l1_drop_count;
@@ -125,6 +121,13 @@ module rb_top
   logic [31:0] late_count;
   logic [31:0] overrun_count;
   logic irq_late;
+  logic irq_time_mark;
+  logic [LANES-1:0] job_fire;
+  job_t job_seen[LANES];
+  logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_live;
+  logic [L1_CHANNELS+E5_CHANNELS-1:0][CHUNK_W-1:0] chan_next_chunk;
+  stream_t [L1_CHANNELS+E5_CHANNELS-1:0] chan_stream;
+  logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_ended;
   logic irq_restart;
   logic irq_loop_lock;
   logic irq_coast_timeout;
@@ -218,7 +221,11 @@ module rb_top
       .refused_start_count(refused_start_count),
       .irq_late           (irq_late),
       .irq_restart        (irq_restart),
-      .e5_active          (e5_active)
+      .e5_active          (e5_active),
+      .chan_live          (chan_live),
+      .chan_next_chunk    (chan_next_chunk),
+      .chan_stream        (chan_stream),
+      .chan_ended         (chan_ended)
   );
 
   // correlator lanes
@@ -234,6 +241,9 @@ module rb_top
         .ring     (lane_rd[lane]),
         .chip     (chip[lane])
     );
+
+    assign job_fire[lane] = lane_job[lane].valid && lane_job[lane].ready;
+    assign job_seen[lane] = lane_job[lane].job;
   end
 
   // code generation
@@ -249,13 +259,16 @@ module rb_top
 
   // combiner and loops
   rb_comb #(
-      .LANES(LANES)
+      .LANES      (LANES),
+      .L1_CHANNELS(L1_CHANNELS)
   ) u_comb (
-      .clk   (core_clk),
-      .rst_n (core_rst_sync_n),
-      .dump  (lane_dump),
-      .disc  (comb_disc),
-      .record(records[RING_DUMP])
+      .clk    (core_clk),
+      .rst_n  (core_rst_sync_n),
+      .dump   (lane_dump),
+      .disc   (comb_disc),
+      .record (records[RING_DUMP]),
+      .regs   (unit_reg[REG_UNIT_COMB]),
+      .e5_mode(e5_mode)
   );
 
   rb_loop u_loop (
@@ -269,11 +282,29 @@ module rb_top
       .irq_coast_timeout(irq_coast_timeout)
   );
 
-  // measurement records: idle until the measurement unit lands
-  assign records[RING_MEAS].valid = 1'b0;
-  assign records[RING_MEAS].last  = 1'b0;
-  assign records[RING_MEAS].ring  = RING_MEAS;
-  assign records[RING_MEAS].data  = '0;
+  // measurement, PPS and time marks
+  rb_meas #(
+      .LANES   (LANES),
+      .CHANNELS(L1_CHANNELS + E5_CHANNELS)
+  ) u_meas (
+      .fe_clk         (fe_clk),
+      .fe_rst_n       (fe_rst_sync_n),
+      .fe_tick        (fe_tick),
+      .time_mark      (time_mark),
+      .pps_out        (pps_out),
+      .clk            (core_clk),
+      .rst_n          (core_rst_sync_n),
+      .regs           (unit_reg[REG_UNIT_MEAS]),
+      .record         (records[RING_MEAS]),
+      .ring_status    (ring_status),
+      .chan_live      (chan_live),
+      .chan_next_chunk(chan_next_chunk),
+      .chan_stream    (chan_stream),
+      .chan_ended     (chan_ended),
+      .job_fire       (job_fire),
+      .job            (job_seen),
+      .irq_time_mark  (irq_time_mark)
+  );
 
   // symbol records: idle until the loop's synchronization lands
   assign records[RING_SYM].valid  = 1'b0;
@@ -289,26 +320,6 @@ module rb_top
 
   // Each unit register port below answers every access with an error one cycle after taking it,
   // until the unit that owns the range lands and replaces its own block.
-
-  // measurement register port
-  logic meas_reg_answer_q;
-  logic meas_reg_unused;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_sync_n) meas_reg_answer_q <= 1'b0;
-    else meas_reg_answer_q <= unit_reg[REG_UNIT_MEAS].req_valid;
-  end
-
-  assign unit_reg[REG_UNIT_MEAS].req_ready = core_rst_sync_n;
-  assign unit_reg[REG_UNIT_MEAS].resp_valid = meas_reg_answer_q;
-  assign unit_reg[REG_UNIT_MEAS].resp_err = 1'b1;
-  assign unit_reg[REG_UNIT_MEAS].resp_rdata = '0;
-  assign meas_reg_unused = ^{
-    unit_reg[REG_UNIT_MEAS].req_write,
-    unit_reg[REG_UNIT_MEAS].req_addr,
-    unit_reg[REG_UNIT_MEAS].req_wdata,
-    unit_reg[REG_UNIT_MEAS].req_wstrb
-  };
 
   // acquisition register port
   logic acq_reg_answer_q;
@@ -330,26 +341,6 @@ module rb_top
     unit_reg[REG_UNIT_ACQ].req_wstrb
   };
 
-  // combiner register port
-  logic comb_reg_answer_q;
-  logic comb_reg_unused;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_sync_n) comb_reg_answer_q <= 1'b0;
-    else comb_reg_answer_q <= unit_reg[REG_UNIT_COMB].req_valid;
-  end
-
-  assign unit_reg[REG_UNIT_COMB].req_ready = core_rst_sync_n;
-  assign unit_reg[REG_UNIT_COMB].resp_valid = comb_reg_answer_q;
-  assign unit_reg[REG_UNIT_COMB].resp_err = 1'b1;
-  assign unit_reg[REG_UNIT_COMB].resp_rdata = '0;
-  assign comb_reg_unused = ^{
-    unit_reg[REG_UNIT_COMB].req_write,
-    unit_reg[REG_UNIT_COMB].req_addr,
-    unit_reg[REG_UNIT_COMB].req_wdata,
-    unit_reg[REG_UNIT_COMB].req_wstrb
-  };
-
   // interrupt events from the units
   always_comb begin
     irq_event = '0;
@@ -358,6 +349,7 @@ module rb_top
     irq_event[IRQ_STREAM_RESTART] = irq_restart;
     irq_event[IRQ_LOCK] = irq_loop_lock;
     irq_event[IRQ_COAST_TIMEOUT] = irq_coast_timeout;
+    irq_event[IRQ_TIME_MARK] = irq_time_mark;
   end
 
   // host interface and DMA
@@ -430,8 +422,5 @@ module rb_top
       .if_rate        (if_rate),
       .irq            (irq)
   );
-
-  // the measurement unit lands later: PPS held low, time mark unused
-  assign pps_out = 1'b0;
 
 endmodule

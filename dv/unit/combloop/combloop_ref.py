@@ -12,7 +12,10 @@ MASK32 = (1 << 32) - 1
 
 MODE_OPEN = 0
 MODE_CODE_ONLY = 1
+MODE_FLL = 2
 MODE_PLL = 3
+MODE_SUBCARRIER = 4
+MODE_COAST = 5
 
 ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
 
@@ -97,11 +100,37 @@ def log_approx(value):
     return 256 * top + (((value << 8) >> top) & 255)
 
 
+def rotate(x_in, y_in, angle):
+    """Rotation CORDIC of the split-lobe combination."""
+    angle = wrap(angle, 16)
+    if angle >= 16384 or angle < -16384:
+        x, y, z = -4 * x_in, -4 * y_in, wrap(angle - 32768, 16)
+    else:
+        x, y, z = 4 * x_in, 4 * y_in, angle
+    for index in range(16):
+        if z >= 0:
+            x, y, z = x - (y >> index), y + (x >> index), z - ATAN[index]
+        else:
+            x, y, z = x + (y >> index), y - (x >> index), z + ATAN[index]
+    return (x * 39797) >> 18, (y * 39797) >> 18
+
+
+def scaled_group(values, shift=None, top=14):
+    if shift is None:
+        mask = 0
+        for value in values:
+            mask |= value ^ (-1 if value < 0 else 0)
+        shift = max(0, mask.bit_length() - 1 - top)
+    return [sat16(value >> shift) for value in values], shift
+
+
 class CombChannel:
     def __init__(self):
         self.cleared = True
         self.seq = 0
         self.angle = 0
+        self.angle_b = 0
+        self.envelope = 0
         self.mean = 0
         self.variance = 0
         self.lock = 0
@@ -109,41 +138,79 @@ class CombChannel:
         self.gen = 0
 
 
-def comb_dump(state, dump):
+def operands(dump, sideband_cal):
+    """Complex operands of the discriminators, per the operand table."""
+    sums = dump["sums"]
+    if not dump["split"]:
+        zero = (0, 0)
+        lobe = sums[0]
+        return dict(ea=lobe[TAP_E], eb=zero, pa=lobe[TAP_P], pb=zero, la=lobe[TAP_L], lb=zero,
+                    vea=lobe[TAP_VE], veb=zero, vla=lobe[TAP_VL], vlb=zero, x=lobe[TAP_P],
+                    xd=zero, s=lobe[TAP_DP])
+    product = wrap(dump["ctl"]["sc_offset"], 32) * dump["lobe_ratio"]
+    subcarrier = (product >> 27) & 0xFFFF
+    half = (dump["cfg"]["lobe_phase"] & 0xFFFF) >> 1
+    cal = sideband_cal if dump.get("sideband") else 0
+    angles = [(subcarrier - half - cal) & 0xFFFF, (half - subcarrier) & 0xFFFF]
+    taps = (TAP_E, TAP_P, TAP_L, TAP_DP)
+    flat = [part for lobe in range(2) for tap in taps for part in sums[lobe][tap]]
+    _, shift = scaled_group(flat, top=13)
+    rot = [[None] * 6 for _ in range(2)]
+    for lobe in range(2):
+        for tap in taps:
+            i_sum, q_sum = sums[lobe][tap]
+            rot[lobe][tap] = rotate(i_sum >> shift, q_sum >> shift, angles[lobe])
+            hits["rotated"] += 1
+
+    def full(value):
+        return (value[0] << shift, value[1] << shift)
+
+    def half_sum(tap, sign):
+        return tuple((rot[1][tap][part] + sign * rot[0][tap][part]) >> 1 for part in range(2))
+
+    if shift >= 17:
+        hits["rotate_shift_17"] += 1
+    return dict(ea=full(rot[1][TAP_E]), eb=full(rot[0][TAP_E]), pa=full(rot[1][TAP_P]),
+                pb=full(rot[0][TAP_P]), la=full(rot[1][TAP_L]), lb=full(rot[0][TAP_L]),
+                vea=sums[1][TAP_VE], veb=sums[0][TAP_VE], vla=sums[1][TAP_VL],
+                vlb=sums[0][TAP_VL], x=full(half_sum(TAP_P, 1)), xd=full(half_sum(TAP_P, -1)),
+                s=full(half_sum(TAP_DP, 1)))
+
+
+def comb_dump(state, dump, sideband_cal=0):
     """Return the discriminator values of one dump and update the channel."""
     cfg = dump["cfg"]
     first = state.cleared or state.gen != dump["gen"]
     seq = 0 if first else state.seq
-    out = dict(seq=seq, code=0, pll=0, fll=0, cn0=0, phase_lock=0, code_lock=0,
-               prev_valid=0)
+    out = dict(seq=seq)
     state.cleared = False
     state.gen = dump["gen"]
     state.seq = (seq + 1) & 0xFFFF
-    if dump["split"]:
-        state.count = 0
-        return out
-
-    early = dump["sums"][0][TAP_E]
-    late = dump["sums"][0][TAP_L]
-    prompt = dump["sums"][0][TAP_P]
+    split = dump["split"]
+    envelope = int(split and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY))
+    if split:
+        hits["envelope" if envelope else "coherent"] += 1
+    op = operands(dump, sideband_cal)
     k = cfg["dump_ms_log2"]
 
-    # code discriminator
+    # code discriminator, lobes in power
     if cfg["dll_type"]:
-        group = [early[0] - late[0], early[1] - late[1], prompt[0], prompt[1]]
+        group = [op["ea"][0] - op["la"][0], op["ea"][1] - op["la"][1],
+                 op["eb"][0] - op["lb"][0], op["eb"][1] - op["lb"][1],
+                 op["pa"][0], op["pa"][1], op["pb"][0], op["pb"][1]]
     else:
-        group = [early[0], early[1], late[0], late[1]]
-    shift = block_shift(group) if cfg["dll_norm"] else 9 + k
-    c0, c1, c2, c3 = [sat16(value >> shift) for value in group]
+        group = list(op["ea"] + op["eb"] + op["la"] + op["lb"])
+    c, used = scaled_group(group, None if cfg["dll_norm"] else 9 + k)
     if cfg["dll_type"] and not SUM_MIN <= group[0] <= SUM_MAX:
         hits["dot_difference_33_bits"] += 1
-    if any(sat16(value >> shift) != value >> shift for value in group):
+    if any(sat16(value >> used) != value >> used for value in group):
         hits["code_operand_sat16"] += 1
     if cfg["dll_type"]:
-        numerator, denominator = c0 * c2 + c1 * c3, c2 * c2 + c3 * c3
+        numerator = sum(c[j] * c[j + 4] for j in range(4))
+        denominator = sum(c[j] * c[j] for j in range(4, 8))
     else:
-        numerator = c0 * c0 + c1 * c1 - c2 * c2 - c3 * c3
-        denominator = c0 * c0 + c1 * c1 + c2 * c2 + c3 * c3
+        numerator = sum(c[j] * c[j] for j in range(4)) - sum(c[j] * c[j] for j in range(4, 8))
+        denominator = sum(value * value for value in c)
         if denominator == 1 << 32:
             hits["nemlp_denominator_2_32"] += 1
     if cfg["dll_norm"]:
@@ -153,31 +220,56 @@ def comb_dump(state, dump):
         if out["code"] != numerator >> 15:
             hits["code_disc_sat16"] += 1
 
-    # prompt angle, envelope and lock quotient
-    prompt_shift = block_shift(prompt)
-    p0, p1 = [value >> prompt_shift for value in prompt]
-    theta, magnitude = cordic(p0, p1)
-    envelope = min(65535, (magnitude << prompt_shift) >> (9 + k))
-    lock_raw = divide(p0 * p0 - p1 * p1, p0 * p0 + p1 * p1, "lock_div")
-    if prompt_shift == 16 and p0 == -32768:
+    # subcarrier and side-peak discriminators, symbol values
+    x, _ = scaled_group(list(op["x"] + op["xd"]))
+    sc = divide(2 * (x[0] * x[3] - x[1] * x[2]), sum(value * value for value in x), "sc_div")
+    out["sc"] = sc if split else 0
+    v, _ = scaled_group(list(op["vea"] + op["veb"] + op["vla"] + op["vlb"]))
+    out["sp"] = divide(sum(value * value for value in v[:4]) - sum(value * value for value in v[4:]),
+                       sum(value * value for value in v), "sp_div")
+    out["sym_p"] = sat16(op["x"][0] >> (9 + k))
+    out["sym_dp"] = sat16(op["s"][0] >> (9 + k))
+
+    # prompt angle, lobe angles, envelope and lock quotient
+    p, prompt_shift = scaled_group(list(op["x"]))
+    theta, magnitude = cordic(p[0], p[1])
+    q, lobe_shift = scaled_group(list(op["pa"] + op["pb"]))
+    phi_a, mag_a = cordic(q[0], q[1])
+    phi_b, mag_b = cordic(q[2], q[3])
+    if envelope:
+        level = min(65535, ((mag_a + mag_b) << lobe_shift) >> (9 + k))
+        lock_raw = divide(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
+                          sum(value * value for value in q), "lock_div")
+    else:
+        level = min(65535, (magnitude << prompt_shift) >> (9 + k))
+        lock_raw = divide(p[0] * p[0] - p[1] * p[1], p[0] * p[0] + p[1] * p[1], "lock_div")
+    if prompt_shift == 16 and p[0] == -32768:
         hits["cordic_full_scale_left"] += 1
-    if envelope == 65535:
+    if level == 65535:
         hits["envelope_clamp"] += 1
 
-    restart = first or state.count == 0
+    restart = first or state.count == 0 or state.envelope != envelope
     four_quad = cfg["pll_type"]
-    out["pll"] = theta if four_quad else fold(theta)
+
+    def g(angle):
+        angle = wrap(angle, 16)
+        return angle if four_quad else fold(angle)
+
+    out["pll"] = g(theta)
     if restart:
         out["fll"] = 0
-        mean, variance, lock, count = envelope * 256, 0, lock_raw, 0
+        mean, variance, lock, count = level * 256, 0, lock_raw, 0
     else:
-        step = wrap(theta - state.angle, 16)
-        out["fll"] = step if four_quad else fold(step)
+        if envelope:
+            out["fll"] = (g(phi_a - state.angle) + g(phi_b - state.angle_b)) >> 1
+            hits["envelope_fll"] += 1
+        else:
+            out["fll"] = g(theta - state.angle)
         mean, variance, lock, count = state.mean, state.variance, state.lock, state.count
     out["prev_valid"] = 0 if restart else 1
 
     # C/N0
-    difference = envelope * 256 - mean
+    difference = level * 256 - mean
     mean = mean + (difference >> 4)
     deviation = sat16(difference >> 4)
     if deviation != difference >> 4:
@@ -196,7 +288,9 @@ def comb_dump(state, dump):
     out["phase_lock"] = int(warm and lock > wrap(cfg["pli_threshold"], 16))
     out["code_lock"] = int(warm and (cn0 >> 8) >= cfg["cn0_threshold"])
 
-    state.angle = theta & 0xFFFF
+    state.angle = (phi_a if envelope else theta) & 0xFFFF
+    state.angle_b = phi_b & 0xFFFF
+    state.envelope = envelope
     state.mean, state.variance, state.lock, state.count = mean, variance, lock, count
     return out
 
@@ -227,7 +321,7 @@ def loop_init(state, gen, carr, code):
 def loop_update(state, dump, disc):
     cfg = dump["cfg"]
     ctl = dict(dump["ctl"])
-    if not state.initialized or state.gen != dump["gen"] or dump["split"]:
+    if not state.initialized or state.gen != dump["gen"]:
         return ctl
     if not cfg["loop_closed"]:
         ctl["mode"] = MODE_OPEN
@@ -286,9 +380,19 @@ def sums_word(sums):
 def dump_word(dump):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
               (dump["split"], 1), (dump["saturated"], 2), (dump["overrun"], 1),
-              (dump["sync_applied"], 1), (dump["sec_idx"], 44), (dump["code_idx"], 14),
+              (dump["sync_applied"], 1), (dump["lobe_ratio"], 16), (dump["sec_idx"], 44), (dump["code_idx"], 14),
               (dump["code_frac"], 32)] + ctl_fields(dump["ctl"]) + cfg_fields(dump["cfg"])
     return (pack(fields) << 768) | sums_word(dump["sums"]), width(fields) + 768
+
+
+def disc_word(dump, disc):
+    fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
+              (dump["split"], 1), (0, 1), (disc["prev_valid"], 1), (disc["code_lock"], 1),
+              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_dp"], 16),
+              (disc["sym_p"], 16), (disc["sp"], 16), (disc["sc"], 16), (disc["code"], 16),
+              (disc["fll"], 16), (disc["pll"], 16)] + ctl_fields(dump["ctl"]) + \
+        cfg_fields(dump["cfg"])
+    return pack(fields), width(fields)
 
 
 def update_word(ch, gen, ctl):
@@ -301,10 +405,10 @@ def record_beats(dump, disc):
                     | dump["sync_applied"] << 3, 8), (0, 18), (disc["seq"], 16), (8, 4),
                    (dump["gen"], 2), (0, 1), (dump["ch"], 7), (0, 4), (1, 4)])
     beats = [pack([(0, 22), (dump["chunk"] * 1024 + dump["offset"], 42), (header, 64)])]
-    beats.append(pack([(dump["ctl"]["sc_offset"], 32), (0, 9), (dump["split"], 1),
+    beats.append(pack([(dump["ctl"]["sc_offset"], 32), (0, 10),
                        (disc["prev_valid"], 1), (dump["ctl"]["mode"], 3),
                        (disc["code_lock"], 1), (disc["phase_lock"], 1), (disc["cn0"], 16),
-                       (0, 16), (disc["fll"], 16), (disc["pll"], 16), (disc["code"], 16)]))
+                       (disc["sc"], 16), (disc["fll"], 16), (disc["pll"], 16), (disc["code"], 16)]))
     for lobe in range(2):
         for low, high in ((TAP_VE, TAP_E), (TAP_P, TAP_L), (TAP_VL, TAP_DP)):
             pair = []
@@ -467,10 +571,53 @@ class Fixed:
         return self.value
 
 
+class SplitSignal:
+    """Lobe sums of a BOC or AltBOC signal in the two-lobe approximation.
+
+    The lane's lobe phase follows the code NCO, so the received subcarrier is
+    lobe_ratio * code_error cycles ahead of it. Lobe 1 arrives at minus half the
+    lobe phase constant and lobe 0 at plus half of it, plus the E5L path phase.
+    """
+
+    def __init__(self, rng, lobe_ratio, lobe_phase, path_phase, noise=True):
+        self.rng = rng
+        self.lobe_ratio = lobe_ratio / 2048.0
+        self.half = (lobe_phase >> 1) / 65536.0
+        self.path = path_phase / 65536.0
+        self.amplitude = 2.0 ** rng.uniform(12, 29)
+        self.noise = self.amplitude / 2.0 ** rng.uniform(3, 9) if noise else 0.0
+        self.phase = rng.uniform(0, 1)
+        self.frequency = rng.uniform(-0.02, 0.02)
+        self.code_error = rng.uniform(-0.3, 0.3)
+
+    def lobe(self, offset, turn):
+        shape = max(0.0, 1.0 - abs(self.code_error - offset))
+        value = []
+        for part in (math.cos(2 * math.pi * turn), math.sin(2 * math.pi * turn)):
+            sample = self.amplitude * shape * part + self.rng.gauss(0, self.noise)
+            value.append(int(clamp(round(sample), SUM_MIN, SUM_MAX)))
+        return tuple(value)
+
+    def step(self):
+        self.phase += self.frequency
+        self.code_error = clamp(self.code_error + self.rng.gauss(0, 0.01), -0.45, 0.45)
+
+    def sums(self):
+        sub = self.lobe_ratio * self.code_error
+        upper = self.phase - self.half + sub
+        lower = self.phase + self.half + self.path - sub
+        offsets = (0.5, 0.1, 0.0, -0.1, -0.5, 0.0)
+        return [[self.lobe(offset, lower) for offset in offsets],
+                [self.lobe(offset, upper) for offset in offsets]]
+
+
 class Case:
     def __init__(self, seed, lanes):
         self.rng = random.Random(seed)
         self.lanes = lanes
+        self.e5_mode = 0
+        self.sideband_cal = 0
+        self.l1_channels = 48
         self.comb = {}
         self.loop = {}
         self.events = []
@@ -490,7 +637,8 @@ class Case:
         self.events.append((0, 0, len(self.inits)))
         self.inits.append((pack([(ch, 7), (gen, 2), (carr, 32), (code, 32)]), word))
 
-    def dump(self, ch, gen, cfg, signal, lane, split=0, saturated=None):
+    def dump(self, ch, gen, cfg, signal, lane, split=0, saturated=None, lobe_ratio=None,
+             ctl=None):
         rng = self.rng
         self.chunk[ch] = self.chunk.get(ch, rng.getrandbits(20)) + rng.randint(1, 40)
         if saturated is None:
@@ -499,14 +647,18 @@ class Case:
                     split=split, saturated=saturated,
                     overrun=int(rng.random() < 0.1), sync_applied=int(rng.random() < 0.1),
                     sec_idx=rng.getrandbits(44), code_idx=rng.getrandbits(14),
-                    code_frac=rng.getrandbits(32), ctl=random_ctl(rng), cfg=cfg,
+                    code_frac=rng.getrandbits(32), ctl=ctl or random_ctl(rng), cfg=cfg,
+                    lobe_ratio=rng.getrandbits(16) if lobe_ratio is None else lobe_ratio,
+                    sideband=int(ch >= self.l1_channels and self.e5_mode == 1),
                     sums=signal.sums())
-        disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump)
+        disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump, self.sideband_cal)
         ctl = loop_update(self.loop.setdefault(ch, LoopChannel()), dump, disc)
         word, bits = dump_word(dump)
         self.sample = dump
+        self.last_disc = disc
         self.events.append((1, lane, len(self.dumps)))
-        self.dumps.append((word, record_beats(dump, disc), update_word(ch, gen, ctl)[0]))
+        self.dumps.append((word, record_beats(dump, disc), update_word(ch, gen, ctl)[0],
+                           disc_word(dump, disc)[0]))
         return bits
 
     def probe(self, ch, gen, cfg, lane, fraction):
@@ -526,7 +678,8 @@ class Case:
             lobe = [prompt] * 6
             sums = [lobe, [(0, 0)] * 6]
             trial_cfg = dict(cfg, pll_k1=13 << 11)
-            dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums)
+            dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums,
+                        lobe_ratio=0)
             disc = comb_dump(copy.deepcopy(self.comb[ch]), dump)
             state = copy.deepcopy(self.loop[ch])
             loop_update(state, dump, disc)
@@ -571,13 +724,37 @@ class Case:
             for request, update in self.inits:
                 out.write("%x %x\n" % (request, update))
         with open(os.path.join(folder, "dumps.hex"), "w") as out:
-            for dump, record, update in self.dumps:
-                out.write("%x %x %x\n" % (dump, record, update))
+            for dump, record, update, disc in self.dumps:
+                out.write("%x %x %x %x\n" % (dump, record, update, disc))
         dump_bits = dump_word(self.sample)[1] if self.dumps else 0
         update_bits = update_word(0, 0, random_ctl(random.Random(0)))[1]
+        disc_bits = disc_word(self.sample, self.last_disc)[1] if self.dumps else 0
         with open(os.path.join(folder, "counts.txt"), "w") as out:
-            out.write("%d %d %d %d %d %d\n" % (len(self.events), len(self.inits), len(self.dumps),
-                                              mode, dump_bits, update_bits))
+            out.write("%d %d %d %d %d %d %d %d %d\n" % (
+                len(self.events), len(self.inits), len(self.dumps), mode, dump_bits, update_bits,
+                disc_bits, self.e5_mode, self.sideband_cal))
+
+
+def check_physics(disc, cfg, ctl, signal):
+    """A noise-free split dump against the two-lobe model, to a few units of rounding."""
+    error = signal.lobe_ratio * (signal.code_error - wrap(ctl["sc_offset"], 32) / 2.0 ** 32)
+    if ctl["mode"] in (MODE_OPEN, MODE_CODE_ONLY):
+        return
+    expect_sc = 32767 * math.sin(4 * math.pi * error)
+    if abs(disc["sc"] - expect_sc) > 700:
+        raise SystemExit("sc_disc %d, model %.0f at error %.3f" % (disc["sc"], expect_sc, error))
+    hits["physics_sc"] += 1
+    if abs(math.cos(2 * math.pi * error)) > 0.3 and cfg["pll_type"]:
+        carrier = signal.phase + (0.5 if math.cos(2 * math.pi * error) < 0 else 0.0)
+        expect = int(round(carrier * 65536))
+        if abs(wrap(disc["pll"] - expect, 16)) > 120:
+            raise SystemExit("pll_disc %d, model %d" % (disc["pll"], wrap(expect, 16)))
+        hits["physics_pll"] += 1
+    if cfg["dll_norm"] and 0.03 < abs(signal.code_error) < 0.4:
+        if (disc["code"] > 0) != (signal.code_error > 0):
+            raise SystemExit("code_disc %d at code error %.3f" % (disc["code"],
+                                                                  signal.code_error))
+        hits["physics_code"] += 1
 
 
 def build(name, seed, lanes):
@@ -602,7 +779,9 @@ def build(name, seed, lanes):
                 split = int(rng.random() < 0.05)
                 if rng.random() < 0.03:
                     gen = (gen + rng.randint(1, 3)) & 3
-                case.dump(ch, gen, cfgs[ch], signals[ch], rng.randrange(lanes), split)
+                # split dumps are answered open, whatever the loop's split-lobe rules
+                cfg = dict(cfgs[ch], loop_closed=0) if split else cfgs[ch]
+                case.dump(ch, gen, cfg, signals[ch], rng.randrange(lanes), split)
         if name == "restart":
             case.barrier()
             for ch in channels[:4]:
@@ -724,6 +903,50 @@ def build(name, seed, lanes):
         required = ["code_div_full_scale", "lock_div_full_scale", "dot_difference_33_bits",
                     "code_operand_sat16", "nemlp_denominator_2_32", "code_disc_sat16",
                     "cordic_full_scale_left", "envelope_clamp", "deviation_sat16", "cn0_zero"]
+    elif name in ("split", "split_sideband"):
+        case.e5_mode = int(name == "split_sideband")
+        case.sideband_cal = rng.getrandbits(16)
+        channels = [2, 9, 20, 33, 47, 48, 55, 63, 70, 79]
+        kinds = ["sine_boc11", "cosine_boc11", "altboc", "sine_boc61", "other"]
+        plans = {}
+        for index, ch in enumerate(channels):
+            kind = kinds[index % len(kinds)]
+            lobe_ratio = dict(sine_boc11=2048, cosine_boc11=2048, altboc=3072,
+                              sine_boc61=12288).get(kind, rng.randint(1, 0xFFFF))
+            lobe_phase = dict(sine_boc11=32768, sine_boc61=32768).get(kind, 0)
+            if kind == "other":
+                lobe_phase = rng.getrandbits(16)
+            cfg = dict(random_cfg(rng, closed=0), lobe_phase=lobe_phase)
+            path = case.sideband_cal if ch >= case.l1_channels and case.e5_mode else 0
+            quiet = index % 3 == 0
+            plans[ch] = (cfg, SplitSignal(rng, lobe_ratio, lobe_phase, path, noise=not quiet),
+                         lobe_ratio, quiet)
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+        forms = [(MODE_CODE_ONLY, MODE_OPEN), (MODE_SUBCARRIER, MODE_PLL, MODE_FLL, MODE_COAST)]
+        for round_index in range(48):
+            for ch in rng.sample(channels, len(channels)):
+                cfg, signal, lobe_ratio, quiet = plans[ch]
+                signal.step()
+                ctl = random_ctl(rng)
+                # the form holds for stretches so the detectors warm up between changes
+                ctl["mode"] = rng.choice(forms[(round_index // 12) % 2])
+                miss = rng.uniform(-0.15, 0.15) / signal.lobe_ratio
+                ctl["sc_offset"] = int(round((signal.code_error + miss) * 2.0 ** 32)) & MASK32
+                split = int(rng.random() > 0.04)
+                case.dump(ch, gens[ch], cfg, signal, rng.randrange(lanes), split,
+                          lobe_ratio=lobe_ratio, ctl=ctl)
+                if quiet and split:
+                    check_physics(case.last_disc, cfg, ctl, signal)
+        # full-scale lobe sums through the rotations
+        for ch in channels[:3]:
+            cfg = dict(random_cfg(rng, closed=0), lobe_phase=rng.getrandbits(16))
+            signal = FullScale(rng)
+            for _ in range(30):
+                case.dump(ch, gens[ch], cfg, signal, rng.randrange(lanes), 1,
+                          saturated=3, lobe_ratio=rng.choice([0xFFFF, 1, 3072]))
+        required = ["envelope", "coherent", "envelope_fll", "rotate_shift_17", "physics_sc",
+                    "physics_pll", "physics_code"]
     else:
         raise SystemExit("unknown case " + name)
     missing = [label for label in required if hits[label] == 0]

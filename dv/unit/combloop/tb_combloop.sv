@@ -6,12 +6,14 @@ module tb_combloop;
   localparam int Channels = MAX_CHANNELS;
   localparam int RecordBits = DUMP_BEATS * BEAT_W;
   localparam int BoundaryCycles = 8184;
-  localparam int BurstBoundCycles = 40 + 20 * Lanes;
+  localparam int L1Channels = 48;
+  localparam int BurstBoundCycles = 67 + 20 * Lanes;
   localparam int DumpPeriodCycles = 32;
 
   typedef logic [$bits(dump_t)-1:0] dump_bits_t;
   typedef logic [$bits(nco_update_t)-1:0] update_bits_t;
   typedef logic [RecordBits-1:0] record_bits_t;
+  typedef logic [$bits(disc_t)-1:0] disc_bits_t;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -27,24 +29,41 @@ module tb_combloop;
   rb_record_if record_port ();
   rb_nco_update_if update_port ();
   rb_init_if init_port ();
+  rb_reg_if comb_regs ();
+  rb_reg_if loop_regs ();
+  e5_mode_t e5_mode;
+  logic irq_lock;
+  logic irq_coast_timeout;
 
   rb_comb #(
-      .LANES(Lanes)
+      .LANES      (Lanes),
+      .L1_CHANNELS(L1Channels)
   ) u_comb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .dump  (dump_port),
-      .disc  (disc_link),
-      .record(record_port)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .dump   (dump_port),
+      .disc   (disc_link),
+      .record (record_port),
+      .regs   (comb_regs),
+      .e5_mode(e5_mode)
   );
 
   rb_loop u_loop (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .disc  (disc_link),
-      .update(update_port),
-      .init  (init_port)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disc             (disc_link),
+      .update           (update_port),
+      .init             (init_port),
+      .regs             (loop_regs),
+      .irq_lock         (irq_lock),
+      .irq_coast_timeout(irq_coast_timeout)
   );
+
+  assign loop_regs.req_valid = 1'b0;
+  assign loop_regs.req_write = 1'b0;
+  assign loop_regs.req_addr  = '0;
+  assign loop_regs.req_wdata = '0;
+  assign loop_regs.req_wstrb = '0;
 
   // case files
   string case_dir;
@@ -54,12 +73,16 @@ module tb_combloop;
   int mode;
   int file_dump_bits;
   int file_update_bits;
+  int file_disc_bits;
+  int case_e5_mode;
+  int case_sideband_cal;
   logic [31:0] events[];
   logic [CH_W+GEN_W+63:0] init_request[];
   update_bits_t init_update[];
   dump_bits_t dump_value[];
   record_bits_t dump_record[];
   update_bits_t dump_update[];
+  disc_bits_t dump_disc[];
 
   int errors = 0;
   int beat_index = 0;
@@ -95,19 +118,28 @@ module tb_combloop;
     if (fd == 0) $fatal(1, "cannot open %s", path);
     count = $fscanf(
         fd,
-        "%d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d",
         event_count,
         init_count,
         dump_count,
         mode,
         file_dump_bits,
-        file_update_bits
+        file_update_bits,
+        file_disc_bits,
+        case_e5_mode,
+        case_sideband_cal
     );
     $fclose(fd);
-    if (count != 6) $fatal(1, "bad %s", path);
-    if (file_dump_bits != $bits(dump_t) || file_update_bits != $bits(nco_update_t)) begin
-      $fatal(1, "case widths %0d %0d, design %0d %0d", file_dump_bits, file_update_bits,
-             $bits(dump_t), $bits(nco_update_t));
+    if (count != 9) $fatal(1, "bad %s", path);
+    if (file_dump_bits != $bits(
+            dump_t
+        ) || file_update_bits != $bits(
+            nco_update_t
+        ) || file_disc_bits != $bits(
+            disc_t
+        )) begin
+      $fatal(1, "case widths %0d %0d %0d, design %0d %0d %0d", file_dump_bits, file_update_bits,
+             file_disc_bits, $bits(dump_t), $bits(nco_update_t), $bits(disc_t));
     end
 
     events = new[event_count];
@@ -136,12 +168,18 @@ module tb_combloop;
     dump_value = new[dump_count];
     dump_record = new[dump_count];
     dump_update = new[dump_count];
+    dump_disc = new[dump_count];
     fd = $fopen({case_dir, "/dumps.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open dumps");
     foreach (dump_value[index]) begin
       if ($fscanf(
-              fd, "%h %h %h", dump_value[index], dump_record[index], dump_update[index]
-          ) != 3) begin
+              fd,
+              "%h %h %h %h",
+              dump_value[index],
+              dump_record[index],
+              dump_update[index],
+              dump_disc[index]
+          ) != 4) begin
         $fatal(1, "short dumps file");
       end
     end
@@ -152,6 +190,7 @@ module tb_combloop;
   int lane_queue[Lanes][$];
   int channel_queue[Channels][$];
   int record_expect[Channels][$];
+  int disc_expect[Channels][$];
   bit outstanding[Channels];
   update_bits_t update_expect[Channels];
   longint offered_at[Channels];
@@ -190,6 +229,7 @@ module tb_combloop;
         expect_dump[ch]   = 1'b1;
         update_expect[ch] = dump_update[index];
         record_expect[ch].push_back(index);
+        disc_expect[ch].push_back(index);
         offered_at[ch] = cycle;
         dump_port[lane].valid <= 1'b1;
         dump_port[lane].dump  <= dump_t'(dump_value[index]);
@@ -236,11 +276,47 @@ module tb_combloop;
     for (int ch = 0; ch < Channels; ch++) begin
       channel_queue[ch].delete();
       record_expect[ch].delete();
+      disc_expect[ch].delete();
       outstanding[ch] = 1'b0;
     end
     beat_index = 0;
     resetting  = 1'b0;
     rst_n <= 1'b1;
+    @(posedge clk);
+    setup_registers();
+  endtask
+
+  // combiner register bus
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata,
+                            output logic error);
+    comb_regs.req_valid <= 1'b1;
+    comb_regs.req_write <= write;
+    comb_regs.req_addr  <= addr;
+    comb_regs.req_wdata <= wdata;
+    comb_regs.req_wstrb <= 4'hf;
+    do @(posedge clk); while (!comb_regs.req_ready);
+    comb_regs.req_valid <= 1'b0;
+    do @(posedge clk); while (!comb_regs.resp_valid);
+    rdata = comb_regs.resp_rdata;
+    error = comb_regs.resp_err;
+  endtask
+
+  task automatic setup_registers();
+    logic [31:0] rdata;
+    logic error;
+    reg_access(1'b0, '0, '0, rdata, error);
+    if (error || rdata != 0) fail($sformatf("SB_CAL after reset %h error %0d", rdata, error));
+    reg_access(1'b1, '0, 32'hffff0000 | 32'(case_sideband_cal), rdata, error);
+    if (error) fail("SB_CAL write refused");
+    reg_access(1'b0, '0, '0, rdata, error);
+    if (error || rdata != 32'(case_sideband_cal)) begin
+      fail($sformatf("SB_CAL read %h, expected %h", rdata, case_sideband_cal));
+    end
+    reg_access(1'b1, 16'h0001, 32'h1234, rdata, error);
+    if (!error) fail("unmapped combiner register write answered without error");
+    reg_access(1'b0, 16'h0040, '0, rdata, error);
+    if (!error) fail("unmapped combiner register read answered without error");
   endtask
 
   // nothing leaves the design while it is in reset
@@ -347,6 +423,26 @@ module tb_combloop;
     end
   end
 
+  // discriminator set monitor
+  always @(posedge clk) begin
+    if (rst_n && !resetting && disc_link.valid && disc_link.ready) begin
+      int ch;
+      ch = int'(disc_link.disc.ch);
+      if (disc_expect[ch].size() == 0) begin
+        fail($sformatf("unexpected discriminator set of channel %0d", ch));
+      end else begin
+        int index;
+        index = disc_expect[ch].pop_front();
+        if (disc_bits_t'(disc_link.disc) !== dump_disc[index]) begin
+          fail(
+              $sformatf(
+              "dump %0d ch %0d set: got %h expected %h", index, ch, disc_link.disc, dump_disc[index]
+              ));
+        end
+      end
+    end
+  end
+
   // update monitor
   always @(posedge clk) begin
     update_port.ready <= ($urandom_range(99) >= update_stall);
@@ -388,10 +484,17 @@ module tb_combloop;
     init_port.gen = '0;
     init_port.carr_rate = '0;
     init_port.code_rate = '0;
+    comb_regs.req_valid = 1'b0;
+    comb_regs.req_write = 1'b0;
+    comb_regs.req_addr = '0;
+    comb_regs.req_wdata = '0;
+    comb_regs.req_wstrb = '0;
     load_case();
+    e5_mode = e5_mode_t'(case_e5_mode);
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    setup_registers();
     run_events();
     repeat (20) @(posedge clk);
     for (int ch = 0; ch < Channels; ch++) begin

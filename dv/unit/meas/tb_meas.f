@@ -1,0 +1,1 @@
+tb_rb_meas.sv

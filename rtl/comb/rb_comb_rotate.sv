@@ -1,0 +1,82 @@
+module rb_comb_rotate
+  import rb_pkg::*;
+(
+    input  logic                      clk,
+    input  logic signed [       15:0] x_in,
+    input  logic signed [       15:0] y_in,
+    input  logic signed [ANGLE_W-1:0] angle_in,
+    output logic signed [       15:0] x_out,
+    output logic signed [       15:0] y_out
+);
+
+  localparam int Iterations = 16;
+  localparam int Width = 20;
+  localparam int ProductW = Width + 17;
+  localparam logic signed [16:0] GainInverse = 17'sd39797;
+  localparam logic signed [ANGLE_W-1:0] Quarter = 16'sd16384;
+  localparam logic [ANGLE_W-1:0] AtanTable[Iterations] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
+  };
+
+  logic signed [Width-1:0] x_q[Iterations+1];
+  logic signed [Width-1:0] y_q[Iterations+1];
+  logic signed [ANGLE_W-1:0] z_q[Iterations+1];
+  // verilator lint_off UNUSEDSIGNAL
+  // the low product bits are the discarded fraction, the high bits only sign
+  logic signed [ProductW-1:0] x_product_q;
+  logic signed [ProductW-1:0] y_product_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // pre-rotation by half a cycle into the right half plane, two guard bits
+  always_ff @(posedge clk) begin
+    if (angle_in >= Quarter || angle_in < -Quarter) begin
+      x_q[0] <= -(Width'(x_in) <<< 2);
+      y_q[0] <= -(Width'(y_in) <<< 2);
+      z_q[0] <= angle_in - 16'sh8000;
+    end else begin
+      x_q[0] <= Width'(x_in) <<< 2;
+      y_q[0] <= Width'(y_in) <<< 2;
+      z_q[0] <= angle_in;
+    end
+  end
+
+  // rotation iterations
+  for (genvar index = 0; index < Iterations; index++) begin : g_iteration
+    always_ff @(posedge clk) begin
+      if (z_q[index] >= 0) begin
+        x_q[index+1] <= x_q[index] - (y_q[index] >>> index);
+        y_q[index+1] <= y_q[index] + (x_q[index] >>> index);
+        z_q[index+1] <= z_q[index] - AtanTable[index];
+      end else begin
+        x_q[index+1] <= x_q[index] + (y_q[index] >>> index);
+        y_q[index+1] <= y_q[index] - (x_q[index] >>> index);
+        z_q[index+1] <= z_q[index] + AtanTable[index];
+      end
+    end
+  end
+
+  // gain compensation
+  always_ff @(posedge clk) begin
+    x_product_q <= ProductW'(x_q[Iterations]) * ProductW'(GainInverse);
+    y_product_q <= ProductW'(y_q[Iterations]) * ProductW'(GainInverse);
+  end
+
+  assign x_out = x_product_q[33:18];
+  assign y_out = y_product_q[33:18];
+
+endmodule
