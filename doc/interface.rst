@@ -735,4 +735,5 @@ following rules already bind them.
 .. include:: interface/comb.rst
 .. include:: interface/loop.rst
 .. include:: interface/acq.rst
+.. include:: interface/meas.rst
 .. include:: interface/host.rst
