@@ -442,8 +442,9 @@ histogram readback to 0, each ``z`` to 0x4000 + 0j, and each gain word to
 after its reset arrives, and it is closed until then, so no sample is
 conditioned with them. A core reset returns the registers to their reset
 values and the status copy and ``STATUS_COUNT`` to 0. The front end keeps
-its settings in force until the first word after the core reset arrives,
-which carries the reset values.
+its settings in force until the first word after the core reset arrives.
+That word carries the registers as they are when it is loaded, which are the
+reset values unless a write after the reset came first.
 
 .. list-table::
    :header-rows: 1

@@ -222,10 +222,8 @@ class Scenario:
         for index in range(max(len(self.words) - cycles, 0), len(self.words)):
             self.words[index] &= ~(3 << 35)
 
-    def fe_reset(self, cycles, l1=None, e5a=None):
-        """Front-end reset for `cycles` while samples keep arriving, then reopen."""
-        self.uncheck_tail(256)
-        start = len(self.words)
+    def unchecked(self, cycles, l1=None, e5a=None):
+        """Port samples that no check follows."""
         for _ in range(cycles):
             word = 0
             self.l1_phase ^= 1
@@ -236,10 +234,8 @@ class Scenario:
                 ci, cq = e5a.take(1)[0]
                 word |= 1 << 33 | ((ci & 15) | (cq & 15) << 4) << 8
             self.words.append(word)
-        assert len(self.words) - start == cycles
-        self.script.append(f"F {cycles}")
-        self.script.append("C")
-        self.idle(SETTLE)
+
+    def reset_paths(self):
         self.paths = [Path(), Path(), Path()]
         for path in range(3):
             self.note_gain(path)
@@ -247,6 +243,33 @@ class Scenario:
             self.note_gain(path)
             for k in range(2):
                 self.paths[path].load_preset(self.settings[path], k)
+
+    def fe_reset(self, cycles, l1=None, e5a=None, write=None):
+        """Front-end reset for `cycles` while samples keep arriving, then reopen. A write
+        (path, field values) is made while the front end is in reset."""
+        self.uncheck_tail(256)
+        self.unchecked(cycles, l1, e5a)
+        if write:
+            path, fields = write
+            (offset, names), = [entry for entry in REGISTER_FIELDS
+                                if set(fields) <= set(entry[1])]
+            for name, value in fields.items():
+                setattr(self.settings[path], name, value)
+            value = registers(self.settings[path])[offset]
+            self.script.append(f"P {cycles} {BLOCK * path + offset:x} {value:x}")
+        else:
+            self.script.append(f"F {cycles}")
+        self.script.append("C")
+        self.idle(SETTLE)
+        self.reset_paths()
+
+    def core_reset(self, cycles, sample_cycles, l1=None, e5a=None):
+        """Core reset in mid-traffic: the registers return to reset, which the front end
+        receives, and a register write follows in the first cycle after the reset."""
+        self.uncheck_tail(256)
+        self.unchecked(sample_cycles, l1, e5a)
+        self.script.append(f"K {cycles} {sample_cycles}")
+        self.settings = [Settings(), Settings(), Settings()]
 
     # status checks against the model
     def check_status(self, path):
@@ -432,7 +455,7 @@ def case_regs(s):
     # a core reset returns the registers to reset, and the front end passes samples again
     s.set(L1, blank_en=0)
     s.set(E5A, dc_shift=5, notch_en=(1, 0), notch_mu=(10, 0))
-    s.script.append("K 20")
+    s.script.append("K 20 0")
     s.script.append("C")
     s.idle(SETTLE)
     s.read(0x100, 0)
@@ -443,6 +466,37 @@ def case_regs(s):
     e5 = Source(92, sigma=4.0)
     s.samples(2000, l1=l1, e5a=e5)
     s.idle(200)
+    s.check_status(E5A)
+
+
+def case_resets(s):
+    l1 = Source(101, sigma=3.0, tones=[(6.0, 0.07)], dc=(1.0, 0.0))
+    e5 = Source(102, sigma=3.0, dc=(0.0, 2.0))
+    s.set(L1, dc_shift=6, notch_en=(1, 0), notch_mu=(12, 0), notch_r=(3, 0))
+    s.set(E5A, dc_shift=7, agc_en=1, agc_window=1, agc_bin=3, agc_shift=3, agc_target=50)
+    s.samples(2000, l1=l1, e5a=e5)
+
+    # core reset in mid-traffic, then a write in its first cycle; the first word may or may
+    # not carry the write, so it sets a stage that keeps no state
+    s.core_reset(40, 300, l1=l1, e5a=e5)
+    s.write(0x000, 1 << 10)
+    s.settings[L1].requant_shift = 1
+    s.script.append("C")
+    s.idle(SETTLE)
+    for path in range(3):
+        s.paths[path].settle(s.settings[path])
+        s.note_gain(path)
+    s.read(0x000, 1 << 10)
+    s.read(0x100, 0)
+    s.samples(2000, l1=l1, e5a=e5)
+
+    # front-end reset in mid-traffic with a write while it is low; the front end takes the
+    # write with the resent settings
+    s.fe_reset(30, l1=l1, e5a=e5, write=(E5A, {"dc_shift": 4}))
+    s.read(0x100, 4)
+    s.samples(2400, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(L1)
     s.check_status(E5A)
 
 

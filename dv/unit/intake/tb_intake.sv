@@ -277,11 +277,30 @@ module tb_intake;
     join
   endtask
 
-  task automatic core_reset(int unsigned cycles);
-    @(posedge core_clk);
-    core_rst_n <= 1'b0;
-    repeat (cycles) @(posedge core_clk);
-    core_rst_n <= 1'b1;
+  // the core side drops groups until the front end acknowledges again, so
+  // every stream binds afresh by tick
+  task automatic core_reset(int unsigned cycles, int unsigned sample_cycles);
+    fork
+      begin
+        @(posedge core_clk);
+        core_rst_n <= 1'b0;
+        for (int stream = 0; stream < int'(N_STREAMS); stream++) bound[stream] = 1'b0;
+        repeat (cycles) @(posedge core_clk);
+        core_rst_n <= 1'b1;
+      end
+      drive(sample_cycles);
+    join
+  endtask
+
+  // a register write while the front end is in reset
+  task automatic fe_reset_write(int unsigned cycles, int unsigned address, logic [31:0] data);
+    fork
+      fe_reset(cycles);
+      begin
+        repeat (2) @(posedge fe_clk);
+        reg_write(address, data, 4'hF, 1'b0);
+      end
+    join
   endtask
 
   task automatic check_gains(int path, int count, int handle);
@@ -346,8 +365,12 @@ module tb_intake;
           fe_reset(first);
         end
         "K": begin
-          found = $fscanf(handle, "%d", first);
-          core_reset(first);
+          found = $fscanf(handle, "%d %d", first, second);
+          core_reset(first, second);
+        end
+        "P": begin
+          found = $fscanf(handle, "%d %h %h", first, second, data);
+          fe_reset_write(first, second, data);
         end
         "C": wait_configured();
         "G": begin
