@@ -129,6 +129,8 @@ module rb_top
   stream_t [L1_CHANNELS+E5_CHANNELS-1:0] chan_stream;
   logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_ended;
   logic irq_restart;
+  logic irq_acq_done;
+  logic snapshot_active;
   logic irq_loop_lock;
   logic irq_coast_timeout;
   logic irq_overrun;
@@ -178,27 +180,18 @@ module rb_top
       .irq_overrun  (irq_overrun)
   );
 
-  // the acquisition engine lands later, so its ports stay idle
-  assign snap_rd.req_valid = 1'b0;
-  assign snap_rd.req_stream = STREAM_L1;
-  assign snap_rd.req_wpos = '0;
-
-  assign chip[LANES].req_valid = 1'b0;
-  assign chip[LANES].req_ch = '0;
-  assign chip[LANES].req_pilot_slot = '0;
-  assign chip[LANES].req_data_slot = '0;
-  assign chip[LANES].req_data_en = 1'b0;
-  assign chip[LANES].req_start = '0;
-  assign chip[LANES].req_beats = '0;
-  assign chip[LANES].req_pilot_lfsr = '0;
-  assign chip[LANES].req_data_lfsr = '0;
-  assign chip[LANES].req_capture = '0;
-  assign chip[LANES].req_pilot_sec_base = '0;
-  assign chip[LANES].req_pilot_sec_len = '0;
-  assign chip[LANES].req_pilot_sec_idx = '0;
-  assign chip[LANES].req_data_sec_base = '0;
-  assign chip[LANES].req_data_sec_len = '0;
-  assign chip[LANES].req_data_sec_idx = '0;
+  // acquisition engine
+  rb_acq u_acq (
+      .clk            (core_clk),
+      .rst_n          (core_rst_sync_n),
+      .regs           (unit_reg[REG_UNIT_ACQ]),
+      .snap_rd        (snap_rd),
+      .ring_status    (ring_status),
+      .chip           (chip[LANES]),
+      .record         (records[RING_ACQ]),
+      .snapshot_active(snapshot_active),
+      .irq_done       (irq_acq_done)
+  );
 
   // scheduler and contexts
   rb_sched #(
@@ -312,34 +305,8 @@ module rb_top
   assign records[RING_SYM].ring   = RING_SYM;
   assign records[RING_SYM].data   = '0;
 
-  // acquisition records: idle until the acquisition engine lands
-  assign records[RING_ACQ].valid  = 1'b0;
-  assign records[RING_ACQ].last   = 1'b0;
-  assign records[RING_ACQ].ring   = RING_ACQ;
-  assign records[RING_ACQ].data   = '0;
-
   // Each unit register port below answers every access with an error one cycle after taking it,
   // until the unit that owns the range lands and replaces its own block.
-
-  // acquisition register port
-  logic acq_reg_answer_q;
-  logic acq_reg_unused;
-
-  always_ff @(posedge core_clk) begin
-    if (!core_rst_sync_n) acq_reg_answer_q <= 1'b0;
-    else acq_reg_answer_q <= unit_reg[REG_UNIT_ACQ].req_valid;
-  end
-
-  assign unit_reg[REG_UNIT_ACQ].req_ready = core_rst_sync_n;
-  assign unit_reg[REG_UNIT_ACQ].resp_valid = acq_reg_answer_q;
-  assign unit_reg[REG_UNIT_ACQ].resp_err = 1'b1;
-  assign unit_reg[REG_UNIT_ACQ].resp_rdata = '0;
-  assign acq_reg_unused = ^{
-    unit_reg[REG_UNIT_ACQ].req_write,
-    unit_reg[REG_UNIT_ACQ].req_addr,
-    unit_reg[REG_UNIT_ACQ].req_wdata,
-    unit_reg[REG_UNIT_ACQ].req_wstrb
-  };
 
   // interrupt events from the units
   always_comb begin
@@ -347,6 +314,7 @@ module rb_top
     irq_event[IRQ_OVERRUN] = irq_overrun;
     irq_event[IRQ_LATE] = irq_late;
     irq_event[IRQ_STREAM_RESTART] = irq_restart;
+    irq_event[IRQ_ACQ_DONE] = irq_acq_done;
     irq_event[IRQ_LOCK] = irq_loop_lock;
     irq_event[IRQ_COAST_TIMEOUT] = irq_coast_timeout;
     irq_event[IRQ_TIME_MARK] = irq_time_mark;
@@ -405,7 +373,7 @@ module rb_top
       .records        (records),
       .unit_reg       (unit_reg),
       .e5_active      (e5_active),
-      .snapshot_active(1'b0),
+      .snapshot_active(snapshot_active),
       .late_count     (late_count),
       .overrun_count  (overrun_count),
       .fe_configured  (fe_configured),
