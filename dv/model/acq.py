@@ -191,7 +191,7 @@ def replica_signs(cfg, code_bits, hyp):
     if cfg.sym != 1:
         symbol = ((frac >> 24) * cfg.sym) >> 8
         value = value * (1 - 2 * (symbol & 1))
-    bits = (cfg.pattern >> (hyp + period_index)) & 1
+    bits = np.array([(cfg.pattern >> (hyp + k)) & 1 for k in range(cfg.folds)])[period_index]
     return value * (1 - 2 * bits)
 
 
