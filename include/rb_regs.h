@@ -139,6 +139,60 @@
 #define RB_INTAKE_STATUS_HOLD           (RB_UNIT_BASE(RB_UNIT_INTAKE) + 0x300u)
 #define RB_INTAKE_STATUS_COUNT          (RB_UNIT_BASE(RB_UNIT_INTAKE) + 0x304u)
 
+/* acquisition registers */
+#define RB_ACQ_REG(offset)              (RB_UNIT_BASE(RB_UNIT_ACQ) + (offset))
+#define RB_ACQ_CTRL                     RB_ACQ_REG(0x00u)
+#define RB_ACQ_CTRL_START               0x00000001u
+#define RB_ACQ_CTRL_ABORT               0x00000002u
+#define RB_ACQ_CTRL_REUSE               0x00000004u
+#define RB_ACQ_STATUS                   RB_ACQ_REG(0x04u)
+#define RB_ACQ_STATUS_BUSY              0x00000001u
+#define RB_ACQ_STATUS_SNAPSHOT          0x00000002u
+#define RB_ACQ_STATUS_SEARCH            0x00000004u
+#define RB_ACQ_STATUS_SNAP_VALID        0x00000008u
+#define RB_ACQ_STATUS_COUNT_SHIFT       16
+#define RB_ACQ_STATUS_COUNT_MASK        0xFFFF0000u
+#define RB_ACQ_SNAP_CFG                 RB_ACQ_REG(0x08u)
+#define RB_ACQ_SNAP_CFG_STREAM_MASK     0x00000003u
+#define RB_ACQ_SNAP_CFG_DECIM_SHIFT     4
+#define RB_ACQ_SNAP_CFG_DECIM_MASK      0x000000F0u
+#define RB_ACQ_SNAP_CFG_SHIFT_SHIFT     8
+#define RB_ACQ_SNAP_CFG_SHIFT_MASK      0x00000F00u
+#define RB_ACQ_SNAP_CFG_WORDS_SHIFT     16
+#define RB_ACQ_SNAP_CFG_WORDS_MASK      0x0FFF0000u
+#define RB_ACQ_SNAP_FREQ                RB_ACQ_REG(0x0Cu)
+#define RB_ACQ_CODE_CFG                 RB_ACQ_REG(0x10u)
+#define RB_ACQ_CODE_CFG_SLOT_MASK       0x0000003Fu
+#define RB_ACQ_CODE_CFG_SYM_SHIFT       8
+#define RB_ACQ_CODE_CFG_SYM_MASK        0x00000F00u
+#define RB_ACQ_CODE_CFG_CH_SHIFT        16
+#define RB_ACQ_CODE_CFG_CH_MASK         0x007F0000u
+#define RB_ACQ_CODE_LEN                 RB_ACQ_REG(0x14u)
+#define RB_ACQ_PERIOD                   RB_ACQ_REG(0x18u)
+#define RB_ACQ_CODE_RATE                RB_ACQ_REG(0x1Cu)
+#define RB_ACQ_LFSR_INIT                RB_ACQ_REG(0x20u)
+#define RB_ACQ_LFSR_INIT_B_SHIFT        16
+#define RB_ACQ_SHAPE                    RB_ACQ_REG(0x24u)
+#define RB_ACQ_SHAPE_K_MASK             0x0000001Fu
+#define RB_ACQ_SHAPE_Q_SHIFT            8
+#define RB_ACQ_SHAPE_Q_MASK             0x00001F00u
+#define RB_ACQ_SHAPE_H_SHIFT            16
+#define RB_ACQ_SHAPE_H_MASK             0x007F0000u
+#define RB_ACQ_HYP_LO                   RB_ACQ_REG(0x28u)
+#define RB_ACQ_HYP_HI                   RB_ACQ_REG(0x2Cu)
+#define RB_ACQ_BIN_FIRST                RB_ACQ_REG(0x30u)
+#define RB_ACQ_BIN_STEP                 RB_ACQ_REG(0x34u)
+#define RB_ACQ_BIN_COUNT                RB_ACQ_REG(0x38u)
+#define RB_ACQ_SCALE_FWD                RB_ACQ_REG(0x3Cu)
+#define RB_ACQ_SCALE_FWD_REPLICA_SHIFT  16
+#define RB_ACQ_SCALE_INV                RB_ACQ_REG(0x40u)
+#define RB_ACQ_SCALE_INV_PSH_SHIFT      16
+#define RB_ACQ_SCALE_MASK               0x00001FFFu
+#define RB_ACQ_CYCLES                   RB_ACQ_REG(0x44u)
+#define RB_ACQ_FLAG_DONE                0x01u
+#define RB_ACQ_FLAG_ABORTED             0x02u
+#define RB_ACQ_FLAG_LOST                0x04u
+
 /* host ring registers */
 #define RB_RING(r)              (0x00100u + 0x40u * (r))
 #define RB_RING_BASE_LO(r)      (RB_RING(r) + 0x00u)
