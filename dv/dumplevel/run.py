@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+"""Closed-loop dump-level runs of rb_comb and rb_loop in the compiled harness."""
+
+import argparse
+import math
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT))
+
+from dv.model import dumpgen  # noqa: E402
+from dv.model.packing import Package  # noqa: E402
+
+LANES = 8
+MODE_OPEN, MODE_CODE_ONLY, MODE_FLL, MODE_PLL, MODE_SUBCARRIER, MODE_COAST = range(6)
+MODE_NAMES = ("open", "code-only", "fll", "pll", "subcarrier", "coast")
+MASK32 = (1 << 32) - 1
+
+
+def gain_field(value):
+    """Gain register value closest to `value` (a term of value * e), with the finest shift that fits."""
+    if value <= 0:
+        return 0
+    for shift in range(31, -1, -1):
+        mantissa = int(round(value * 2.0 ** (shift - 12)))
+        if mantissa <= 2047:
+            if mantissa == 0:
+                return 0
+            return (shift << 11) | mantissa
+    raise ValueError(f"gain {value} too large")
+
+
+def gain_value(field):
+    return (field & 0x7FF) * 2.0 ** (12 - (field >> 11))
+
+
+class Harness:
+    """The compiled harness on a pipe: start initializations and dumps in, updates and records out."""
+
+    def __init__(self, binary, package):
+        self.package = package
+        self.process = subprocess.Popen([str(binary)], stdin=subprocess.PIPE, stdout=subprocess.PIPE,
+                                        text=True, bufsize=1)
+        self.lines = []
+        self.cycles = 0
+
+    def init(self, channel, gen, carr_rate, code_rate):
+        self.lines.append(f"I {channel:x} {gen:x} {carr_rate & MASK32:x} {code_rate & MASK32:x}\n")
+
+    def dump(self, lane, bits):
+        self.lines.append(f"D {lane} {bits:x}\n")
+
+    def write(self, address, data):
+        self.lines.append(f"W {address:x} {data & MASK32:x}\n")
+
+    def read(self, address):
+        self.process.stdin.write("".join(self.lines) + f"X {address:x} 0\n")
+        self.process.stdin.flush()
+        self.lines = []
+        line = self.process.stdout.readline()
+        if not line.startswith("V "):
+            raise RuntimeError("harness: " + line.strip())
+        return int(line[2:], 16)
+
+    def go(self):
+        self.lines.append("G\n")
+        self.process.stdin.write("".join(self.lines))
+        self.process.stdin.flush()
+        self.lines = []
+        updates, records = [], []
+        while True:
+            line = self.process.stdout.readline()
+            if not line:
+                raise RuntimeError("harness ended during a batch")
+            if line.startswith("U "):
+                updates.append(self.package.unpack("nco_update_t", int(line[2:], 16)))
+            elif line.startswith("R "):
+                bits = int(line[2:], 16)
+                records.append(decode_record(self.package, bits & ((1 << 128) - 1), bits >> 128))
+            elif line.startswith("E "):
+                self.cycles, self.lock_events, self.coast_events = (int(word) for word in line[2:].split())
+                return updates, records
+            elif "failed" in line or "Error" in line or "error" in line:
+                raise RuntimeError("harness: " + line.strip())
+            else:
+                print(line.rstrip())
+
+    def close(self):
+        try:
+            self.process.stdin.write("Q\n")
+            self.process.stdin.flush()
+        except BrokenPipeError:
+            pass
+        self.process.wait(timeout=30)
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def decode_record(package, beat0, beat1):
+    header = package.unpack("rec_header_t", beat0 & ((1 << 64) - 1))
+    return {
+        "ch": header["ch"],
+        "gen": header["gen"],
+        "seq": header["seq"],
+        "code_disc": signed(beat1, 16),
+        "pll_disc": signed(beat1 >> 16, 16),
+        "fll_disc": signed(beat1 >> 32, 16),
+        "sc_disc": signed(beat1 >> 48, 16),
+        "cn0": ((beat1 >> 64) & 0xFFFF) / 256.0,
+        "phase_lock": (beat1 >> 80) & 1,
+        "code_lock": (beat1 >> 81) & 1,
+        "mode": (beat1 >> 82) & 7,
+        "sc_offset": signed(beat1 >> 96, 32),
+    }
+
+
+class DumpPacker:
+    """Packs dump_t quickly: the fixed fields once, the varying ones at their bit offsets."""
+
+    VARYING = ("ch", "gen", "chunk", "offset", "ctl", "sums")
+
+    def __init__(self, package, fixed):
+        self.package = package
+        kind = package.types["dump_t"]
+        self.offsets = {}
+        position = kind.width
+        for name, field_type in kind.fields:
+            position -= field_type.width
+            self.offsets[name] = (position, field_type.width)
+        self.fixed = package.pack("dump_t", {key: value for key, value in fixed.items() if key not in self.VARYING})
+
+    def pack(self, channel, gen, chunk, offset, ctl, sums):
+        words = (sums[..., 1].astype(np.int64) & MASK32) << 32 | (sums[..., 0].astype(np.int64) & MASK32)
+        sums_bits = int.from_bytes(words.reshape(-1).astype("<u8").tobytes(), "little")
+        bits = self.fixed | sums_bits << self.offsets["sums"][0]
+        bits |= self.package.pack("nco_ctl_t", ctl) << self.offsets["ctl"][0]
+        for name, value in (("ch", channel), ("gen", gen), ("chunk", chunk), ("offset", offset)):
+            position, width = self.offsets[name]
+            bits |= (value & ((1 << width) - 1)) << position
+        return bits
+
+
+class Setup:
+    """Signal, channel configuration and loop gains of one kind of run."""
+
+    def __init__(self, kind, el_offset, vel_offset, dll_norm=1, dll_type=0):
+        self.kind = kind
+        self.ms = 1
+        if kind == "split":
+            self.spec = dumpgen.SignalSpec(kind="split", pilot_power=0.25, data_power=0.25)
+        else:
+            self.spec = dumpgen.SignalSpec(kind="bpsk", pilot_power=0.5, data_power=0.5)
+        self.el_offset = el_offset
+        self.vel_offset = vel_offset
+        self.offsets = np.zeros(6)
+        self.offsets[dumpgen.TAP_E], self.offsets[dumpgen.TAP_L] = el_offset, -el_offset
+        self.offsets[dumpgen.TAP_VE], self.offsets[dumpgen.TAP_VL] = vel_offset, -vel_offset
+        self.samples = int(round(self.spec.sample_rate * self.ms * 1e-3))
+        self.nominal = int(round(self.spec.chip_rate / self.spec.sample_rate * 2 ** 32))
+        self.carrier_to_code = int(round(self.spec.chip_rate / self.spec.carrier * 2 ** 32))
+        self.dll_norm = dll_norm
+        self.dll_type = dll_type
+        self.cfg = {
+            "dll_type": dll_type, "dll_norm": dll_norm, "pll_type": 1, "loop_closed": 1,
+            "dump_ms_log2": 0, "cn0_threshold": 30, "lobe_phase": 0,
+            "code_rate_nominal": self.nominal, "carrier_to_code": self.carrier_to_code,
+            "pli_threshold": 0x4000, "sc_half_period": 21845 if kind == "split" else 0,
+        }
+
+    def set_carrier_loop(self, pll_bandwidth, fll_alpha):
+        """Third-order PLL of noise bandwidth `pll_bandwidth` Hz and a first-order FLL assist."""
+        t = self.ms * 1e-3
+        omega = pll_bandwidth / 0.7845
+        scale = 2.0 ** 32 / self.spec.sample_rate
+        self.cfg["pll_k1"] = gain_field(2.4 * omega * scale)
+        self.cfg["pll_k2"] = gain_field(1.1 * omega ** 2 * t * scale)
+        self.cfg["pll_k3"] = gain_field(omega ** 3 * t * t * scale)
+        self.cfg["fll_k1"] = gain_field(fll_alpha * 2.0 ** 32 / self.samples)
+        self.cfg["fll_k2"] = 0
+
+    def code_slope(self):
+        """Slope of the normalized envelope discriminator at zero error, Q1.15 per chip."""
+        d = self.el_offset
+        return 2.0 / (1.0 - d) * 32768.0
+
+    def dll_gain_field(self, loop_gain):
+        """dll gain whose first-order loop moves the code by `loop_gain` of the error per dump."""
+        return gain_field(loop_gain * 2.0 ** 32 / (self.samples * self.code_slope()))
+
+    def fixed_fields(self):
+        return {
+            "split": 1 if self.kind == "split" else 0,
+            "lobe_ratio": 3072 if self.kind == "split" else 0,
+            "cfg": self.cfg,
+        }
+
+
+class Run:
+    """Trials on channels 0 to n-1 of one harness, started together and stepped one integration at a time."""
+
+    def __init__(self, harness, setup, trials, gen=1):
+        self.harness = harness
+        self.setup = setup
+        self.trials = trials
+        self.count = trials.count
+        self.gen = gen
+        self.ctl = [None] * self.count
+        self.records = []
+        self.packer = DumpPacker(harness.package, setup.fixed_fields())
+
+    def start(self, carr_rate, code_rate):
+        for channel in range(self.count):
+            self.harness.init(channel, self.gen, int(carr_rate[channel]), int(code_rate[channel]))
+        updates, records = self.harness.go()
+        if records or len(updates) != self.count:
+            raise RuntimeError(f"start: {len(updates)} updates and {len(records)} records")
+        self._take(updates)
+
+    def _take(self, updates):
+        seen = set()
+        carr = np.zeros(self.count, dtype=np.int64)
+        code = np.zeros(self.count, dtype=np.int64)
+        offset = np.zeros(self.count, dtype=np.int64)
+        for update in updates:
+            channel = update["ch"]
+            if channel in seen or channel >= self.count or update["gen"] != self.gen or not update["write"]:
+                raise RuntimeError(f"unexpected update {update}")
+            seen.add(channel)
+            self.ctl[channel] = update["ctl"]
+        if len(seen) != self.count:
+            raise RuntimeError(f"{self.count - len(seen)} channels got no update")
+        for channel, ctl in enumerate(self.ctl):
+            carr[channel] = signed(ctl["carr_rate"], 32)
+            code[channel] = ctl["code_rate"]
+            offset[channel] = signed(ctl["sc_offset"], 32)
+        self.trials.apply(carr, code, offset)
+
+    def step(self):
+        boundary = self.trials.boundary + self.trials.samples
+        sums = self.trials.step()
+        for channel in range(self.count):
+            chunk, offset = divmod(int(boundary[channel]), dumpgen.CHUNK_SAMPLES)
+            bits = self.packer.pack(channel, self.gen, chunk, offset, self.ctl[channel], sums[channel])
+            self.harness.dump(channel % LANES, bits)
+        updates, records = self.harness.go()
+        if len(records) != self.count:
+            raise RuntimeError(f"{len(records)} records for {self.count} dumps")
+        self._take(updates)
+        return records
+
+    def modes(self):
+        return np.array([ctl["mode"] for ctl in self.ctl])
+
+
+def harness_binary():
+    if os.environ.get("DL_BINARY"):
+        return Path(os.environ["DL_BINARY"])
+    built = subprocess.run([str(ROOT / "dv" / "dumplevel" / "build.sh")], capture_output=True, text=True)
+    if built.returncode != 0:
+        print(built.stdout + built.stderr)
+        raise SystemExit("test failed: the dump-level harness did not build")
+    return Path(built.stdout.strip().splitlines()[-1])
+
+
+def package():
+    return Package(os.environ.get("DL_PACKAGE", str(ROOT / "rtl" / "pkg" / "rb_pkg.sv")))
+
+
+def first_order_jitter(loop_gain, variance, slope):
+    """Steady-state jitter of a first-order loop: 2 B_L T D / S^2 with B_L T = G / (2 (2 - G))."""
+    return math.sqrt(loop_gain / (2.0 - loop_gain) * variance / slope ** 2)
+
+
+def nemlp_moments(amplitude, sigma2, spacing, acf):
+    """Slope (per chip) and variance at zero error of |E|^2 - |L|^2 for one correlator."""
+    step = 1e-4
+    mean = lambda delta: amplitude ** 2 * (acf(delta - spacing) ** 2 - acf(delta + spacing) ** 2)  # noqa: E731
+    slope = (mean(step) - mean(-step)) / (2 * step)
+    mean_e = amplitude * acf(-spacing)
+    variance = dumpgen.nelp_variance(mean_e, mean_e, sigma2, acf(2 * spacing))
+    power = 2 * amplitude ** 2 * acf(spacing) ** 2 + 4 * sigma2  # mean of |E|^2 + |L|^2
+    return slope, variance, power
+
+
+def bpsk_jitter(binary, arguments):
+    """Single-lobe BPSK(10) pilot at 45 dB-Hz: code jitter of the normalized NEMLP DLL against theory."""
+    setup = Setup("bpsk", el_offset=0.25, vel_offset=0.5)
+    setup.set_carrier_loop(10.0, 0.02)
+    loop_gain = 0.01
+    setup.cfg["dll_k1"] = setup.dll_gain_field(loop_gain)
+    trials_count = arguments.trials
+    rng = np.random.Generator(np.random.PCG64(arguments.seed))
+    generator = dumpgen.DumpGenerator(setup.spec, setup.offsets, arguments.seed)
+    doppler = rng.uniform(-2000, 2000, trials_count)
+    truth = dumpgen.Truth(code_error=rng.uniform(-0.02, 0.02, trials_count),
+                          phase_error=rng.uniform(0, 1, trials_count),
+                          doppler=doppler, doppler_rate=np.zeros(trials_count))
+    carr = np.round((doppler + rng.uniform(-5, 5, trials_count)) / setup.spec.sample_rate * 2 ** 32)
+    code = np.full(trials_count, setup.nominal) + np.round(carr * setup.carrier_to_code / 2 ** 32)
+    trials = dumpgen.Trials(generator, truth, carr, code, setup.ms, arguments.cn0, arguments.seed + 1)
+    harness = Harness(binary, package())
+    run = Run(harness, setup, trials)
+    run.start(carr, code)
+    errors = []
+    for index in range(arguments.ms):
+        run.step()
+        if index >= arguments.settle:
+            errors.append(trials.fine_error().copy())
+    harness.close()
+    errors = np.array(errors)
+
+    # theory: NEMLP of one lobe, normalized by the mean power at zero error
+    amplitude = generator.component_amplitude(arguments.cn0, setup.spec.pilot_power) * setup.samples
+    sigma2 = generator.sigma(setup.ms) ** 2
+    slope, variance, power = nemlp_moments(amplitude, sigma2, setup.el_offset, dumpgen.acf_bpsk)
+    actual_gain = gain_value(setup.cfg["dll_k1"]) * setup.samples * 32768.0 * slope / power / 2 ** 32
+    theory = first_order_jitter(actual_gain, variance, slope)
+    return report_jitter("BPSK(10) NEMLP", errors, theory, arguments)
+
+
+def report_jitter(name, errors, theory, arguments):
+    bias = np.mean(errors)
+    centered = errors - np.mean(errors, axis=0, keepdims=True)
+    measured = float(np.sqrt(np.mean(centered ** 2)))
+    ratio = measured / theory
+    print(f"{name}: {errors.shape[1]} trials, {errors.shape[0]} dumps each after settling")
+    print(f"  jitter measured {measured:.5f} chip, theory {theory:.5f} chip, ratio {ratio:.3f}, "
+          f"mean offset {bias:+.5f} chip")
+    return abs(ratio - 1.0) <= arguments.tolerance
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("scenario", choices=["bpsk_jitter"])
+    parser.add_argument("--trials", type=int, default=64)
+    parser.add_argument("--ms", type=int, default=3000)
+    parser.add_argument("--settle", type=int, default=1000)
+    parser.add_argument("--cn0", type=float, default=45.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--tolerance", type=float, default=0.15)
+    parser.add_argument("--budget", type=float, default=240.0, help="wall-time budget, seconds")
+    arguments = parser.parse_args()
+
+    start = time.monotonic()
+    binary = harness_binary()
+    built = time.monotonic()
+    passed = globals()[arguments.scenario](binary, arguments)
+    seconds = time.monotonic() - start
+    print(f"build {built - start:.1f} s, run {seconds - (built - start):.1f} s, budget {arguments.budget:.0f} s")
+    if seconds > arguments.budget:
+        print("test failed: over the wall-time budget")
+        return 1
+    if not passed:
+        print("test failed: target missed")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
