@@ -348,6 +348,46 @@ then stopped and started again.
    * - ``updates.hex``
      - the expected packed ``nco_update_t`` per event
 
+The loop unit has a testbench of its own (``dv/unit/loop``), which drives
+the discriminator, start and register ports directly. Its case generator
+writes one line per operation (start, discriminator set, register read or
+write, a set and a register write offered in the same cycle, core reset)
+with the expected update or answer from a closed update written from the
+loop section. The testbench fills every discriminator field that the loop
+must not use with random bits and checks each update, its latency, each
+register answer and its latency, and the interrupt events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``loop_single``
+     - single-lobe channels with random gains and discriminators, null and
+       stale sets, open loops
+   * - ``loop_split``
+     - code-only settling, SDLL tracking, side-peak steps up to the return
+       to code-only mode, the trust bound on ``sp_disc``, the check turned
+       off
+   * - ``loop_aiding``
+     - aiding on, off and jumping, lock loss, coasts and their time limit,
+       aiding writes meeting a set of the channel
+   * - ``loop_regs``
+     - every register, byte strobes, partial AID_RATE writes, errors, a
+       core reset
+   * - ``loop_random``
+     - eight channels, every operation mixed, update stalls
+   * - ``loop_trials_sidepeak``
+     - 24 closed-loop AltBOC starts within half a chip and forced
+       subcarrier slips; each must end on the main peak
+   * - ``loop_trials_outage``
+     - closed-loop outages with and without aiding, aiding switched on while
+       locked, an aiding jump, a coast past its limit
+
+The trials close the loop in the generator, with textbook discriminator
+shapes and Gaussian noise, and the testbench replays the resulting sets, so
+the design is held to the same trajectory bit for bit.
+
 Test plan for later units
 -------------------------
 
