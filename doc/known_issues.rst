@@ -47,10 +47,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - AXI valid outputs at the start of a core reset
-     - ``core_rst_n`` is synchronized before it reaches the AXI logic, so
-       the valid outputs fall three to four core cycles after the pin does.
-       An interconnect reset by the same pin sees them high in those cycles
    * - array reads past the end in unreachable states
      - synthesis warns that some array reads in ``rb_ring_arb``,
        ``rb_ram_sp``, ``rb_code_port`` and ``rb_lane_dp`` can pass the

@@ -692,7 +692,12 @@ module tb_top;
     logic [ 2:0] resp;
     @(posedge core_clk);
     core_rst_n <= 1'b0;
-    repeat (cycles) @(posedge core_clk);
+    // the AXI valids are low at every edge from the first one with the pin low
+    repeat (cycles) begin
+      @(posedge core_clk);
+      if (m_axi_awvalid || m_axi_wvalid || s_axil_bvalid || s_axil_rvalid)
+        report("AXI valid high at a core clock edge with core_rst_n low");
+    end
     core_rst_n <= 1'b1;
     ring_read = 0;
     received_since_reset = 0;
