@@ -259,6 +259,411 @@ module tb_rb_meas;
     wait_cycles(3);
   endtask
 
+
+  // record fields
+  function automatic logic [63:0] header_of(logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec);
+    return rec[0][63:0];
+  endfunction
+
+  function automatic logic [63:0] expected_header(int kind, int ch, int gen, int seq, logic flag_a,
+                                                  logic flag_b);
+    rec_header_t value;
+    value = '0;
+    value.rec_type = REC_MEAS;
+    value.ch = CH_W'(ch);
+    value.gen = GEN_W'(gen);
+    value.length_beats = 4'(MEAS_BEATS);
+    value.seq = SEQ_W'(seq);
+    value.flags = {4'h0, flag_b, flag_a, 2'(kind)};
+    return value;
+  endfunction
+
+  task automatic read_time(output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_reg(RegTimeLo, low);
+    read_reg(RegTimeHi, high);
+    value = {high, low};
+  endtask
+
+  task automatic wait_records(int count, int timeout);
+    int waited;
+    waited = 0;
+    while (received.size() < count && waited < timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (received.size() < count) begin
+      fail($sformatf("%0d records received, %0d expected", received.size(), count));
+    end
+  endtask
+
+  // register map, responses and reset values
+  task automatic test_regs();
+    logic err;
+    logic [31:0] data;
+    logic [63:0] known_before;
+    logic [63:0] instant;
+    logic [11:0] unmapped[$] = '{12'h034, 12'h03C, 12'h054, 12'h05C, 12'h070, 12'h400, 12'hFFC};
+    logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec;
+
+    // an access in the first cycle after a core reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    regs.req_valid = 1'b1;
+    regs.req_write = 1'b0;
+    regs.req_addr = REG_ADDR_W'(RegInterval >> 2);
+    regs.req_wstrb = '0;
+    #0.1;
+    if (!regs.req_ready) fail("register port closed in the first cycle after reset");
+    @(negedge clk);
+    regs.req_valid = 1'b0;
+    if (!regs.resp_valid || regs.resp_err || regs.resp_rdata !== 32'd81_840) begin
+      fail("first read after reset not answered with INTERVAL's reset value");
+    end
+
+    // reset values
+    expect_reg(RegCtrl, 32'h0, '1, "CTRL");
+    expect_reg(RegCommand, 32'h0, '1, "COMMAND reads zero");
+    expect_reg(RegInterval, 32'd81_840, '1, "INTERVAL");
+    expect_reg(RegBound, 32'h0004_0000, '1, "BOUND");
+    expect_reg(RegNextLo, 32'h0, '1, "NEXT_LO");
+    expect_reg(RegNextHi, 32'h0, '1, "NEXT_HI");
+    expect_reg(RegEpochCount, 32'h0, '1, "EPOCH_COUNT");
+    expect_reg(RegSkipCount, 32'h0, '1, "SKIP_COUNT");
+    expect_reg(RegLastTLo, 32'h0, '1, "LAST_T_LO");
+    expect_reg(RegLastTHi, 32'h0, '1, "LAST_T_HI");
+    expect_reg(RegPpsCtrl, 32'h0, '1, "PPS_CTRL");
+    expect_reg(RegPpsPeriod, 32'd81_840_000, '1, "PPS_PERIOD");
+    expect_reg(RegPpsWidth, 32'd8_184_000, '1, "PPS_WIDTH");
+    expect_reg(RegPpsOffsetLo, 32'h0, '1, "PPS_OFFSET_LO");
+    expect_reg(RegPpsOffsetHi, 32'h0, '1, "PPS_OFFSET_HI");
+    expect_reg(RegMarkLo, 32'h0, '1, "MARK_LO");
+    expect_reg(RegMarkHi, 32'h0, '1, "MARK_HI");
+    expect_reg(RegMarkCount, 32'h0, '1, "MARK_COUNT");
+    expect_reg(RegMarkLost, 32'h0, '1, "MARK_LOST");
+    wait_cycles(100);
+    expect_reg(RegStatus, 32'h2, '1, "STATUS with time valid");
+
+    // unmapped offsets answer an error and read zero
+    foreach (unmapped[index]) begin
+      reg_access(1'b0, unmapped[index], 32'h0, 4'h0, err, data);
+      if (!err || data !== 32'h0) fail($sformatf("read of %03h not refused", unmapped[index]));
+      reg_access(1'b1, unmapped[index], 32'hffff_ffff, 4'hf, err, data);
+      if (!err) fail($sformatf("write of %03h not refused", unmapped[index]));
+    end
+
+    // strobes, read-only registers, NEXT taken with its high word
+    reg_access(1'b1, RegInterval, 32'h1234_5678, 4'b0101, err, data);
+    expect_reg(RegInterval, 32'h0034_0078 | (32'd81_840 & 32'hff00_ff00), '1, "INTERVAL strobes");
+    write_reg(RegEpochCount, 32'hffff_ffff);
+    expect_reg(RegEpochCount, 32'h0, '1, "EPOCH_COUNT read-only");
+    write_reg(RegNextLo, 32'hdead_0000);
+    expect_reg(RegNextLo, 32'h0, '1, "NEXT_LO held until NEXT_HI");
+    write_reg(RegNextHi, 32'h0000_0007);
+    expect_reg(RegNextLo, 32'hdead_0000, '1, "NEXT_LO");
+    expect_reg(RegNextHi, 32'h0000_0007, '1, "NEXT_HI");
+
+    // time: the high word is the one latched by the low-word read
+    read_time(known_before);
+    if (known_before == 0 || known_before > fe_tick)
+      fail($sformatf("known time %0d, tick %0d", known_before, fe_tick));
+    if (fe_tick - known_before > 16)
+      fail($sformatf("known time %0d lags tick %0d", known_before, fe_tick));
+
+    // a commanded epoch with no member gives an empty epoch record
+    received.delete();
+    read_time(known_before);
+    write_reg(RegCommand, 32'h0);
+    wait_open(1'b0);
+    wait_records(1, 2000);
+    read_reg(RegLastTLo, data);
+    instant = {32'h0, data};
+    read_reg(RegLastTHi, data);
+    instant[63:32] = data;
+    if (instant < known_before + 64 || instant > known_before + 64 + 24) begin
+      fail($sformatf("commanded instant %0d, known time known_before %0d", instant, known_before));
+    end
+    rec = received.pop_front();
+    if (header_of(
+            rec
+        ) !== expected_header(
+            1, 127, 0, 0, 1'b0, 1'b1
+        ) || rec[0][127:64] !== instant || rec[1] !== '0 || rec[2] !== '0 || rec[3] !== '0) begin
+      fail($sformatf("commanded epoch record %0128h", rec));
+    end
+    expect_reg(RegEpochCount, 32'h1, '1, "EPOCH_COUNT after a command");
+
+    // a command while an epoch is open is skipped
+    chan_live = '0;
+    chan_live[5] = 1'b1;
+    chan_stream[5] = STREAM_E5;
+    chan_next_chunk[5] = '0;
+    ring_status.running = '1;
+    ring_status.origin = '0;
+    write_reg(RegBound, 32'd3000);
+    write_reg(RegCommand, 32'h0);
+    expect_reg(RegStatus, 32'h3, '1, "STATUS open");
+    write_reg(RegCommand, 32'h0);
+    expect_reg(RegSkipCount, 32'h1, '1, "SKIP_COUNT after a command while open");
+    wait_open(1'b0);
+    wait_records(1, 2000);
+    rec = received.pop_front();
+    if (header_of(
+            rec
+        ) !== expected_header(
+            1, 127, 0, 1, 1'b1, 1'b1
+        ) || rec[3] !== 128'h20 || rec[1] !== '0 || rec[2] !== '0) begin
+      fail($sformatf("bounded epoch record %0128h", rec));
+    end
+    chan_live = '0;
+
+    // a periodic instant in the past is skipped and NEXT caught up
+    read_time(known_before);
+    write_reg(RegInterval, 32'd100);
+    write_reg(RegNextLo, 32'(known_before - 2000));
+    write_reg(RegNextHi, 32'((known_before - 2000) >> 32));
+    write_reg(RegCtrl, 32'h1);
+    wait_cycles(400);
+    write_reg(RegCtrl, 32'h0);
+    read_reg(RegSkipCount, data);
+    if (data < 32'd18) fail($sformatf("SKIP_COUNT %0d after a NEXT in the past", data));
+    read_reg(RegNextLo, data);
+    if (data <= 32'(known_before) || data > 32'(known_before + 10000)) begin
+      fail($sformatf("NEXT_LO %0d not caught up to %0d", data, known_before));
+    end
+    received.delete();
+  endtask
+
+  // pulse per second against its edge instants
+  logic pps_check;
+  logic [63:0] pps_offset;
+  logic [31:0] pps_period;
+  logic [31:0] pps_width;
+  int pps_high_cycles;
+
+  function automatic logic pps_expected(logic [63:0] tick);
+    logic [63:0] since;
+    logic [63:0] edge_tick;
+    if (tick <= pps_offset) return 1'b0;
+    since = tick - 1 - pps_offset;
+    edge_tick = pps_offset + since - (since % 64'(pps_period));
+    return tick <= edge_tick + 64'(pps_width);
+  endfunction
+
+  always @(posedge fe_clk) begin
+    if (pps_check) begin
+      if (pps_out !== pps_expected(fe_tick)) begin
+        fail($sformatf("pps_out %b at tick %0d", pps_out, fe_tick));
+      end
+      if (pps_out) pps_high_cycles++;
+    end
+  end
+
+  task automatic program_pps(logic enable, logic [63:0] offset, logic [31:0] period,
+                             logic [31:0] width);
+    write_reg(RegPpsPeriod, period);
+    write_reg(RegPpsWidth, width);
+    write_reg(RegPpsOffsetLo, offset[31:0]);
+    write_reg(RegPpsOffsetHi, offset[63:32]);
+    write_reg(RegPpsCtrl, {31'h0, enable});
+  endtask
+
+  task automatic test_pps();
+    logic [63:0] now;
+    pps_check = 1'b0;
+    pps_high_cycles = 0;
+
+    // edges ahead of the time base
+    read_time(now);
+    pps_offset = now + 400;
+    pps_period = 50;
+    pps_width  = 7;
+    program_pps(1'b1, pps_offset, pps_period, pps_width);
+    @(negedge fe_clk);
+    pps_check = 1'b1;
+    repeat (1200) @(negedge fe_clk);
+    if (pps_high_cycles < 7 * 14) fail($sformatf("pps high for %0d cycles", pps_high_cycles));
+
+    // a width at the period keeps it high
+    pps_check = 1'b0;
+    read_time(now);
+    pps_offset = now + 300;
+    pps_width  = 50;
+    program_pps(1'b1, pps_offset, pps_period, pps_width);
+    pps_check = 1'b1;
+    repeat (600) @(negedge fe_clk);
+
+    // an offset far in the past is caught up one period a cycle
+    pps_check = 1'b0;
+    read_time(now);
+    pps_offset = now - 20000;
+    pps_period = 64;
+    pps_width  = 3;
+    program_pps(1'b1, pps_offset, pps_period, pps_width);
+    repeat (400) @(negedge fe_clk);
+    pps_check = 1'b1;
+    repeat (600) @(negedge fe_clk);
+
+    // disabled: low
+    pps_check = 1'b0;
+    program_pps(1'b0, pps_offset, pps_period, pps_width);
+    repeat (10) @(negedge fe_clk);
+    repeat (300) begin
+      @(negedge fe_clk);
+      if (pps_out !== 1'b0) fail("pps_out high while disabled");
+    end
+
+    // a front-end reset: low in reset, then the programmed configuration again
+    pps_offset = 64'd500;
+    program_pps(1'b1, pps_offset, pps_period, pps_width);
+    reset_fe(5);
+    if (pps_out !== 1'b0) fail("pps_out high after a front-end reset");
+    repeat (100) @(negedge fe_clk);
+    pps_check = 1'b1;
+    repeat (1000) @(negedge fe_clk);
+    expect_reg(RegCtrl, 32'h0, '1, "CTRL after a front-end restart");
+
+    // a core reset sends the reset configuration, which disables the output
+    pps_check = 1'b0;
+    reset_core(8);
+    repeat (60) @(negedge fe_clk);
+    repeat (300) begin
+      @(negedge fe_clk);
+      if (pps_out !== 1'b0) fail("pps_out high after a core reset");
+    end
+  endtask
+
+  // time marks: stamps, counts, lost marks, records and interrupts
+  logic [63:0] mark_ticks[$];
+
+  task automatic pulse_mark(int high_cycles, int low_cycles);
+    @(negedge fe_clk);
+    #($urandom_range(1, 5));
+    time_mark = 1'b1;
+    mark_ticks.push_back(fe_tick + 1);
+    repeat (high_cycles) @(negedge fe_clk);
+    time_mark = 1'b0;
+    repeat (low_cycles) @(negedge fe_clk);
+  endtask
+
+  task automatic test_mark();
+    logic [31:0] data;
+    received.delete();
+    mark_ticks.delete();
+
+    // spaced marks: every one captured
+    repeat (4) pulse_mark(3, 40);
+    wait_cycles(100);
+    expect_reg(RegMarkCount, 32'd4, '1, "MARK_COUNT");
+    expect_reg(RegMarkLost, 32'd0, '1, "MARK_LOST");
+    expect_reg(RegMarkLo, mark_ticks[3][31:0], '1, "MARK_LO");
+    expect_reg(RegMarkHi, mark_ticks[3][63:32], '1, "MARK_HI");
+    if (irq_count != 4) fail($sformatf("%0d time-mark interrupts", irq_count));
+    wait_records(4, 1000);
+    for (int mark = 0; mark < 4; mark++) begin
+      logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec;
+      rec = received.pop_front();
+      if (header_of(
+              rec
+          ) !== expected_header(
+              2, 127, 0, mark, 1'b0, 1'b0
+          ) || rec[0][127:64] !== mark_ticks[mark] || rec[1] !== {64'h0, 32'h0, 32'(mark)} ||
+              rec[2] !== '0 || rec[3] !== '0) begin
+        fail($sformatf("mark record %0d: %0128h, stamp %0d", mark, rec, mark_ticks[mark]));
+      end
+    end
+
+    // marks while the core is in reset: the front end holds the first and loses the others,
+    // and the next capture carries the count
+    mark_ticks.delete();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) pulse_mark(2, 2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(300);
+    pulse_mark(3, 40);
+    wait_cycles(100);
+    expect_reg(RegMarkCount, 32'd2, '1, "MARK_COUNT after marks in a core reset");
+    expect_reg(RegMarkLost, 32'd4, '1, "MARK_LOST after marks in a core reset");
+    wait_records(2, 1000);
+    begin
+      logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec;
+      rec = received.pop_front();
+      if (header_of(
+              rec
+          ) !== expected_header(
+              2, 127, 0, 0, 1'b0, 1'b0
+          ) || rec[0][127:64] !== mark_ticks[0] || rec[1] !== '0) begin
+        fail($sformatf("mark record held over a core reset: %0128h, stamp %0d", rec, mark_ticks[0]
+             ));
+      end
+      rec = received.pop_front();
+      if (header_of(
+              rec
+          ) !== expected_header(
+              2, 127, 0, 1, 1'b1, 1'b0
+          ) || rec[0][127:64] !== mark_ticks[5] || rec[1] !== {64'h0, 32'd4, 32'd1}) begin
+        fail($sformatf("mark record after lost marks: %0128h, stamp %0d", rec, mark_ticks[5]));
+      end
+    end
+  endtask
+
+  // resets while an epoch is open
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [63:0] now;
+    received.delete();
+    ring_status.running = '1;
+    ring_status.origin = '0;
+    chan_live = '0;
+    chan_live[1] = 1'b1;
+    chan_live[6] = 1'b1;
+    chan_stream[1] = STREAM_L1;
+    chan_stream[6] = STREAM_E5;
+    chan_next_chunk = '0;
+
+    // a core reset forgets the open epoch, and a command in the first cycle after it is skipped
+    write_reg(RegCommand, 32'h0);
+    expect_reg(RegStatus, 32'h3, '1, "epoch open");
+    reset_core(6);
+    expect_reg(RegStatus, 32'h0, 32'h1, "no epoch after a core reset");
+    expect_reg(RegEpochCount, 32'h0, '1, "EPOCH_COUNT after a core reset");
+    wait_cycles(200);
+    if (received.size() != 0) fail("a record after a core reset");
+
+    // a front-end reset ends the members through the scheduler, and the epoch closes absent
+    write_reg(RegInterval, 32'd50000);
+    read_time(now);
+    write_reg(RegNextLo, 32'(now + 300));
+    write_reg(RegNextHi, 32'((now + 300) >> 32));
+    write_reg(RegCtrl, 32'h1);
+    wait_open(1'b1);
+    reset_fe(5);
+    @(negedge clk);
+    chan_ended[1] = 1'b1;
+    chan_ended[6] = 1'b1;
+    @(negedge clk);
+    chan_ended = '0;
+    wait_open(1'b0);
+    wait_records(1, 1000);
+    begin
+      logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec;
+      rec = received.pop_front();
+      if (rec[2] !== 128'h42 || rec[1] !== '0 || rec[3] !== '0) begin
+        fail($sformatf("epoch record after a front-end reset %0128h", rec));
+      end
+    end
+    wait_cycles(100);
+    expect_reg(RegCtrl, 32'h0, '1, "PERIODIC cleared by the front-end restart");
+    read_time(now);
+    if (now > 64'd100) fail($sformatf("known time %0d after the front-end reset", now));
+    chan_live = '0;
+  endtask
+
   // script from the reference generator
   task automatic run_script(string path);
     int handle;
@@ -271,7 +676,9 @@ module tb_rb_meas;
       return;
     end
     line_number = 0;
-    while ($fgets(line, handle) > 0) begin
+    while ($fgets(
+        line, handle
+    ) > 0) begin
       logic [2047:0] value_a;
       logic [2047:0] value_b;
       logic [2047:0] value_c;
@@ -298,8 +705,8 @@ module tb_rb_meas;
         end
         "rd": begin
           fields = $sscanf(line, "%s %h %h %h", command, value_a, value_b, value_c);
-          expect_reg(value_a[11:0], value_b[31:0], value_c[31:0], $sformatf("line %0d",
-                                                                            line_number));
+          expect_reg(value_a[11:0], value_b[31:0], value_c[31:0], $sformatf("line %0d", line_number
+                     ));
         end
         "wait_tick": begin
           fields = $sscanf(line, "%s %h", command, value_a);
@@ -339,6 +746,7 @@ module tb_rb_meas;
     cycle = 0;
     irq_count = 0;
     compared = 0;
+    pps_check = 1'b0;
     time_mark = 1'b0;
     fe_rst_n = 1'b0;
     rst_n = 1'b0;
@@ -365,6 +773,10 @@ module tb_rb_meas;
         if (!$value$plusargs("SCRIPT=%s", script)) script = "script.txt";
         run_script(script);
       end
+      "regs":  test_regs();
+      "pps":   test_pps();
+      "mark":  test_mark();
+      "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
