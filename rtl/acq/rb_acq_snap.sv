@@ -43,13 +43,15 @@ module rb_acq_snap
   logic [WPOS_W-1:0] written_words;
   logic band_restart;
   logic issue;
+  logic held_q;
   logic stored_done;
 
   assign written_words = status.written[stream_q][SCOUNT_W-1:WORD_SAMPLES_LOG2];
   assign band_restart = stream_q == STREAM_L1 ? status.restart[BAND_L1] : status.restart[BAND_E5];
-  assign issue = state_q == SNAP_READ && !stopping_q && requests_left_q != '0 &&
+  // a request once raised stays up until the ring takes it
+  assign issue = held_q || (state_q == SNAP_READ && !stopping_q && requests_left_q != '0 &&
       2'(outstanding_q + buffered_q) < 2'(Credits) && written_words > next_wpos_q &&
-      written_words >= WPOS_W'(WORD_SAMPLES);
+      written_words >= WPOS_W'(WORD_SAMPLES));
 
   assign ring.req_valid = issue;
   assign ring.req_stream = stream_q;
@@ -83,10 +85,12 @@ module rb_acq_snap
       buffered_q <= '0;
       failed_q <= 1'b0;
       stopping_q <= 1'b0;
+      held_q <= 1'b0;
       word_head_q <= 1'b0;
       word_tail_q <= 1'b0;
       first_sample <= '0;
     end else begin
+      held_q <= issue && !ring.req_ready;
       outstanding_q <= outstanding_q + 2'(taken) - 2'(ring.resp_valid);
       buffered_q <= buffered_q + 2'(keep) - 2'(pop);
       if (keep) word_tail_q <= !word_tail_q;
@@ -264,7 +268,7 @@ module rb_acq_snap
   );
 
   // status
-  assign finished = state_q == SNAP_DRAIN && outstanding_q == '0 && !processing &&
+  assign finished = state_q == SNAP_DRAIN && outstanding_q == '0 && !held_q && !processing &&
       !code_valid_q && !acc_done_q && !prod_valid_q && !mix_valid_q;
   assign lost = failed_q;
   assign active = state_q != SNAP_IDLE && stream_q != STREAM_L1;

@@ -10,3 +10,37 @@ bind rb_acq_fft rb_acq_fft_chk u_fft_chk (
     .out_data (out_data),
     .out_tag  (out_tag)
 );
+
+bind rb_acq rb_acq_chk u_acq_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .reg_req_valid      (regs.req_valid),
+    .reg_req_ready      (regs.req_ready),
+    .reg_resp_valid     (regs.resp_valid),
+    .snap_req_valid     (snap_rd.req_valid),
+    .snap_req_ready     (snap_rd.req_ready),
+    .snap_req_stream    (snap_rd.req_stream),
+    .snap_req_wpos      (snap_rd.req_wpos),
+    .snap_resp_valid    (snap_rd.resp_valid),
+    .chip_req_valid     (chip.req_valid),
+    .chip_req_ready     (chip.req_ready),
+    .chip_req_start     (chip.req_start),
+    .chip_beat_valid    (chip.beat_valid),
+    .chip_beat_last     (chip.beat_last),
+    .record_valid       (record.valid),
+    .record_ready       (record.ready),
+    .record_last        (record.last),
+    .record_data        (record.data),
+    .irq_done           (irq_done),
+    .busy               (state_q != ACQ_IDLE),
+    .snapshot_active    (snapshot_active),
+    .acc_en             (acc_en),
+    .spectrum_sum_access(u_spectrum.sum_write_q || u_spectrum.sum_read),
+    .offer_valid        (offer_valid),
+    .frame_valid        (frame_valid),
+    .frame_start        (u_spectrum.frame_start),
+    .fft_advance        (fft_advance),
+    .fft_in_pos         (fft_in_pos),
+    .feed_running       (u_feed.seq_q != u_feed.SEQ_IDLE),
+    .feed_pos           (u_feed.pos_q)
+);
