@@ -1083,7 +1083,93 @@ def case_loop_regs():
     return case
 
 
+def case_closed_loop_aided(seed=1):
+    """The closed L1 loop of closed_loop with Doppler aiding from the host: valid from the start,
+    moved by a few hertz between two dumps and switched off between two later dumps, each write
+    landing between the updates that the block model gives it."""
+    case = Case("closed_loop_aided")
+    stream = signals.l1_stream(seed=720 + seed)
+    rate = stream.rate
+    ch, slot, code_len, chip_rate, doppler = 1, 0, 511, 5.11e6, -900.0 - 50.0 * seed
+    start_chunk, dumps, chunks = 3, 24, 110
+    moved, switched_off = 8, 14
+    bits = random_code(code_len, 730 + seed)
+    case.codes.load_ram(0, bits)
+    case.codes.set_slot(slot, CodeSlot(source=0, ram_base=0, length=code_len))
+    cfg = LaneCfg(int_len=1, code_len=code_len, el_off=512, vel_off=1024, pilot_slot0=slot)
+
+    period = code_len / chip_rate
+    unit = 2.0 ** 32 / rate
+    omega = 40.0 / 0.7845
+    loop_cfg = default_loop_cfg(
+        loop_closed=1, pll_type=0, dump_ms_log2=0, cn0_threshold=35,
+        pll_k1=gain_field(2.4 * omega * unit), pll_k2=gain_field(1.1 * omega ** 2 * period * unit),
+        pll_k3=gain_field(omega ** 3 * period ** 2 * unit),
+        fll_k1=gain_field(0.05 * unit / period), fll_k2=gain_field(0.005 * unit / period),
+        dll_k1=gain_field(0.8),
+        code_rate_nominal=round(chip_rate / rate * 2 ** 32),
+        carrier_to_code=round(chip_rate / signals.F_L1 * 2 ** 32),
+        pli_threshold=int(0.6 * 32768))
+
+    signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
+                                 doppler=doppler, code_phase=code_len * 2 + 97.5,
+                                 cn0_dbhz=55.0)
+    nco, state = start_state(signal, stream, start_chunk, cfg)
+    carr_rate = signals.rate_word(doppler + 10.0, rate)
+    code_rate = state["code_rate"]
+    aid_first = signals.rate_word(doppler + 3.0, rate)
+    aid_moved = signals.rate_word(doppler + 1.0, rate)
+    block = tlm.Block(case.codes, if_rates=dict(case.if_rates))
+    block.if_rates[STREAM_L1] = signals.rate_word(stream.offset_frequency(), rate, 48)
+    block.loop.aid[ch].rate, block.loop.aid[ch].valid = aid_first & MASK32, 1
+
+    def move(model):
+        model.loop.aid[ch].rate = aid_moved & MASK32
+
+    def switch_off(model):
+        model.loop.aid[ch].valid = 0
+
+    block.dump_hooks[(ch, moved)] = move
+    block.dump_hooks[(ch, switched_off)] = switch_off
+    channel = block.start(ch, 0, cfg, loop_cfg, start_chunk, NcoState(**nco), carr_rate,
+                          code_rate)
+    codes_i, codes_q = signals.generate(stream, [signal], 0, chunks * CHUNK)
+    block.write(STREAM_L1, codes_i, codes_q)
+    if len(channel.records) < dumps + 2:
+        raise SystemExit("closed_loop_aided: %d dumps, %d wanted" % (len(channel.records), dumps + 2))
+    if block.loop.state[ch].aid_on or block.loop.state[ch].mode != 3:
+        raise SystemExit("closed_loop_aided: the loop ends with aiding on or out of the PLL")
+
+    case.streams[STREAM_L1] = (codes_i, codes_q)
+    case.if_rates[STREAM_L1] = block.if_rates[STREAM_L1]
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.commit(ch, cfg, loop_cfg)
+    script.wr(reg_chan(ch, 0xC0), aid_first)
+    script.wr(reg_chan(ch, 0xC4), 1)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    case.start(ch, start_chunk, nco, carr_rate, code_rate)
+    for index, beats in enumerate(channel.records):
+        case.records.append((record_word(beats), 0 if index < dumps else 1))
+    # a dump's update is taken before its record reaches host memory, and the next dump is a
+    # code period (40,920 cycles) later, so each write lands between the two updates
+    script.add("dumps", "%x" % moved, "%x" % 0x400000)
+    script.wr(reg_chan(ch, 0xC0), aid_moved)
+    script.add("dumps", "%x" % switched_off, "%x" % 0x400000)
+    script.wr(reg_chan(ch, 0xC4), 0)
+    script.add("dumps", "%x" % dumps, "%x" % 0x400000)
+    script.rd(reg_chan(ch, 0xC8), 3, 0xF)
+    script.wr(reg_chan(ch, CHAN_STOP), 0)
+    script.poll(reg_chan(ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "closed_loop_aided": case_closed_loop_aided,
     "loop_regs": case_loop_regs,
     "core_reset": case_core_reset,
     "fe_reset": case_fe_reset,
