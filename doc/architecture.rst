@@ -91,4 +91,5 @@ either, and wider products are split over stages.
 .. include:: arch/code.rst
 .. include:: arch/comb.rst
 .. include:: arch/loop.rst
+.. include:: arch/meas.rst
 .. include:: arch/host.rst

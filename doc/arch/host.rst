@@ -27,6 +27,7 @@ COMMIT               wait for no command outstanding, two row reads, three
 START                wait, two row reads, request
 STOP                 wait, request
 window word 7        send the staged word to the code unit
+unit range           request on the unit's register bus, wait for its answer
 ===================  ========================================================
 
 The register interface has no throughput target, so the sequencer is not
@@ -100,6 +101,12 @@ longest logic step             one 32-bit add or compare per stage (counters,
 DMA write bandwidth            one beat a cycle, 6.5 GB/s at 409.2 MHz
 =============================  ==============================================
 
-The full build connects one record input (the dump ring) until the symbol,
-measurement and acquisition producers exist. Absent rings have no storage, and
-their status registers read zero.
+Both builds connect all four record inputs. An input whose producer is not
+yet built is tied idle at the top, and its FIFO is never written.
+
+The four AXI valid outputs leave the unit through an AND with the core reset
+pin, ahead of its synchronizer. The registers behind them still reset
+synchronously, and because they stay in reset for two or three cycles after
+the pin rises, the gate only ever forces a valid low and never releases one
+asynchronously. The pin's path to these outputs is an asynchronous reset
+path and is not timed as data.
