@@ -117,7 +117,8 @@ def side_peak_step(sc, e_s, e_x, cfg, regs):
     """Subcarrier-delay offset after the SDLL and the side-peak check, and the event."""
     s1 = saturate(sc + gain(cfg.get("sdll_k1", 0), e_s), 32)
     half = cfg.get("sc_half_period", 0) & 0xFFFF
-    if half == 0:
+    trusted = regs.sp_threshold == 0 or abs(e_x) <= regs.sp_threshold
+    if half == 0 or not trusted:
         return s1, False
     step = half << 16
     quarter = half << 15
@@ -125,10 +126,6 @@ def side_peak_step(sc, e_s, e_x, cfg, regs):
         return s1 - step, True
     if s1 < -quarter:
         return s1 + step, True
-    if regs.sp_threshold and e_x > regs.sp_threshold:
-        return saturate(s1 + step, 32), True
-    if regs.sp_threshold and e_x < -regs.sp_threshold:
-        return saturate(s1 - step, 32), True
     return s1, False
 
 

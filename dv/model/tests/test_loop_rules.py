@@ -225,16 +225,21 @@ class Sequencing(unittest.TestCase):
         self.assertEqual(self.loop.state[3].sp_steps, 3)
         self.assertEqual(self.loop.status(3) & 0xFFFF, MODE_CODE_ONLY | 3 << 4 | 3 << 8)
 
-    def test_side_peak_discriminator_threshold(self):
+    def test_untrusted_code_estimate_defers_the_check(self):
         self.loop.state[3].mode = MODE_SUBCARRIER
         self.loop.regs.sp_threshold = 500
+        quarter = 21845 << 15
         half = 21845 << 16
-        update = self.loop.update(disc(sp=501, sc_offset=10, cfg=self.cfg))
-        self.assertEqual(update["ctl"]["sc_offset"], 10 + half)
-        update = self.loop.update(disc(sp=-500, sc_offset=10, cfg=self.cfg))
+        update = self.loop.update(disc(sp=501, sc_offset=quarter + 10, cfg=self.cfg))
+        self.assertEqual(update["ctl"]["sc_offset"], quarter + 10)
+        update = self.loop.update(disc(sp=-501, sc_offset=-quarter - 10, cfg=self.cfg))
+        self.assertEqual(update["ctl"]["sc_offset"], -quarter - 10)
+        self.assertEqual(self.loop.state[3].sp_events, 0)
+        update = self.loop.update(disc(sp=-500, sc_offset=quarter + 10, cfg=self.cfg))
+        self.assertEqual(update["ctl"]["sc_offset"], quarter + 10 - half)
+        update = self.loop.update(disc(sp=500, sc_offset=10, cfg=self.cfg))
         self.assertEqual(update["ctl"]["sc_offset"], 10)
-        update = self.loop.update(disc(sp=-501, sc_offset=10, cfg=self.cfg))
-        self.assertEqual(update["ctl"]["sc_offset"], 10 - half)
+        self.assertEqual(self.loop.state[3].sp_events, 1)
 
     def test_check_off_without_half_period(self):
         self.loop.state[3].mode = MODE_SUBCARRIER

@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+"""Case folders for tb_top with split-lobe channels tracked from samples: the combination, the
+subcarrier-delay loop with its sequencing and side-peak check, aiding and synchronization."""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from dv.model import signals, tlm  # noqa: E402
+from dv.model.codes import CodeSlot, random_code  # noqa: E402
+from dv.model.comb import record_word  # noqa: E402
+from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
+from dv.model.loop import MODE_CODE_ONLY, MODE_SUBCARRIER  # noqa: E402
+from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
+                               pass_stream)
+from gen_top import (CHAN_STATUS, REG_E5_MODE, REG_FE_STATUS, ST_ACTIVE, ST_OUTSTANDING,  # noqa: E402
+                     ST_ERROR, Case, closing_checks, gain_field, reg_chan, start_state)
+
+LOOP_BASE, COMB_SB_CAL = 0x05000, 0x04000
+LOOP_SETTLE, LOOP_FLOCK, LOOP_COAST, LOOP_SIDEPEAK, LOOP_AID_LIMIT, LOOP_EVENTS = \
+    0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
+AID_RATE, AID_CTL, LOOP_STATUS = 0xC0, 0xC4, 0xC8
+
+ALTBOC_RATIO, BOC11_RATIO = 3072, 2048
+ALTBOC_HALF, BOC11_HALF = 21845, 32768
+
+
+class Split:
+    """A split-lobe channel, its signal and streams, its configuration and a start that is
+    off the signal by `code_error` chips and `carrier_error` hertz."""
+
+    def __init__(self, case, ch, kind, slot, seed, start_chunk, code_error=0.15,
+                 carrier_error=12.0, doppler=800.0, cn0=55.0, code_len=None, path_phase=0.2):
+        self.ch = ch
+        self.kind = kind
+        self.start_chunk = start_chunk
+        self.band = 0 if kind == "boc" else 1
+        self.e5_mode = 1 if kind == "sideband" else 0
+        # the lane's lobe phase restarts with the code phase at every epoch, so a code must
+        # hold a whole number of subcarrier cycles (1.5 cycles a chip for AltBOC)
+        code_len = code_len or (1023 if kind == "boc" else 4092)
+        bits = []
+        for k in range(4 if kind != "boc" else 1):
+            code = random_code(code_len, seed + k)
+            base = (slot + k) * 16384
+            case.codes.load_ram(base, code)
+            case.codes.set_slot(slot + k, CodeSlot(source=0, ram_base=base, length=code_len))
+            bits.append(code)
+
+        if kind == "boc":
+            self.streams = {STREAM_L1: signals.l1_stream(seed=seed)}
+            # sine-phased BOC(1,1) structure at five times its rates, so that a dump takes
+            # 0.2 ms and a test stays short; the lobes lie half a cycle apart as for BOC(1,1)
+            chip_rate, carrier, ratio, half = 5 * signals.F_CHIP_L1, signals.F_L1, BOC11_RATIO, \
+                BOC11_HALF
+            self.signal = signals.boc_signal(bits[0], 2, doppler=doppler, chip_rate=chip_rate,
+                                             code_phase=code_len * 2 + 211.4, cn0_dbhz=cn0)
+            self.cfg = LaneCfg(split=1, int_len=1, code_len=code_len, el_off=128, vel_off=512,
+                               lobe_ratio=ratio, pilot_slot0=slot, pilot_slot1=slot)
+            lobe_phase = 32768
+        else:
+            self.signal = signals.altboc_signal(bits, doppler=doppler,
+                                                code_phase=code_len * 2 + 517.3, cn0_dbhz=cn0)
+            if kind == "altboc":
+                self.streams = {STREAM_E5: signals.e5_stream(intermediate=1.5e6, seed=seed)}
+            else:
+                self.streams = {
+                    STREAM_E5L: signals.e5l_stream(intermediate=2.0e6, seed=seed),
+                    STREAM_E5U: signals.e5u_stream(intermediate=-3.0e6, seed=seed + 1,
+                                                   path_phase=path_phase)}
+            chip_rate, carrier, ratio, half = signals.F_CHIP_E5, signals.F_E5, ALTBOC_RATIO, \
+                ALTBOC_HALF
+            # code slots: a data, a pilot, b data, b pilot; the taps follow the pilots
+            self.cfg = LaneCfg(split=1, altboc=1, int_len=1, code_len=code_len, el_off=128,
+                               vel_off=341, lobe_ratio=ratio, pilot_slot0=slot + 1,
+                               data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2)
+            lobe_phase = 0
+        self.sb_cal = round(-path_phase * 65536) & 0xFFFF if kind == "sideband" else 0
+
+        lead = next(iter(self.streams.values()))
+        rate = lead.rate
+        self.rate = rate
+        period = code_len / chip_rate
+        self.period = period
+        unit = 2.0 ** 32 / rate
+        omega = 0.08 / period / 0.7845
+        spacing = self.cfg.el_off / 1024
+        slope = 2.0 / (1.0 - spacing) * 32768
+        chips_per_sample = chip_rate / rate
+        self.loop_cfg = dict(
+            dll_type=0, dll_norm=1, pll_type=1, loop_closed=1, dump_ms_log2=0,
+            cn0_threshold=30, lobe_phase=lobe_phase,
+            pll_k1=gain_field(2.4 * omega * unit),
+            pll_k2=gain_field(1.1 * omega ** 2 * period * unit),
+            pll_k3=gain_field(omega ** 3 * period ** 2 * unit),
+            fll_k1=gain_field(0.1 * unit / period), fll_k2=gain_field(0.005 * unit / period),
+            dll_k1=gain_field(0.25 * 2 ** 32 / (period * rate * slope)),
+            dll_k2=gain_field(0.05 * 2 ** 32 / (period * rate * slope)),
+            sdll_k1=gain_field(0.3 * 2 ** 32 / (32768 * 4 * np.pi * ratio / 2048)),
+            sc_half_period=half,
+            code_rate_nominal=round(chips_per_sample * 2 ** 32),
+            carrier_to_code=round(chip_rate / carrier * 2 ** 32),
+            pli_threshold=int(0.5 * 32768))
+
+        truth_stream = self.streams.get(STREAM_E5L, lead)
+        self.nco, self.state = start_state(self.signal, truth_stream, start_chunk, self.cfg)
+        phase = ((self.nco["code_idx"] << 32) | self.nco["code_frac"]) \
+            - int(round(code_error * 2 ** 32))
+        phase %= code_len << 32
+        self.nco["code_idx"], self.nco["code_frac"] = phase >> 32, phase & MASK32
+        self.state["carr_rate"] = (self.state["carr_rate"]
+                                   + signals.rate_word(carrier_error, rate)) & MASK32
+        self.code_error = code_error
+
+    def code_phase_error(self, channel):
+        """Chips by which the signal leads the channel's code NCO and its fine delay, at the
+        start of the channel's next chunk."""
+        stream = self.streams.get(STREAM_E5L, next(iter(self.streams.values())))
+        t = channel.chunk * CHUNK / stream.rate
+        truth = self.signal.chip_phase(t) % self.cfg.code_len
+        nco = channel.dyn.nco
+        phase = nco.code_idx + nco.code_frac / 2 ** 32
+        envelope = (truth - phase + self.cfg.code_len / 2) % self.cfg.code_len \
+            - self.cfg.code_len / 2
+        fine = envelope - tlm_signed(channel.ctl.sc_offset) / 2 ** 32
+        return envelope, fine
+
+
+def tlm_signed(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+class LoopSettings:
+    """Global loop registers and the combiner's calibration as the script writes them."""
+
+    def __init__(self, settle_threshold=0x0800, settle_dumps=8, flock_threshold=0x0200,
+                 flock_dumps=8, coast_timeout=1000, sp_limit=3, sp_threshold=0,
+                 aid_limit=MASK32, sb_cal=0):
+        self.words = {LOOP_SETTLE: settle_threshold | settle_dumps << 16,
+                      LOOP_FLOCK: flock_threshold | flock_dumps << 16,
+                      LOOP_COAST: coast_timeout, LOOP_SIDEPEAK: sp_limit | sp_threshold << 16,
+                      LOOP_AID_LIMIT: aid_limit}
+        self.fields = dict(settle_threshold=settle_threshold, settle_dumps=settle_dumps,
+                           flock_threshold=flock_threshold, flock_dumps=flock_dumps,
+                           coast_timeout=coast_timeout, sp_limit=sp_limit,
+                           sp_threshold=sp_threshold, aid_limit=aid_limit)
+        self.sb_cal = sb_cal
+
+    def write(self, script):
+        script.note("loop and combiner registers")
+        for offset, value in self.words.items():
+            script.wr(LOOP_BASE + offset, value)
+            script.rd(LOOP_BASE + offset, value)
+        script.wr(COMB_SB_CAL, self.sb_cal)
+        script.rd(COMB_SB_CAL, self.sb_cal)
+
+    def apply(self, block):
+        for name, value in self.fields.items():
+            setattr(block.loop.regs, name, value)
+        block.combiner.sb_cal = self.sb_cal
+
+
+def follow(case, split, settings, chunks, mandatory, hooks=None):
+    """Run the model over `chunks` chunks of a started channel, from the case's streams, and
+    add its records; `hooks` maps a dump index to a host action taken before that dump."""
+    block = tlm.Block(case.codes, e5_mode=split.e5_mode, if_rates=dict(case.if_rates))
+    block.keep_jobs = False
+    settings.apply(block)
+    nco = NcoState(**{name: list(split.nco[name]) if isinstance(split.nco[name], list)
+                      else split.nco[name] for name in split.nco})
+    channel = block.start(split.ch, split.band, split.cfg, split.loop_cfg, split.start_chunk,
+                          nco, split.state["carr_rate"], split.state["code_rate"],
+                          gen=case.gen[split.ch])
+    for index, action in (hooks or {}).items():
+        block.dump_hooks[(split.ch, index)] = action
+    for chunk in range(split.start_chunk, split.start_chunk + chunks):
+        job = block.job_for(channel)
+        samples = [None, None]
+        for lobe in job.passes():
+            samples[lobe] = case.chunk_samples(pass_stream(job, lobe), chunk)
+        block.step(channel, samples)
+    if len(channel.records) < mandatory:
+        raise SystemExit("%s: channel %d gives %d dumps in %d chunks, %d wanted"
+                         % (case.name, split.ch, len(channel.records), chunks, mandatory))
+    for index, beats in enumerate(channel.records):
+        case.records.append((record_word(beats), 0 if index < mandatory else 1))
+    return block, channel
+
+
+def modes_of(channel):
+    return [update["ctl"]["mode"] for update in channel.updates]
+
+
+def settled_at(channel):
+    """Index of the first update that leaves code-only mode."""
+    modes = modes_of(channel)
+    for index in range(1, len(modes)):
+        if modes[index] != MODE_CODE_ONLY:
+            return index
+    return None
+
+
+def chunks_for_dumps(split, dumps):
+    stream = next(iter(split.streams.values()))
+    return int(dumps * split.period * stream.rate / CHUNK) + 3
+
+
+def add_streams(case, split, chunks):
+    for stream_id, stream in split.streams.items():
+        case.add_stream(stream_id, stream, [split.signal], split.start_chunk + chunks + 4)
+
+
+def begin(case, split, settings):
+    script = case.script
+    script.wait(0x1000)
+    if split.e5_mode:
+        case.setup()
+        script.wr(REG_E5_MODE, 1)
+        script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+        script.add("samples", "sb", "1")
+    else:
+        script.add("samples", "l1" if split.band == 0 else "e5", "1")
+        case.setup()
+    case.load_codes()
+    settings.write(script)
+    case.commit(split.ch, split.cfg, split.loop_cfg)
+    stream = {STREAM_L1: "l1", STREAM_E5: "e5", STREAM_E5L: "e5l", STREAM_E5U: "e5u"}
+    first = next(iter(split.streams))
+    script.add("wait_samples", stream[first], "%x" % CHUNK, "%x" % 0x10000)
+
+
+def finish(case, split, dumps, status=None):
+    """Wait for the required records, check the loop status and stop the channel."""
+    script = case.script
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    if status is not None:
+        value, mask = status
+        script.rd(reg_chan(split.ch, LOOP_STATUS), value, mask)
+    case.stop(split.ch)
+    script.poll(reg_chan(split.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    closing_checks(case)
+
+
+def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, **options):
+    """A split-lobe channel started off the signal that settles in code-only mode, switches
+    to subcarrier mode and tracks to the end of the run."""
+    case = Case(name)
+    ch = 5 if kind != "boc" else 1
+    split = Split(case, ch, kind, 0, 900 + len(name), 3, **options)
+    settings = LoopSettings(settle_dumps=settle_dumps, settle_threshold=settle_threshold,
+                            sb_cal=split.sb_cal)
+    chunks = chunks_for_dumps(split, dumps + 3)
+    add_streams(case, split, chunks)
+    begin(case, split, settings)
+    case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
+               split.state["code_rate"])
+    block, channel = follow(case, split, settings, chunks, dumps)
+
+    switch = settled_at(channel)
+    if switch is None or switch > dumps - 10:
+        raise SystemExit("%s: the channel leaves code-only mode at update %s of %d required"
+                         % (name, switch, dumps))
+    modes = modes_of(channel)[switch:dumps + 1]
+    if any(mode != MODE_SUBCARRIER for mode in modes):
+        raise SystemExit("%s: modes after the switch %s" % (name, modes))
+    envelope, fine = split.code_phase_error(channel)
+    limit = 0.25 / (split.cfg.lobe_ratio / 2048)
+    if abs(fine) > 0.05 or abs(envelope) > limit:
+        raise SystemExit("%s: final code offset %.3f chip, fine delay offset %.4f chip"
+                         % (name, envelope, fine))
+    print("%s: subcarrier mode from update %d of %d, final code offset %.3f chip, fine delay "
+          "offset %.4f chip" % (name, switch, len(channel.updates) - 1, envelope, fine))
+    finish(case, split, dumps, status=(MODE_SUBCARRIER, 0x7))
+    return case
+
+
+def case_altboc():
+    return tracking_case("track_altboc", "altboc", 18, settle_dumps=6, settle_threshold=0x1000,
+                         code_error=0.04)
+
+
+def case_sideband():
+    # an approaching satellite's code rate exceeds one chip per four sideband samples, the
+    # specification's limit, so this channel recedes
+    return tracking_case("track_sideband", "sideband", 24, settle_threshold=0x2000, doppler=-2500.0,
+                         code_error=-0.1)
+
+
+def case_boc():
+    return tracking_case("track_boc", "boc", 24, settle_dumps=6, settle_threshold=0x1800,
+                         code_error=0.05, carrier_error=10.0)
+
+
+CASES = {
+    "altboc": case_altboc,
+    "sideband": case_sideband,
+    "boc": case_boc,
+}
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--out", default=None)
+    args = parser.parse_args(argv)
+    out = args.out or str(ROOT / "dv" / "tests" / "cases" / "top" / ("track_" + args.case))
+    case = CASES[args.case]()
+    case.write(out, "dv/tests/top/gen_track.py --case %s" % args.case)
+    mandatory = sum(1 for _, flags in case.records if not flags & 1)
+    print("%s: %d expected dump records, %d mandatory" % (args.case, len(case.records), mandatory))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
