@@ -21,9 +21,7 @@ Features not yet built
        ignored
    * - split-lobe combination, bit and secondary-code synchronization
      - not built yet
-   * - acquisition engine
-     - not built yet
-   * - measurement, symbol and acquisition host rings
+   * - measurement and symbol host rings
      - registers exist, no producer writes them yet
 
 Failing tests
@@ -58,6 +56,22 @@ Weaknesses
        form of the side-peak check or the PLL grace count, so the loop unit
        tests take expected values from the closed update written into their
        own case generator
+   * - acquisition engine timing and area not synthesized
+     - ``make synth`` has not been run since the engine landed. Its
+       longest paths are expected in the peak compare, the 32-bit power sum
+       with saturation ahead of the offer, the eight parallel coherent sums
+       and the twiddle table reads; the table is logic, and its area is
+       unknown
+   * - acquisition storage
+     - the engine holds 21 macros of 256x256 bits and six smaller ones
+       (``doc/arch/acq.rst``), more than the rings, scheduler and code
+       generator together
+   * - acquisition cases not yet run
+     - LFSR codes (the window chaining through the captured register
+       states), a snapshot that falls behind the ring, a stream restart
+       during the snapshot, and a core reset in mid-search are specified but
+       covered by no acquisition unit test; the unit chip port model
+       returns zero LFSR states
    * - thin timing margin
      - the full build meets the core clock with 34 ps to spare by the
        synthesis estimate (``make synth``); no layout has been run, so
