@@ -455,38 +455,38 @@ module rb_loop_calc
   logic signed [33:0] quarter_period;
   logic sc_above_q;
   logic sc_below_q;
+  logic signed [15:0] sp_bound;
+  logic sp_below_bound;
+  logic sp_above_bound;
   logic centred_q;
   logic sc_step_q;
   logic signed [31:0] sc_stepped_q;
   logic signed [Wide-1:0] sc_wide;
-  logic signed [Wide-1:0] sc_term;
   logic [3:0] sp_events_up_q;
   logic [7:0] sp_steps_up_q;
   logic sp_return_q;
   logic sp_step_taken;
 
+  assign sp_bound = $signed({1'b0, limits.sp_threshold});
+  assign sp_below_bound = job.sp_disc <= sp_bound;
+  assign sp_above_bound = job.sp_disc >= -sp_bound;
   assign sc_state = job.ctl.sc_offset;
   assign sc_wide = Wide'(sc_state);
-  assign sc_term = term_q;
   assign half_period = 34'({job.cfg.sc_half_period, 16'd0});
   assign quarter_period = 34'({job.cfg.sc_half_period, 15'd0});
 
   always_ff @(posedge clk) begin
     unique case (step)
       5'd10: begin
-        {sc_carry_q, sc_low_q} <= low_sum(sc_wide[Low-1:0], sc_term[Low-1:0]);
-        sc_hold_q <= sc_term[Wide-1:Low];
+        {sc_carry_q, sc_low_q} <= low_sum(sc_wide[Low-1:0], term_q[Low-1:0]);
+        sc_hold_q <= term_q[Wide-1:Low];
       end
       5'd11:   sc_sum_q <= {high_sum(sc_wide[Wide-1:Low], sc_hold_q, sc_carry_q), sc_low_q};
       5'd12:   sc_first_q <= sat32_wide(sc_sum_q);
       5'd13: begin
         sc_above_q <= 34'(sc_first_q) > quarter_period;
         sc_below_q <= 34'(sc_first_q) < -quarter_period;
-        centred_q <= limits.sp_threshold == '0 || (job.sp_disc <= $signed(
-            16'(limits.sp_threshold)
-        ) && job.sp_disc >= -$signed(
-            16'(limits.sp_threshold)
-        ));
+        centred_q  <= limits.sp_threshold == '0 || (sp_below_bound && sp_above_bound);
       end
       5'd14: begin
         sc_step_q <= job.cfg.sc_half_period != '0 && centred_q && (sc_above_q || sc_below_q);
