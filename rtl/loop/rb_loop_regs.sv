@@ -102,10 +102,9 @@ module rb_loop_regs
   logic rmw_start;
 
   assign full_strobe = regs.req_wstrb == 4'hf;
-  assign take = rst_n && regs.req_valid && !rmw_q && !loop_take
-      && (name != REG_STATUS || regs.req_write || state_free);
   assign regs.req_ready = rst_n && !rmw_q && !loop_take
       && (name != REG_STATUS || regs.req_write || state_free);
+  assign take = regs.req_valid && regs.req_ready;
   assign write_rate = take && regs.req_write && name == REG_AID_RATE;
   assign rmw_start = write_rate && !full_strobe;
   assign rmw_busy = rmw_q;
