@@ -93,7 +93,7 @@ First review
        and one period, 10,230-chip lags on window edges on the full band
        and the sideband, and the windowed search against a direct
        correlation); unit cases ``ca_period_end`` and ``e5_window``;
-       ``top_acq_e5``, which fails until the engine is connected
+       ``top_acq_e5``
    * - DR8
      - The sideband deadline was taken from the full ring, 150% of a
        sideband half ring, so an overwritten chunk would count as on time.
@@ -188,8 +188,7 @@ Second review
        last lag plus one period, never extended periodically, and the
        snapshot holds one extra code period.
      - model self-test ``test_secondary_epoch_half_a_period_in``, unit
-       case ``secondary`` and ``top_acq_secondary``, which fails until the
-       engine is connected
+       case ``secondary`` and ``top_acq_secondary``
    * - R2
      - Bit synchronization finds the bit edge at epoch 7 of 20, but nothing
        can move a running channel's epoch counter, so every 20-epoch

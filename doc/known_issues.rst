@@ -27,15 +27,7 @@ Features not yet built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_acq_l1``, ``top_acq_e5``, ``top_acq_secondary``,
-       ``top_acq_tracking``, ``top_acq_abort``
-     - the acquisition engine is not yet connected in ``rb_top``, so its
-       registers answer SLVERR and no acquisition record is written
+None listed.
 
 Weaknesses
 ----------

@@ -554,6 +554,7 @@ module tb_top;
   logic [128*AcqBeats-1:0] acq_mask[MaxAcqRecords];
   int unsigned acq_expected_count = 0;
   int unsigned acq_received = 0;
+  int unsigned acq_since_ring = 0;
   bit acq_ring_on = 1'b0;
   logic [39:12] acq_ring_base = '0;
   int unsigned acq_ring_size_log2 = 12;
@@ -598,6 +599,7 @@ module tb_top;
         );
       end
       acq_received++;
+      acq_since_ring++;
       acq_ring_read = (acq_ring_read + AcqRecordBytes) % (1 << acq_ring_size_log2);
       moved++;
     end
@@ -613,8 +615,8 @@ module tb_top;
     if (acq_received != acq_expected_count)
       report($sformatf("%0d acquisition records, want %0d", acq_received, acq_expected_count));
     checked_read(RegAcqRingRecordCount, value);
-    if (value != acq_received)
-      report($sformatf("acquisition RECORD_COUNT %0d, %0d records seen", value, acq_received));
+    if (value != acq_since_ring)
+      report($sformatf("acquisition RECORD_COUNT %0d, %0d records seen", value, acq_since_ring));
     checked_read(RegAcqRingDropCount, value);
     if (value != 0) report($sformatf("acquisition DROP_COUNT %0d", value));
     $display("acquisition scoreboard: %0d records checked", acq_received);
@@ -885,6 +887,7 @@ module tb_top;
           acq_ring_base = {b[7:0], a[31:12]};
           acq_ring_size_log2 = c < 12 ? 12 : int'(c);
           acq_ring_read = 0;
+          acq_since_ring = 0;
           acq_ring_on = 1'b1;
         end
         "acq_records": begin

@@ -16,13 +16,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from dv.model import acq  # noqa: E402
 from dv.model.codes import CodeSlot  # noqa: E402
 from dv.model.lane import CHUNK, MASK32  # noqa: E402
-from gen_top import (REG_CMD_STATUS, REG_E5_MODE, REG_IRQ_RAW, REG_LATE, REG_OVERRUN,  # noqa: E402
-                     REG_REFUSED, RING_STATUS, STREAM_E5, STREAM_FILES, STREAM_L1, Case,
-                     Channel, await_records, reg_ring, start_all, stop_all)
+from gen_top import (REG_CMD_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
+                     REG_LATE, REG_OVERRUN, REG_REFUSED, RING_STATUS, STREAM_E5, STREAM_FILES,
+                     STREAM_L1, Case, Channel, await_records, reg_ring, start_all, stop_all)
 
 ACQ_BASE = 0x03000
 RING_ACQ = 3
-RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_CTRL = 0x0, 0x4, 0x8, 0x14
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_CTRL, RING_RECORDS = 0x0, 0x4, 0x8, 0x14, 0x20
 IRQ_ACQ_RING, IRQ_ACQ_DONE = 1 << 3, 1 << 11
 ACQ_RECORD_TIMEOUT = 0x400000
 
@@ -68,6 +68,7 @@ class AcqCase(Case):
         exactly that many samples written."""
         name = STREAM_FILES[stream_id]
         self.script.add("limit", name, "%x" % count)
+        self.script.add("samples", name, "1")
         self.script.add("wait_samples", name, "%x" % count, "%x" % timeout)
         self.script.poll(reg_stream_count(stream_id), count, MASK32, 0x4000)
 
@@ -295,12 +296,80 @@ def case_acq_abort():
     return case
 
 
+def case_acq_resets():
+    """A front-end reset during the snapshot ends the search with LOST; a core reset in the
+    search phase ends it without a record and clears the engine; a search after both, on the
+    new stream numbering, matches the model."""
+    case = AcqCase("acq_resets")
+    s0 = 4096
+    scenario = acq.scenario_l1(start=s0)
+    scenario.bins = 1
+    truth = scenario.truths[0]
+    cfg = scenario.cfg(truth, ch=6, slot=4)
+    case.load_code(cfg.slot, truth.code_bits)
+    count = s0 + 32 * cfg.words * cfg.decim
+    case.add_stream(STREAM_L1, scenario.stream, scenario.signals, stream_chunks(count))
+    status = reg_acq(acq.REG_STATUS)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("limit", "l1", "0")
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.acq_ring()
+    case.configure(cfg)
+
+    script.note("front-end reset while the snapshot reads")
+    case.hold(STREAM_L1, s0)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_L1)
+    script.wait(0x4000)
+    script.rd(status, acq.STATUS_BUSY | acq.STATUS_SNAPSHOT, 0xF)
+    script.add("reset_fe", "8")
+    case.expect(cfg, truth.code_bits, STREAM_L1, s0, acq.FLAG_LOST)
+    case.await_acq()
+    script.rd(status, 1 << 16, 0xFFFF000F)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START | acq.CTRL_REUSE, resp=2)
+    script.poll(REG_FE_STATUS, 1, 1, 0x4000)
+    script.add("align", "%x" % CHUNK)
+
+    script.note("core reset in the search phase")
+    case.hold(STREAM_L1, s0)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_L1)
+    script.poll(status, acq.STATUS_BUSY | acq.STATUS_SEARCH, 0x7, 0x200000)
+    script.add("reset_core", "8", "0")
+    script.add("samples", "l1", "0")
+    script.rd(status, 0)
+    script.rd(reg_ring(RING_ACQ, RING_RECORDS), 0)
+    script.poll(REG_FE_STATUS, 1, 3, 0x4000)
+    script.add("align", "%x" % CHUNK)
+    case.setup()
+    case.load_codes()
+    case.acq_ring()
+    case.configure(cfg)
+
+    script.note("a search on the new numbering")
+    case.hold(STREAM_L1, s0)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_L1)
+    case.acq_count = 0
+    result = case.expect(cfg, truth.code_bits, STREAM_L1, s0)
+    require_found(case, scenario, truth, result)
+    case.await_acq()
+    script.rd(status, 1 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+    closing_checks(case)
+    return case
+
+
 CASES = {
     "acq_l1": case_acq_l1,
     "acq_e5": case_acq_e5,
     "acq_secondary": case_acq_secondary,
     "acq_tracking": case_acq_tracking,
     "acq_abort": case_acq_abort,
+    "acq_resets": case_acq_resets,
 }
 
 
