@@ -51,7 +51,10 @@ First review
      - The reporting set is fixed when the epoch is taken; ended members
        report absent, outsiders are ignored, and a programmable bound
        writes the record with missing members flagged.
-     - not yet covered (measurement unit not built)
+     - ``meas_epoch_mix`` (a member with its run ending, a later chunk,
+       an outsider whose start chunk is ahead, and the bound) and
+       ``meas_reset`` (a front-end reset and a core reset while an epoch
+       is open), unit level only; no top-level measurement test yet
    * - DR4
      - After an outage the aiding monitor never closes the loop again, and
        switching aiding on for a locked channel doubles its Doppler.
@@ -118,7 +121,10 @@ First review
      - The fine delay is the code delay plus the subcarrier-delay offset,
        and the measurement latch reports it.
      - ``loop_split`` and ``loop_trials_sidepeak`` check the subcarrier
-       offset that the loop writes; the measurement latch is not built
+       offset that the loop writes; ``meas_epoch_mix``,
+       ``meas_epoch_sideband`` and ``meas_epoch_random`` check the fine
+       delay of split-lobe members in the measurement records against the
+       reference; no top-level check yet
    * - DR11
      - A two-pass job dispatched just before its deadline reads its last
        word up to 544 cycles later.

@@ -193,6 +193,42 @@
 #define RB_ACQ_FLAG_ABORTED             0x02u
 #define RB_ACQ_FLAG_LOST                0x04u
 
+/* measurement unit, in the unit range RB_UNIT_BASE(RB_UNIT_MEAS) */
+#define RB_MEAS(offset)         (RB_UNIT_BASE(RB_UNIT_MEAS) + (offset))
+#define RB_MEAS_CTRL            RB_MEAS(0x00u)
+#define RB_MEAS_CTRL_PERIODIC   0x00000001u
+#define RB_MEAS_COMMAND         RB_MEAS(0x04u)
+#define RB_MEAS_INTERVAL        RB_MEAS(0x08u)
+#define RB_MEAS_BOUND           RB_MEAS(0x0Cu)
+#define RB_MEAS_NEXT_LO         RB_MEAS(0x10u)
+#define RB_MEAS_NEXT_HI         RB_MEAS(0x14u)
+#define RB_MEAS_EPOCH_COUNT     RB_MEAS(0x18u)
+#define RB_MEAS_SKIP_COUNT      RB_MEAS(0x1Cu)
+#define RB_MEAS_STATUS          RB_MEAS(0x20u)
+#define RB_MEAS_STATUS_OPEN     0x00000001u
+#define RB_MEAS_STATUS_TIME_VALID 0x00000002u
+#define RB_MEAS_TIME_LO         RB_MEAS(0x24u)
+#define RB_MEAS_TIME_HI         RB_MEAS(0x28u)
+#define RB_MEAS_LAST_T_LO       RB_MEAS(0x2Cu)
+#define RB_MEAS_LAST_T_HI       RB_MEAS(0x30u)
+#define RB_MEAS_PPS_CTRL        RB_MEAS(0x40u)
+#define RB_MEAS_PPS_CTRL_ENABLE 0x00000001u
+#define RB_MEAS_PPS_PERIOD      RB_MEAS(0x44u)
+#define RB_MEAS_PPS_WIDTH       RB_MEAS(0x48u)
+#define RB_MEAS_PPS_OFFSET_LO   RB_MEAS(0x4Cu)
+#define RB_MEAS_PPS_OFFSET_HI   RB_MEAS(0x50u)
+#define RB_MEAS_MARK_LO         RB_MEAS(0x60u)
+#define RB_MEAS_MARK_HI         RB_MEAS(0x64u)
+#define RB_MEAS_MARK_COUNT      RB_MEAS(0x68u)
+#define RB_MEAS_MARK_LOST       RB_MEAS(0x6Cu)
+
+/* measurement records: header flags bits 1:0 give the kind */
+#define RB_MEAS_KIND_MASK       0x3u
+#define RB_MEAS_KIND_CHANNEL    0u
+#define RB_MEAS_KIND_EPOCH      1u
+#define RB_MEAS_KIND_MARK       2u
+#define RB_MEAS_NO_CHANNEL      127u
+
 /* host ring registers */
 #define RB_RING(r)              (0x00100u + 0x40u * (r))
 #define RB_RING_BASE_LO(r)      (RB_RING(r) + 0x00u)

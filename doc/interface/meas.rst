@@ -315,6 +315,10 @@ Where requests meet
        the previous one has been taken
    * - time mark while a capture is held in the front end
      - lost and counted
+   * - time marks during a core reset alone
+     - the front end holds the first capture, which reaches the core when
+       its reset ends, and counts the later marks as lost; the count
+       travels with the capture after the held one
 
 Resets
 ~~~~~~
