@@ -1445,6 +1445,56 @@ CASES.update({
     "commit_inflight": case_commit_inflight,
 })
 
+def case_meas():
+    """The measurement unit at the top: its registers through the AXI4-Lite port, a commanded
+    epoch whose member is a running L1 channel, a time mark and PPS. The measurement ring stays
+    disabled, so each record is dropped and counted there."""
+    case = Case("meas")
+    meas = 0x02000
+    stream = signals.l1_stream(seed=23)
+    start_chunk, dumps, extra = 3, 4, 6
+    signal, cfg, loop_cfg = open_loop_bpsk(case, 1, STREAM_L1, stream, 0, 33, start_chunk, dumps,
+                                           doppler=-900.0)
+    nco, state = start_state(signal, stream, start_chunk, cfg)
+    chunks = chunks_for(dumps, cfg, state["code_rate"], extra)
+    case.add_stream(STREAM_L1, stream, [signal], start_chunk + chunks + 3)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    script.rd(meas + 0x08, 81840)
+    script.rd(meas + 0x20, 0x2, 0x3)
+    script.rd(meas + 0x34, 0, 0, resp=2)
+    script.wr(meas + 0x0C, 0x4000)
+    script.rd(meas + 0x0C, 0x4000)
+    script.wr(meas + 0x44, 1000)
+    script.wr(meas + 0x48, 10)
+    script.wr(meas + 0x40, 1)
+    case.load_codes()
+    case.commit(1, cfg, loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    case.start(1, start_chunk, nco, state["carr_rate"], state["code_rate"])
+    case.track(1, cfg, loop_cfg, start_chunk, state, chunks, dumps)
+    script.add("wait_samples", "l1", "%x" % ((start_chunk + 2) * CHUNK), "%x" % 0x40000)
+    script.wr(meas + 0x04, 0)
+    script.poll(meas + 0x20, 0x2, 0x3, 0x20000)
+    script.rd(meas + 0x18, 1)
+    script.rd(meas + 0x1C, 0)
+    script.poll(reg_ring(1, RING_DROPS), 2, MASK32, 0x1000)
+    script.add("time_mark")
+    script.poll(meas + 0x68, 1, MASK32, 0x1000)
+    script.rd(REG_IRQ_RAW, 1 << 13, 1 << 13)
+    script.poll(reg_ring(1, RING_DROPS), 3, MASK32, 0x1000)
+    script.add("dumps", "%x" % dumps, "%x" % 0x80000)
+    script.wr(reg_chan(1, CHAN_STOP), 0)
+    script.poll(reg_chan(1, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    closing_checks(case)
+    return case
+
+
+CASES["meas"] = case_meas
+
 SEEDED = ("closed_loop", "commit_inflight")
 
 
