@@ -36,7 +36,8 @@ class Split:
     off the signal by `code_error` chips and `carrier_error` hertz."""
 
     def __init__(self, case, ch, kind, slot, seed, start_chunk, code_error=0.15,
-                 carrier_error=12.0, doppler=800.0, cn0=55.0, code_len=None, path_phase=0.2):
+                 carrier_error=12.0, doppler=800.0, cn0=55.0, code_len=None, path_phase=0.2,
+                 streams=None):
         self.ch = ch
         self.kind = kind
         self.start_chunk = start_chunk
@@ -77,6 +78,7 @@ class Split:
             chip_rate, carrier, ratio, half = signals.F_CHIP_E5, signals.F_E5, ALTBOC_RATIO, \
                 ALTBOC_HALF
             # code slots: a data, a pilot, b data, b pilot; the taps follow the pilots
+            self.streams = streams or self.streams
             self.cfg = LaneCfg(split=1, altboc=1, int_len=1, code_len=code_len, el_off=128,
                                vel_off=341, lobe_ratio=ratio, pilot_slot0=slot + 1,
                                data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2)
@@ -212,9 +214,10 @@ def chunks_for_dumps(split, dumps):
     return int(dumps * split.period * stream.rate / CHUNK) + 3
 
 
-def add_streams(case, split, chunks):
+def add_streams(case, split, chunks, others=()):
     for stream_id, stream in split.streams.items():
-        case.add_stream(stream_id, stream, [split.signal], split.start_chunk + chunks + 4)
+        case.add_stream(stream_id, stream, [split.signal] + [other.signal for other in others],
+                        split.start_chunk + chunks + 4)
 
 
 def begin(case, split, settings):
@@ -299,7 +302,54 @@ def case_boc():
                          code_error=0.05, carrier_error=10.0)
 
 
+def case_side_peak():
+    """Two AltBOC channels on the full band, one started on the side peak of the AltBOC
+    correlation two thirds of a chip off and one half a chip off, where the coherent split
+    prompt is zero. Both pull in on the lobe-power envelope in code-only mode, their C/N0 is
+    formed per lobe and shows the signal, and both end on the main peak."""
+    case = Case("track_side_peak")
+    first = Split(case, 5, "altboc", 0, 931, 3, code_error=2.0 / 3.0)
+    second = Split(case, 6, "altboc", 4, 947, 3, code_error=0.5, doppler=-1700.0,
+                   streams=first.streams)
+    splits = (first, second)
+    dumps = 22
+    settings = LoopSettings(settle_dumps=4, settle_threshold=0x3000, sp_limit=0)
+    chunks = chunks_for_dumps(first, dumps + 3)
+    add_streams(case, first, chunks, others=(second,))
+    begin(case, first, settings)
+    case.commit(second.ch, second.cfg, second.loop_cfg)
+    for split in splits:
+        case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
+                   split.state["code_rate"])
+    for split in splits:
+        block, channel = follow(case, split, settings, chunks, dumps)
+        switch = settled_at(channel)
+        envelope, fine = split.code_phase_error(channel)
+        if switch is None or switch > dumps - 4 or abs(fine) > 0.05:
+            raise SystemExit("%s: channel %d settles at update %s, fine delay offset %.3f chip"
+                             % (case.name, split.ch, switch, fine))
+        # the per-lobe C/N0 shows the signal from the third dump on, long before the
+        # code error is small enough for the coherent prompt to show it
+        readings = [disc["cn0"] >> 8 for disc in channel.discs[2:switch]]
+        if min(readings) < split.loop_cfg["cn0_threshold"]:
+            raise SystemExit("%s: channel %d code-only C/N0 readings %s"
+                             % (case.name, split.ch, readings))
+        print("%s: channel %d started %.3f chip off, subcarrier mode from update %d, final "
+              "code offset %.3f chip, fine delay offset %.4f chip"
+              % (case.name, split.ch, split.code_error, switch, envelope, fine))
+    script = case.script
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    for split in splits:
+        script.rd(reg_chan(split.ch, LOOP_STATUS), MODE_SUBCARRIER, 0x7)
+        case.stop(split.ch)
+        script.poll(reg_chan(split.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                    0x8000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "side_peak": case_side_peak,
     "altboc": case_altboc,
     "sideband": case_sideband,
     "boc": case_boc,
