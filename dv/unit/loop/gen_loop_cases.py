@@ -181,6 +181,12 @@ class Bench:
         self.reset()
         self.lines.append("X")
 
+    def reset_mid_update(self, disc, delay, addr):
+        # the request is abandoned, so the model never sees the set
+        self.reset()
+        self.lines.append("Y %s %x %x %x" % (self.disc_fields(disc), delay, addr,
+                                            self.reg_read_value(addr)))
+
     # register port
 
     def global_word(self, word):
@@ -543,6 +549,13 @@ def scenario_regs(bench):
         bench.dump(bench.make_disc(5, cfg, rng.getrandbits(1), pll_disc=signed16(rng, 4000),
                                    fll_disc=signed16(rng, 1000), code_disc=signed16(rng, 2000),
                                    code_lock=rng.getrandbits(1), phase_lock=rng.getrandbits(1)))
+    # core resets in the middle of closed updates, each followed by a read in its first cycle
+    bench.write(SETTLE, 0x1234_5678)
+    for delay, addr in ((0, SETTLE), (7, chan_addr(5, AID_RATE)), (15, chan_addr(5, LOOP_STATUS))):
+        bench.init(5, 2, random_rate(rng), 536870912)
+        bench.write(chan_addr(5, AID_RATE), rng.getrandbits(32))
+        bench.reset_mid_update(bench.make_disc(5, cfg, 1, pll_disc=300, code_disc=-700), delay,
+                               addr)
     # a core reset clears every register and forgets the start
     bench.do_reset()
     for addr in range(6):

@@ -71,7 +71,9 @@ module tb_loop;
     reg_port.req_wstrb = '0;
   endtask
 
-  task automatic core_reset();
+  // reset held for six cycles with the ports checked closed; ends at a falling edge with
+  // rst_n still low
+  task automatic core_reset_held();
     @(negedge clk);
     idle_ports();
     rst_n = 1'b0;
@@ -82,9 +84,47 @@ module tb_loop;
         fail("a port is open during reset");
       end
     end
-    answers = 0;
+    answers  = 0;
     accesses = 0;
+  endtask
+
+  task automatic core_reset();
+    core_reset_held();
     rst_n = 1'b1;
+  endtask
+
+  // a core reset while a closed update is in progress, and a read in the first cycle after it
+  task automatic reset_mid_update(input disc_t disc, input int delay, input logic [15:0] addr,
+                                  input logic [31:0] expected);
+    longint taken;
+    offer_disc(disc, taken);
+    repeat (delay) @(negedge clk);
+    core_reset_held();
+    rst_n = 1'b1;
+    reg_port.req_valid = 1'b1;
+    reg_port.req_write = 1'b0;
+    reg_port.req_addr = addr;
+    reg_port.req_wstrb = '0;
+    #0.1;
+    checks++;
+    if (!reg_port.req_ready) fail("register port closed in the first cycle after reset");
+    accesses++;
+    @(negedge clk);
+    reg_port.req_valid = 1'b0;
+    if (!reg_port.resp_valid || reg_port.resp_err || reg_port.resp_rdata != expected) begin
+      fail($sformatf(
+           "read %h after reset: valid %0d err %0d data %h, expected %h",
+           addr,
+           reg_port.resp_valid,
+           reg_port.resp_err,
+           reg_port.resp_rdata,
+           expected
+           ));
+    end
+    repeat (30) begin
+      @(negedge clk);
+      if (update_port.valid) fail("update of a request abandoned by the reset");
+    end
   endtask
 
   // one update, taken after a random stall; returns the cycle it was first offered
@@ -365,6 +405,15 @@ module tb_loop;
       unique case (op)
         "E": break;
         "X": core_reset();
+        "Y": begin
+          disc_t disc;
+          int delay;
+          logic [15:0] addr;
+          logic [31:0] expected;
+          read_disc(disc);
+          got = $fscanf(fd, "%h %h %h", delay, addr, expected);
+          reset_mid_update(disc, delay, addr, expected);
+        end
         "I": begin
           logic [ CH_W-1:0] ch;
           logic [GEN_W-1:0] gen;
