@@ -48,6 +48,15 @@ Weaknesses
        form of the side-peak check or the PLL grace count, so the loop unit
        tests take expected values from the closed update written into their
        own case generator
+   * - blanked samples in the ring format
+     - a blanked sample leaves the requantizer as code 0 (level +1),
+       because the ring format has no zero level, so a long run of blanked
+       samples carries a small positive bias on I and Q
+   * - notch adaptation speed depends on the input level
+     - the notch filters use plain LMS without power normalization, so the
+       convergence time scales with the square of the input level; the AGC
+       holds that level, but ``notch_mu`` is set for the level the AGC
+       target gives
    * - acquisition engine timing and area not synthesized
      - ``make synth`` has not been run since the engine landed. Its
        longest paths are expected in the peak compare, the 32-bit power sum

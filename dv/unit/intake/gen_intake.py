@@ -500,6 +500,28 @@ def case_resets(s):
     s.check_status(E5A)
 
 
+def case_limits(s):
+    l1 = Source(111, sigma=6.0, tones=[(14.0, 0.031)])
+    e5 = Source(112, sigma=4.0)
+    # a pole close to the unit circle saturates the filter state, and the requantizer clamps
+    s.set(L1, notch_en=(1, 0), notch_mu=(10, 0), notch_r=(7, 0), requant_shift=3)
+    # the gain words run into both ends
+    s.set(L1, agc_en=1, agc_window=0, agc_bin=0, agc_shift=0, agc_target=0xFFFF)
+    s.set(E5A, agc_en=1, agc_window=0, agc_bin=0, agc_shift=0, agc_target=0)
+    s.samples(2000, l1=l1, e5a=e5)
+    # freeze the zero, then load a preset into the running filter
+    s.set(L1, notch_freeze=(1, 0))
+    s.samples(1000, l1=l1, e5a=e5)
+    s.set(L1, notch_freeze=(0, 0))
+    s.preset(L1, 0, 0x3000, -0x1000)
+    s.samples(1000, l1=l1, e5a=e5)
+    s.idle(200)
+    s.check_status(L1)
+    s.check_status(E5A)
+    s.check_gains(L1)
+    s.check_gains(E5A)
+
+
 CASES = {name[5:]: fn for name, fn in globals().items() if name.startswith("case_")}
 
 
