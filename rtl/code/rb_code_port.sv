@@ -206,6 +206,22 @@ module rb_code_port
     if (data_start) data_lfsr_code_q <= slot_word.source == CODE_SRC_LFSR;
   end
 
+  // secondary chip views padded to every code of sec_next_q, so that no read passes the end
+  localparam int SecSlots = 8;
+
+  logic [ SecSlots-1:0] sec_needed_pad;
+  logic [SEC_IDX_W-1:0] sec_bit_addr_pad[SecSlots];
+
+  assign sec_needed_pad = SecSlots'(sec_needed_q);
+
+  for (genvar chip = 0; chip < SecSlots; chip++) begin : g_sec_pad
+    if (chip < SecChips) begin : g_chip
+      assign sec_bit_addr_pad[chip] = sec_bit_addr_q[chip];
+    end else begin : g_none
+      assign sec_bit_addr_pad[chip] = '0;
+    end
+  end
+
   // secondary chips: wrapped neighbour indices, then bit addresses, then six reads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +232,7 @@ module rb_code_port
     end else begin
       sec_stage_q <= {sec_stage_q[0], req_valid && req_ready};
       if (sec_stage_q[1]) sec_issuing_q <= 1'b1;
-      else if (sec_issuing_q && (!sec_needed_q[sec_next_q] || sec_grant) &&
+      else if (sec_issuing_q && (!sec_needed_pad[sec_next_q] || sec_grant) &&
                sec_next_q == 3'(SecChips - 1)) begin
         sec_issuing_q <= 1'b0;
       end
@@ -244,7 +260,7 @@ module rb_code_port
         sec_bit_addr_q[chip] <= sec_base_q[chip/3] + sec_pos_q[chip];
       end
       sec_next_q <= '0;
-    end else if (sec_issuing_q && (!sec_needed_q[sec_next_q] || sec_grant) &&
+    end else if (sec_issuing_q && (!sec_needed_pad[sec_next_q] || sec_grant) &&
                  sec_next_q != 3'(SecChips - 1)) begin
       sec_next_q <= sec_next_q + 3'd1;
     end
@@ -259,9 +275,9 @@ module rb_code_port
     end
   end
 
-  assign sec_req = sec_issuing_q && sec_needed_q[sec_next_q];
-  assign sec_word = {ch_q, sec_bit_addr_q[sec_next_q][SEC_IDX_W-1:8]};
-  assign sec_offset = sec_bit_addr_q[sec_next_q][7:0];
+  assign sec_req = sec_issuing_q && sec_needed_pad[sec_next_q];
+  assign sec_word = {ch_q, sec_bit_addr_pad[sec_next_q][SEC_IDX_W-1:8]};
+  assign sec_offset = sec_bit_addr_pad[sec_next_q][7:0];
   assign sec_done = sec_stage_q == '0 && !sec_issuing_q && !sec_valid_d1_q && !sec_valid_d2_q;
 
   // code generators

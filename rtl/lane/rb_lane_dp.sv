@@ -174,6 +174,16 @@ module rb_lane_dp
 
   assign pass_3 = bank[stage_bank[3]];
 
+  // chip windows padded to every code of the 9-bit chip index, so that no read passes the end
+  localparam int unsigned WindowSlots = 512;
+  logic [1:0][WindowSlots-1:0] pilot_chips_pad;
+  logic [1:0][WindowSlots-1:0] data_chips_pad;
+
+  for (genvar window = 0; window < 2; window++) begin : g_window_pad
+    assign pilot_chips_pad[window] = WindowSlots'(pilot_chips[window]);
+    assign data_chips_pad[window]  = WindowSlots'(data_chips[window]);
+  end
+
   always_ff @(posedge clk) begin
     // verilator lint_off UNUSEDSIGNAL
     // only the symbol parity selects the subcarrier sign
@@ -183,13 +193,13 @@ module rb_lane_dp
       for (int s = 0; s < S; s++) begin
         lo_4[s] <= lo_3[s];
         rel_prompt_4[s] <= rel_3[s][PROMPT];
-        data_code_4[s] <= data_chips[stage_bank[3]][rel_3[s][PROMPT][8:0]];
+        data_code_4[s] <= data_chips_pad[stage_bank[3]][rel_3[s][PROMPT][8:0]];
         ic_4[s] <= level_i_3[s] * cos_3[s];
         qs_4[s] <= level_q_3[s] * sin_3[s];
         qc_4[s] <= level_q_3[s] * cos_3[s];
         is_4[s] <= level_i_3[s] * sin_3[s];
         for (int t = 0; t < N_PILOT_TAPS; t++) begin
-          code_4[s][t] <= pilot_chips[stage_bank[3]][rel_3[s][t][8:0]];
+          code_4[s][t] <= pilot_chips_pad[stage_bank[3]][rel_3[s][t][8:0]];
           symbol = {4'd0, frac8_3[s][t]} * {8'd0, pass_3.sym_per_chip};
           sub_4[s][t]  <= symbol[8];
           prev_4[s][t] <= rel_3[s][t] < {{(REL_W - 2) {1'b0}}, pass_3.early_limit};

@@ -58,7 +58,19 @@ module rb_ram_sp #(
     localparam int BankWidth = Banks > 1 ? $clog2(Banks) : 1;
 
     logic [Banks-1:0] bank_enable;
-    logic [WIDTH-1:0] bank_rdata[Banks];
+    logic [WIDTH-1:0] bank_rdata  [Banks];
+
+    // read data padded to every code of the bank register, so that no read passes the end
+    localparam int BankSlots = 1 << BankWidth;
+    logic [WIDTH-1:0] bank_rdata_pad[BankSlots];
+
+    for (genvar slot = 0; slot < BankSlots; slot++) begin : g_bank_pad
+      if (slot < Banks) begin : g_bank
+        assign bank_rdata_pad[slot] = bank_rdata[slot];
+      end else begin : g_none
+        assign bank_rdata_pad[slot] = '0;
+      end
+    end
     logic [BankWidth-1:0] bank_select;
     logic [BankWidth-1:0] read_bank_q;
 
@@ -81,7 +93,7 @@ module rb_ram_sp #(
       if (en && !we) read_bank_q <= bank_select;
     end
 
-    assign rdata = bank_rdata[read_bank_q];
+    assign rdata = bank_rdata_pad[read_bank_q];
 
     // macro tiles
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank

@@ -16,6 +16,12 @@ module rb_ring_arb #(
   logic [LaneWidth-1:0] granted;
   logic found;
 
+  // requests padded to every code of the lane index, so that no read passes the end
+  localparam int unsigned LaneSlots = 1 << LaneWidth;
+  logic [LaneSlots-1:0] lane_req_pad;
+
+  assign lane_req_pad = LaneSlots'(lane_req);
+
   // round robin from the lane after the one served last
   always_comb begin
     lane_grant = '0;
@@ -23,11 +29,13 @@ module rb_ring_arb #(
     found = 1'b0;
     for (int offset = 0; offset < int'(LANES); offset++) begin
       int unsigned lane;
+      logic [LaneWidth-1:0] index;
       lane = int'(next_q) + offset;
       if (lane >= LANES) lane = lane - LANES;
-      if (!found && lane_req[lane]) begin
+      index = LaneWidth'(lane);
+      if (!found && lane_req_pad[index]) begin
         found   = 1'b1;
-        granted = LaneWidth'(lane);
+        granted = index;
       end
     end
     if (found && !write_busy) lane_grant[granted] = 1'b1;
