@@ -64,7 +64,8 @@ def dump_value(job, result, loop_cfg=None):
     if not result.boundary:
         return None
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
-            "split": job.cfg.split, "saturated": result.dump_saturated,
+            "split": job.cfg.split, "lobe_ratio": job.cfg.lobe_ratio,
+            "saturated": result.dump_saturated,
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": result.dump_sec_idx, "code_idx": result.boundary_idx,
             "code_frac": result.boundary_frac, "ctl": dict(job.ctl.__dict__),

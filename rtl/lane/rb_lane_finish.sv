@@ -112,6 +112,7 @@ module rb_lane_finish
     dump.ch = job.ch;
     dump.gen = job.gen;
     dump.split = job.cfg.lane.split;
+    dump.lobe_ratio = job.cfg.lane.lobe_ratio;
     dump.saturated = saturated;
     dump.overrun = overrun_in || overrun_pre;
     dump.sync_applied = sync_pending_in;
