@@ -440,6 +440,14 @@ def case_regs(s):
     s.read(0x400, 0, error=1)
     s.read(0xFFC, 0, error=1)
     s.write(0x3FC, 1, error=1)
+    # a setting reaches the front end, and the front end's state the status copy, within
+    # the crossing bound
+    for path, value in ((L1, 0x33), (E5A, 0x5A)):
+        s.settings[path].agc_preset = value
+        s.script.append(f"L {BLOCK * path + 0x0C:x} {registers(s.settings[path])[0x0C]:x} {path}")
+        s.paths[path].settle(s.settings[path])
+        s.note_gain(path)
+
     # status hold freezes the copy and its count
     s.write(STATUS_HOLD, 1)
     s.read(STATUS_HOLD, 1)

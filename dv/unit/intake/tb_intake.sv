@@ -6,6 +6,7 @@ module tb_intake;
   localparam int unsigned MaxCycles = 1 << 20;
   localparam int unsigned ConfigureLimit = 20000;
   localparam int unsigned AnswerLimit = 64;
+  localparam int unsigned CrossingLimit = 32;
 
   typedef struct {
     longint unsigned tick;
@@ -87,6 +88,9 @@ module tb_intake;
   bit bound[N_STREAMS];
   logic [7:0] gain_log[3][$];
   logic [7:0] gain_last[3];
+  longint unsigned fe_cycles = 0;
+
+  always @(posedge fe_clk) fe_cycles++;
 
   function automatic void fail(string message);
     errors++;
@@ -303,6 +307,37 @@ module tb_intake;
     join
   endtask
 
+  // a write of a path's AGC register must reach its gain port, and the port's
+  // value its status copy, each within the crossing bound
+  task automatic crossing_latency(int unsigned address, logic [31:0] data, int path);
+    logic [7:0] value = data[23:16];
+    logic [7:0] ports[3];
+    logic [31:0] rdata;
+    bit error;
+    longint unsigned start;
+    longint unsigned forward;
+    reg_write(address, data, 4'hF, 1'b0);
+    start = fe_cycles;
+    do begin
+      @(posedge fe_clk);
+      ports = '{agc_l1_gain, agc_e5a_gain, agc_e5b_gain};
+    end while (ports[path] != value && fe_cycles - start < 4 * CrossingLimit);
+    if (fe_cycles - start > CrossingLimit) begin
+      fail($sformatf("write reached gain port %0d after %0d fe cycles", path, fe_cycles - start));
+    end
+    forward = fe_cycles - start;
+    start   = fe_cycles;
+    do begin
+      reg_access(1'b0, address + 32'h24, '0, '0, rdata, error);
+    end while (rdata[7:0] != value && fe_cycles - start < 4 * CrossingLimit);
+    if (fe_cycles - start > CrossingLimit) begin
+      fail($sformatf("gain %0d reached its status copy after %0d fe cycles", path, fe_cycles - start
+           ));
+    end
+    $display("intake: gain %0d took %0d fe cycles from the write and %0d back to the status copy",
+             path, forward, fe_cycles - start);
+  endtask
+
   task automatic check_gains(int path, int count, int handle);
     logic [7:0] value;
     int found;
@@ -371,6 +406,10 @@ module tb_intake;
         "P": begin
           found = $fscanf(handle, "%d %h %h", first, second, data);
           fe_reset_write(first, second, data);
+        end
+        "L": begin
+          found = $fscanf(handle, "%h %h %d", first, data, second);
+          crossing_latency(first, data, int'(second));
         end
         "C": wait_configured();
         "G": begin
