@@ -549,12 +549,14 @@ module tb_top;
   localparam logic [19:0] RegAcqRingRdIndex = 20'h001D0;
   localparam logic [19:0] RegAcqRingRecordCount = 20'h001E0;
   localparam logic [19:0] RegAcqRingDropCount = 20'h001DC;
+  localparam logic [19:0] RegAcqCycles = 20'h03044;
 
   logic [128*AcqBeats-1:0] acq_expected[MaxAcqRecords];
   logic [128*AcqBeats-1:0] acq_mask[MaxAcqRecords];
   int unsigned acq_expected_count = 0;
   int unsigned acq_received = 0;
   int unsigned acq_since_ring = 0;
+  logic [128*AcqBeats-1:0] acq_last = '0;
   bit acq_ring_on = 1'b0;
   logic [39:12] acq_ring_base = '0;
   int unsigned acq_ring_size_log2 = 12;
@@ -598,6 +600,7 @@ module tb_top;
             acq_expected[acq_received][128*beat+:128]
         );
       end
+      acq_last = record;
       acq_received++;
       acq_since_ring++;
       acq_ring_read = (acq_ring_read + AcqRecordBytes) % (1 << acq_ring_size_log2);
@@ -907,6 +910,19 @@ module tb_top;
                    ));
         end
         "acq_final": acq_final();
+        "acq_cycles": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          checked_read(RegAcqCycles, value);
+          if (value != acq_last[255:224] || value < a)
+            report($sformatf(
+                   "line %0d: CYCLES %0d, record %0d, want at least %0d",
+                   line_number,
+                   value,
+                   acq_last[255:224],
+                   a
+                   ));
+          else $display("%0d: search took %0d core cycles", core_cycle, value);
+        end
         "limit": begin
           fields = $sscanf(line, "%s %s %h", command, word, a);
           case (word)

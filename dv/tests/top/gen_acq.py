@@ -25,6 +25,7 @@ RING_ACQ = 3
 RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_CTRL, RING_RECORDS = 0x0, 0x4, 0x8, 0x14, 0x20
 IRQ_ACQ_RING, IRQ_ACQ_DONE = 1 << 3, 1 << 11
 ACQ_RECORD_TIMEOUT = 0x400000
+CORE_CYCLES_PER_SAMPLE = {0: 10, 1: 5, 2: 10, 3: 10}
 
 
 def reg_acq(word):
@@ -93,6 +94,14 @@ class AcqCase(Case):
 
     def await_acq(self, timeout=ACQ_RECORD_TIMEOUT):
         self.script.add("acq_records", "%x" % len(self.acq_records), "%x" % timeout)
+
+    def check_cycles(self, cfg, fresh=True):
+        """CYCLES equals the last record's figure, and a search that captured its snapshot
+        after START took at least as long as its samples took to arrive."""
+        least = 0
+        if fresh:
+            least = int(0.99 * 32 * cfg.words * cfg.decim * CORE_CYCLES_PER_SAMPLE[cfg.stream])
+        self.script.add("acq_cycles", "%x" % least)
 
     def write(self, directory, command):
         super().write(directory, command)
@@ -164,6 +173,7 @@ def single_search(name, scenario, stream_id, index=0, s0=4096, hyp=0, e5_mode_ch
     result = case.expect(cfg, truth.code_bits, stream_id, s0)
     require_found(case, scenario, truth, result, hyp)
     case.await_acq()
+    case.check_cycles(cfg)
     script.rd(reg_acq(acq.REG_STATUS), 1 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
     script.rd(REG_IRQ_RAW, IRQ_ACQ_DONE | IRQ_ACQ_RING, IRQ_ACQ_DONE | IRQ_ACQ_RING)
     closing_checks(case, refused=1 if e5_mode_check else 0)
@@ -234,6 +244,7 @@ def case_acq_tracking():
     result = case.expect(cfg, truth.code_bits, STREAM_L1, s0)
     require_found(case, scenario, truth, result)
     case.await_acq()
+    case.check_cycles(cfg)
     await_records(case)
     stop_all(case, [channel])
     closing_checks(case)
@@ -291,6 +302,7 @@ def case_acq_abort():
     result = case.expect(cfg, truth.code_bits, STREAM_L1, second)
     require_found(case, scenario, truth, result)
     case.await_acq()
+    case.check_cycles(cfg, fresh=False)
     script.rd(status, 3 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
     closing_checks(case)
     return case
@@ -358,6 +370,7 @@ def case_acq_resets():
     result = case.expect(cfg, truth.code_bits, STREAM_L1, s0)
     require_found(case, scenario, truth, result)
     case.await_acq()
+    case.check_cycles(cfg)
     script.rd(status, 1 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
     closing_checks(case)
     return case
