@@ -79,6 +79,18 @@ saturation). The cell power is summed with the stored power in the cycle it
 is offered to the peak list, which compares it with all four peaks in one
 stage and inserts it in the next. Offers come at most every second cycle.
 
+Timing
+~~~~~~
+
+The transform, the sequencer, the spectrum side and the peak list were each
+synthesized alone at the slow corner with every port given 30% of the core
+cycle. Each meets 2,444 ps by the synthesis estimate; the longest paths are
+the twiddle products, the next-bin frequency add, and the power sum with its
+saturation ahead of the peak offer. The transform alone has 72,240 cells, of
+which 16,191 are registers. The registers, snapshot capture, code load and
+the engine as a whole, and the full build with the engine, have not been
+synthesized.
+
 Storage
 ~~~~~~~
 
@@ -94,10 +106,10 @@ non-coherent powers    2 x 256x256                          131,072
 =====================  ===================================  =========
 
 That is 21 macros of 256x256, 3 of 64x256, 1 of 128x64 and 2 of 256x32. The
-flops, counted from the RTL declarations and not from a synthesis report,
-are about 19,000: 8,160 in the short delay lines, about 450 per transform
-stage, 800 in the snapshot buffers, 750 in the spectrum gathers and about 700
-in the registers, sequencer and peak list. The engine has its own memories
+transform has 16,191 registers in synthesis (8,160 of them in the short
+delay lines), the spectrum side 1,650, the sequencer 668 and the peak list
+325; the snapshot capture, code load and registers add about 1,500 by count
+of their declarations. The engine has its own memories
 and reads the ring and the code generator only through their
 lowest-priority ports, so it costs the lanes no ring or chip access.
 

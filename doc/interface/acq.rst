@@ -242,7 +242,8 @@ Every register resets to zero with the core.
      - CYCLES
      - 31:0
      - 
-     - core cycles of the last search, from START to the record (read only)
+     - core cycles of the last search, from the cycle after the START access
+       to the record's first beat (read only)
 
 Register accesses are answered in the cycle after they are taken.
 ``req_ready`` is high whenever ``rst_n`` is high. An access is answered with
@@ -250,7 +251,8 @@ an error, and changes nothing, when:
 
 * its word address is not listed above, or its byte strobes are not all set
   on a write;
-* it writes a register other than CTRL while BUSY is set;
+* it writes a register other than CTRL while BUSY is set, or writes STATUS
+  or CYCLES;
 * it writes CTRL.START while BUSY is set (the running search goes on);
 * it writes CTRL.START with ``K``, ``Q``, ``H`` or ``NB`` zero, ``H + K``
   above 65, ``L`` below 511, ``M`` below 512, ``SYM`` zero, or REUSE set
@@ -284,16 +286,19 @@ snapshot sample ``i`` as zero when ``i`` is at or above ``32 * WORDS``.
 A response with ``resp_overrun`` set, or a ``restart`` pulse of the
 snapshot's band while the snapshot runs, ends the search: the record is
 written at once with flag ``LOST``, and SNAP_VALID stays clear.
-``snapshot_active`` is high from the accepted START to the last stored word,
-or to the loss or abort, when the stream is E5, E5L or E5U.
+``snapshot_active`` is high when the stream is E5, E5L or E5U, from the
+second cycle after the START access is taken until the last word is stored,
+or after a loss or abort until the last outstanding ring answer has
+arrived.
 
 Code
 ~~~~
 
-The engine requests the slot's chips in windows of at most 16 beats, with
-``req_data_en`` = 0, no secondary code, ``req_ch`` = ``CH`` and the first
-window's LFSR states from LFSR_INIT. Each later window starts at the last chip
-of the one before, whose states it captured. ``code(x)`` is +1 for a code bit
+The engine requests the slot's chips in windows of 16 beats that start every
+480 chips (the last window has only the beats up to chip ``L - 1``), with
+``req_data_en`` = 0, no secondary code and ``req_ch`` = ``CH``. The first
+window carries the LFSR states from LFSR_INIT and captures the states at chip
+480, which the next window carries, and so on. ``code(x)`` is +1 for a code bit
 0 and -1 for a bit 1, as in the core section.
 
 Search grid
@@ -459,7 +464,8 @@ host turns it into IRQ_ACQ_DONE.
      - cell count
    * - 1
      - 127:96
-     - core cycles from START to this record (as CYCLES), saturating
+     - core cycles from START to this record (as CYCLES), saturating at
+       2^32-1
    * - 2
      - 63:0, 127:64
      - peak 0, peak 1

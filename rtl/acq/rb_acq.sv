@@ -40,6 +40,7 @@ module rb_acq
   logic [31:0] cycles_q;
   logic [31:0] last_cycles_q;
   logic [1:0] beat_q;
+  logic stop;
 
   logic snap_start;
   logic snap_finished;
@@ -101,6 +102,9 @@ module rb_acq
       .abort_req     (abort_req)
   );
 
+  // an abort stays in force until the record, so a phase that starts after it still stops
+  assign stop = abort_req || aborted_q;
+
   // search phases
   assign snap_start = state_q == ACQ_IDLE && start && !start_reuse;
   assign code_start = (state_q == ACQ_IDLE && start && start_reuse) ||
@@ -119,7 +123,9 @@ module rb_acq
       last_cycles_q <= '0;
       beat_q <= '0;
     end else begin
-      if (state_q != ACQ_IDLE && cycles_q != '1) cycles_q <= cycles_q + 1'b1;
+      if (state_q != ACQ_IDLE && state_q != ACQ_RECORD && cycles_q != '1) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
       if (abort_req && state_q != ACQ_RECORD) aborted_q <= 1'b1;
       unique case (state_q)
         ACQ_IDLE: begin
@@ -175,7 +181,7 @@ module rb_acq
       .rst_n       (rst_n),
       .cfg         (cfg),
       .start       (snap_start),
-      .abort_req   (abort_req),
+      .abort_req   (stop),
       .ring        (snap_rd),
       .status      (ring_status),
       .finished    (snap_finished),
@@ -193,7 +199,7 @@ module rb_acq
       .rst_n      (rst_n),
       .cfg        (cfg),
       .start      (code_start),
-      .abort_req  (abort_req),
+      .abort_req  (stop),
       .chip       (chip),
       .running    (code_running),
       .finished   (code_finished),
@@ -207,7 +213,7 @@ module rb_acq
       .rst_n      (rst_n),
       .cfg        (cfg),
       .start      (search_start),
-      .abort_req  (abort_req),
+      .abort_req  (stop),
       .running    (feed_running),
       .snap_en    (snap_en),
       .snap_addr  (snap_addr),

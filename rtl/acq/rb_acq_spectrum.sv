@@ -108,6 +108,11 @@ module rb_acq_spectrum
   logic [FFT_LOG2-1:0] pos_1_q;
   logic first_1_q;
   cplx_t replica_1_q;
+  logic valid_1b_q;
+  logic [FFT_LOG2-1:0] pos_1b_q;
+  logic first_1b_q;
+  cplx_t replica_1b_q;
+  cplx_t signal_1b_q;
   logic valid_2_q;
   logic [FFT_LOG2-1:0] pos_2_q;
   logic first_2_q;
@@ -138,13 +143,15 @@ module rb_acq_spectrum
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_1_q <= 1'b0;
+      valid_1b_q <= 1'b0;
       valid_2_q <= 1'b0;
       valid_3_q <= 1'b0;
       valid_4_q <= 1'b0;
       valid_5_q <= 1'b0;
     end else begin
       valid_1_q <= replica_valid;
-      valid_2_q <= valid_1_q;
+      valid_1b_q <= valid_1_q;
+      valid_2_q <= valid_1b_q;
       valid_3_q <= valid_2_q;
       valid_4_q <= valid_3_q;
       valid_5_q <= valid_4_q;
@@ -155,12 +162,16 @@ module rb_acq_spectrum
     pos_1_q <= fft_pos;
     first_1_q <= current.first_segment;
     replica_1_q <= fft_data;
-    pos_2_q <= pos_1_q;
-    first_2_q <= first_1_q;
-    rr_2_q <= signal_lane.re * replica_1_q.re;
-    ii_2_q <= signal_lane.im * replica_1_q.im;
-    ir_2_q <= signal_lane.im * replica_1_q.re;
-    ri_2_q <= signal_lane.re * replica_1_q.im;
+    pos_1b_q <= pos_1_q;
+    first_1b_q <= first_1_q;
+    replica_1b_q <= replica_1_q;
+    signal_1b_q <= signal_lane;
+    pos_2_q <= pos_1b_q;
+    first_2_q <= first_1b_q;
+    rr_2_q <= signal_1b_q.re * replica_1b_q.re;
+    ii_2_q <= signal_1b_q.im * replica_1b_q.im;
+    ir_2_q <= signal_1b_q.im * replica_1b_q.re;
+    ri_2_q <= signal_1b_q.re * replica_1b_q.im;
     pos_3_q <= pos_2_q;
     first_3_q <= first_2_q;
     re_3_q <= SumW'(rr_2_q) + SumW'(ii_2_q);
@@ -406,7 +417,7 @@ module rb_acq_spectrum
 
   assign power_sum = {sum_high_q, sum_low_q};
 
-  assign busy = valid_1_q || valid_2_q || valid_3_q || valid_4_q || valid_5_q || sum_write_q ||
+  assign busy = valid_1_q || valid_1b_q || valid_2_q || valid_3_q || valid_4_q || valid_5_q || sum_write_q ||
       power_valid_1_q || power_valid_2_q || power_write_q || offer_valid || carry_q;
 
 endmodule
