@@ -16,13 +16,10 @@ Features not yet built
      - the chain is built and checked in its unit tests; the suppression
        in dB and the C/N0 held with interference are not yet measured at
        top level
-   * - measurement unit
-     - not built yet; ``pps_out`` is held low and ``time_mark`` is
-       ignored
    * - split-lobe combination, bit and secondary-code synchronization
      - not built yet
-   * - measurement and symbol host rings
-     - registers exist, no producer writes them yet
+   * - symbol host ring
+     - registers exist, no producer writes it yet
 
 Failing tests
 -------------
@@ -37,17 +34,31 @@ Weaknesses
 
    * - Item
      - Reason
-   * - array reads past the end in unreachable states
-     - synthesis warns that some array reads in ``rb_ring_arb``,
-       ``rb_ram_sp``, ``rb_code_port`` and ``rb_lane_dp`` can pass the
-       array's end, where simulation gives an unknown value and the
-       netlist any value. No such index is reachable in operation, but an
-       equivalence check will report the difference
+   * - measurement records at the top level
+     - ``top_meas`` takes an epoch and a time mark through the whole block
+       and counts their records at the host, but only the unit tests
+       compare the records' fields with a reference; the reference model
+       has no measurement part yet
+   * - measurement unit timing and area not synthesized
+     - ``make synth`` has not been run since the unit landed. Its longest
+       core paths are expected in the member flags (a 4-to-1 chunk select
+       and a 32-bit compare per channel in one cycle) and the epoch
+       record's mask selection, and on fe_clk in the PPS generator's 64-bit
+       compare and add
    * - loop reference model behind the specification
      - the model of the loop unit does not yet have the trusted-estimate
        form of the side-peak check or the PLL grace count, so the loop unit
        tests take expected values from the closed update written into their
        own case generator
+   * - blanked samples in the ring format
+     - a blanked sample leaves the requantizer as code 0 (level +1),
+       because the ring format has no zero level, so a long run of blanked
+       samples carries a small positive bias on I and Q
+   * - notch adaptation speed depends on the input level
+     - the notch filters use plain LMS without power normalization, so the
+       convergence time scales with the square of the input level; the AGC
+       holds that level, but ``notch_mu`` is set for the level the AGC
+       target gives
    * - acquisition engine timing only by parts
      - the transform, sequencer, spectrum side and peak list meet the core
        clock when synthesized alone, with 1 to 2 ps to spare on the first
