@@ -181,8 +181,8 @@ Global loop registers, byte offsets from ``0x05000``:
      - 15:0 ``coast_timeout``, 31:16 ``pll_grace``
      - 0x0014_03E8
      - coast time limit in dumps (0 coasts without limit), and the dumps
-       after the PLL closes during which a low phase lock indicator does not
-       open it
+       after a channel enters its tracking mode during which the lock
+       indicators are not acted on
    * - 0x0C
      - LOOP_SIDEPEAK
      - RW
@@ -401,9 +401,13 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_CODE_ONLY``
         - ``MODE_CODE_ONLY``
         - ``MODE_CODE_ONLY``
-      * - ``MODE_PLL``, ``MODE_SUBCARRIER``
+      * - ``MODE_PLL``, ``MODE_SUBCARRIER``, ``count < pll_grace``
+        - ``T``
+        - ``T``
+        - ``T``
+      * - ``MODE_PLL``, ``MODE_SUBCARRIER``, ``count >= pll_grace``
         - ``MODE_COAST``
-        - ``MODE_FLL`` if ``count >= pll_grace``, else ``T``
+        - ``MODE_FLL``
         - ``T``
       * - ``MODE_FLL``
         - ``MODE_COAST``
@@ -414,10 +418,11 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_FLL``
         - ``MODE_FLL``
 
-   The phase lock indicator is filtered in the combiner and lags the phase
-   error, so a PLL that has just closed keeps running for ``pll_grace``
-   dumps whatever the indicator shows, and only a C/N0 loss opens it at
-   once. Lock is lost when ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C``
+   The lock indicators lag the loop. The phase lock indicator is filtered,
+   and the combiner restarts both indicators (0 for 16 dumps) when a
+   split-lobe channel changes between the envelope and the coherent form.
+   A channel that has just entered its tracking mode therefore keeps it for
+   ``pll_grace`` dumps whatever the indicators show. Lock is lost when ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C``
    is ``MODE_FLL`` or ``MODE_COAST``, or when ``M = MODE_FLL`` and
    ``C = MODE_COAST``. The counter entering the update is
    ``n0 = count`` if ``C = M`` and 0 otherwise.

@@ -108,8 +108,10 @@ module rb_loop_calc
         MODE_FLL: run_mode = job.code_lock ? MODE_FLL : MODE_COAST;
         MODE_COAST: run_mode = job.code_lock ? MODE_FLL : MODE_COAST;
         default: begin
-          if (!job.code_lock) run_mode = MODE_COAST;
-          else if (!job.phase_lock && state.count >= limits.pll_grace) run_mode = MODE_FLL;
+          if (state.count >= limits.pll_grace) begin
+            if (!job.code_lock) run_mode = MODE_COAST;
+            else if (!job.phase_lock) run_mode = MODE_FLL;
+          end
         end
       endcase
       lost_now = ((state.mode == MODE_PLL || state.mode == MODE_SUBCARRIER) && run_mode != track)

@@ -62,9 +62,11 @@ class SpecLoop(Loop):
         elif mode == MODE_CODE_ONLY:
             run = MODE_CODE_ONLY
         elif mode in (MODE_PLL, MODE_SUBCARRIER):
-            if not disc["code_lock"]:
+            if state.count < self.pll_grace:
+                run = track
+            elif not disc["code_lock"]:
                 run = MODE_COAST
-            elif not disc["phase_lock"] and state.count >= self.pll_grace:
+            elif not disc["phase_lock"]:
                 run = MODE_FLL
             else:
                 run = track

@@ -99,6 +99,8 @@ class Truth:
         self.sc = 0
         self.modes = []
         self.events = []
+        self.form = None
+        self.warm = 16
 
     def fine_error(self):
         return self.code_error - self.sc / WORD
@@ -122,12 +124,24 @@ class Truth:
         pll = self.phase_error * 65536 * (amplitude > 0)
         fll = step_cycles * 65536 * (amplitude > 0)
         phase_lock = int(self.signal and abs(self.phase_error) < 0.08)
+        # the combiner restarts its detectors at a start and when a split channel changes
+        # between the envelope and the coherent form, and holds both indicators low meanwhile
+        mode = self.modes[-1] if self.modes else MODE_CODE_ONLY
+        form = self.split and mode not in (MODE_CODE_ONLY, 0)
+        if form != self.form:
+            self.form, self.warm = form, 16
+        if self.warm:
+            self.warm -= 1
+            self.code_lock_seen = 0
+            phase_lock = 0
+        else:
+            self.code_lock_seen = int(self.signal and self.code_lock)
         fields = dict(code_disc=clip16(code + rng.gauss(0, 600 * sigma)),
                       sc_disc=clip16(sc + rng.gauss(0, 2500 * sigma)),
                       pll_disc=clip16(pll + rng.gauss(0, 600 * sigma)),
                       fll_disc=clip16(fll + rng.gauss(0, 200 * sigma)),
                       sp_disc=clip16(rng.gauss(0, 300)),
-                      code_lock=int(self.signal and self.code_lock), phase_lock=phase_lock)
+                      code_lock=self.code_lock_seen, phase_lock=phase_lock)
         disc = self.bench.make_disc(self.ch, self.cfg, self.split, **fields)
         out = self.bench.dump(disc)
         ctl = out["ctl"]
@@ -245,6 +259,9 @@ def scenario_outage(bench, dumps=700):
         require(any(event[1] for event in truth.events), "%s raised no lock event" % name)
     truth = by_name["split"]
     require(MODE_FLL in truth.modes[150:200], "split channel keeps the PLL through a phase slip")
+    settled = truth.modes.index(MODE_SUBCARRIER)
+    require(MODE_COAST not in truth.modes[settled:settled + 40],
+            "split channel coasts while the combiner restarts its indicators")
     truth = by_name["switch_on"]
     jump = abs(truth.rate_after - truth.rate_before) * FS / WORD
     require(jump < 20.0, "switching aiding on moved the carrier by %.1f Hz" % jump)
