@@ -45,6 +45,11 @@ Weaknesses
        and a 32-bit compare per channel in one cycle) and the epoch
        record's mask selection, and on fe_clk in the PPS generator's 64-bit
        compare and add
+   * - code rate limit of E5 sideband channels
+     - the lane supports at most one chip per four samples, and the loop
+       clamps the code rate there (2^30). A sideband stream carries exactly
+       four samples a chip at zero Doppler, so an E5 sideband channel cannot
+       follow positive code Doppler
    * - loop reference model behind the specification
      - the model of the loop unit does not yet have the trusted-estimate
        form of the side-peak check or the PLL grace count, so the loop unit
