@@ -16,11 +16,13 @@ from dv.model import signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, random_code  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
-from dv.model.loop import MODE_CODE_ONLY, MODE_SUBCARRIER  # noqa: E402
+from dv.model.loop import (MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_PLL,  # noqa: E402
+                           MODE_SUBCARRIER)
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                pass_stream)
-from gen_top import (CHAN_STATUS, REG_E5_MODE, REG_FE_STATUS, ST_ACTIVE, ST_OUTSTANDING,  # noqa: E402
-                     ST_ERROR, Case, closing_checks, gain_field, reg_chan, start_state)
+from gen_top import (CHAN_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
+                     ST_ACTIVE, ST_ERROR, ST_OUTSTANDING, Case, closing_checks, gain_field,
+                     reg_chan, start_state)
 
 LOOP_BASE, COMB_SB_CAL = 0x05000, 0x04000
 LOOP_SETTLE, LOOP_FLOCK, LOOP_COAST, LOOP_SIDEPEAK, LOOP_AID_LIMIT, LOOP_EVENTS = \
@@ -348,7 +350,133 @@ def case_side_peak():
     return case
 
 
+IRQ_LOCK, IRQ_COAST_TIMEOUT = 1 << 9, 1 << 12
+
+
+class Single:
+    """A single-lobe L1 BPSK channel with its loops closed, for the lock monitor and aiding."""
+
+    def __init__(self, case, ch, slot, seed, start_chunk, doppler=-1100.0, cn0=55.0):
+        self.ch, self.start_chunk, self.band, self.e5_mode = ch, start_chunk, 0, 0
+        code_len, chip_rate = 511, 5.11e6
+        bits = random_code(code_len, seed)
+        case.codes.load_ram(slot * 16384, bits)
+        case.codes.set_slot(slot, CodeSlot(source=0, ram_base=slot * 16384, length=code_len))
+        self.cfg = LaneCfg(int_len=1, code_len=code_len, el_off=256, vel_off=512,
+                           pilot_slot0=slot)
+        stream = signals.l1_stream(seed=seed)
+        self.streams = {STREAM_L1: stream}
+        self.rate = stream.rate
+        self.period = code_len / chip_rate
+        self.doppler = doppler
+        self.signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
+                                          doppler=doppler, code_phase=code_len * 2 + 61.5,
+                                          cn0_dbhz=cn0)
+        unit = 2.0 ** 32 / self.rate
+        omega = 0.06 / self.period / 0.7845
+        self.loop_cfg = dict(
+            dll_type=0, dll_norm=1, pll_type=1, loop_closed=1, dump_ms_log2=0,
+            cn0_threshold=30, lobe_phase=0, pll_k1=gain_field(2.4 * omega * unit),
+            pll_k2=gain_field(1.1 * omega ** 2 * self.period * unit),
+            pll_k3=gain_field(omega ** 3 * self.period ** 2 * unit),
+            fll_k1=gain_field(0.1 * unit / self.period),
+            fll_k2=gain_field(0.005 * unit / self.period), dll_k1=gain_field(0.8),
+            dll_k2=0, sdll_k1=0, sc_half_period=0,
+            code_rate_nominal=round(chip_rate / self.rate * 2 ** 32),
+            carrier_to_code=round(chip_rate / signals.F_L1 * 2 ** 32),
+            pli_threshold=0x8000)
+        self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+        phase = ((self.nco["code_idx"] << 32) | self.nco["code_frac"]) + (1 << 32) // 10
+        self.nco["code_idx"], self.nco["code_frac"] = phase >> 32, phase & MASK32
+        self.state["carr_rate"] = signals.rate_word(doppler + 8.0, self.rate)
+
+    def dump_sample(self, index):
+        """First stream sample after dump `index`, roughly, for placing an outage."""
+        return self.start_chunk * CHUNK + int(index * self.period * self.rate)
+
+
+def case_outage(aided):
+    """DR4 at the top level: a monitored L1 channel in the PLL loses its signal for 40 dumps.
+    The phase lock threshold is set to its minimum, so that only the C/N0 moves the monitor.
+    With valid aiding, switched on while the channel is locked, it coasts on the aiding rate and
+    recovers through the FLL; without aiding it coasts on its last rate until the coast limit
+    returns it to code-only mode with an interrupt, and it settles again."""
+    name = "track_outage_aided" if aided else "track_outage"
+    case = Case(name)
+    channel_spec = Single(case, 2, 0, 961 if aided else 967, 3)
+    dumps, lost, found, aid_on = 120, 40, 76, 34
+    timeout = 1000 if aided else 16
+    settings = LoopSettings(settle_dumps=4, settle_threshold=0x2000, flock_threshold=0x0800,
+                            flock_dumps=4, coast_timeout=timeout)
+    chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
+    stream = channel_spec.streams[STREAM_L1]
+    case.add_stream(STREAM_L1, stream, [channel_spec.signal],
+                    channel_spec.start_chunk + chunks + 4)
+    first, last = channel_spec.dump_sample(lost), channel_spec.dump_sample(found)
+    noise_i, noise_q = signals.generate(stream, [], first, last - first)
+    codes_i, codes_q = case.streams[STREAM_L1]
+    codes_i[first:last], codes_q[first:last] = noise_i, noise_q
+
+    aid_rate = signals.rate_word(channel_spec.doppler, channel_spec.rate)
+    aid_signed = tlm_signed(aid_rate)
+    begin(case, channel_spec, settings)
+    script = case.script
+    script.wr(reg_chan(channel_spec.ch, AID_CTL), 2)
+    case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
+               channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
+    hooks = {}
+
+    def monitor(model):
+        model.loop.aid[channel_spec.ch].monitor = 1
+
+    def aiding(model):
+        model.loop.aid[channel_spec.ch].rate = aid_rate
+        model.loop.aid[channel_spec.ch].valid = 1
+
+    hooks[0] = monitor
+    if aided:
+        hooks[aid_on] = aiding
+    block, channel = follow(case, channel_spec, settings, chunks, dumps, hooks)
+
+    modes = modes_of(channel)[1:dumps + 1]
+    rates = [tlm_signed(update["ctl"]["carr_rate"]) for update in channel.updates[1:dumps + 1]]
+    lock_events = sum(update["irq_lock"] for update in channel.updates[1:dumps + 1])
+    # every coast holds the rate it entered with, the aiding rate plus the held residual
+    for index in range(1, dumps):
+        if modes[index] == modes[index - 1] == MODE_COAST and rates[index] != rates[index - 1]:
+            raise SystemExit("%s: the rate moves in a coast at update %d" % (name, index + 1))
+    timeouts = sum(update["irq_coast_timeout"] for update in channel.updates[1:dumps + 1])
+    print("%s: modes %s" % (name, "".join(str(mode) for mode in modes)))
+    if modes[aid_on - 1] != MODE_PLL or MODE_COAST not in modes[lost:found] \
+            or modes[-1] != MODE_PLL or lock_events == 0:
+        raise SystemExit("%s: the monitor does not lock, coast and lock again" % name)
+    if aided:
+        if MODE_FLL not in modes[found:] or timeouts:
+            raise SystemExit("%s: no recovery through the FLL" % name)
+        # aiding switched on while locked must not add the Doppler held in the integrator
+        if abs(rates[aid_on] - aid_signed) > signals.rate_word(5.0, channel_spec.rate):
+            raise SystemExit("%s: rate %d after aiding switched on, aiding %d"
+                             % (name, rates[aid_on], aid_signed))
+        script.add("dumps", "%x" % aid_on, "%x" % 0x800000)
+        script.wr(reg_chan(channel_spec.ch, AID_RATE), aid_rate)
+        script.wr(reg_chan(channel_spec.ch, AID_CTL), 3)
+    elif timeouts == 0 or MODE_CODE_ONLY not in modes[lost:]:
+        raise SystemExit("%s: %d coast timeouts" % (name, timeouts))
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    irqs = IRQ_LOCK | (IRQ_COAST_TIMEOUT if not aided else 0)
+    script.rd(REG_IRQ_RAW, irqs, IRQ_LOCK | IRQ_COAST_TIMEOUT)
+    script.rd(LOOP_BASE + LOOP_EVENTS, timeouts << 16, 0xFFFF0000)
+    script.rd(reg_chan(channel_spec.ch, LOOP_STATUS), MODE_PLL | (8 if aided else 0), 0xF)
+    case.stop(channel_spec.ch)
+    script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "outage": lambda: case_outage(False),
+    "outage_aided": lambda: case_outage(True),
     "side_peak": case_side_peak,
     "altboc": case_altboc,
     "sideband": case_sideband,
