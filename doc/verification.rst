@@ -388,6 +388,39 @@ The trials close the loop in the generator, with textbook discriminator
 shapes and Gaussian noise, and the testbench replays the resulting sets, so
 the design is held to the same trajectory bit for bit.
 
+The intake has a testbench of its own (``dv/unit/intake``), which drives
+both sample ports and the register bus of ``rb_intake`` and takes the groups
+from its core side. Its case generator writes the port samples of every
+cycle with the code each must leave with, and a script of register writes,
+reads, mode requests and resets. The expected codes and status come from the
+intake model, checked sample by sample against an independent implementation
+of the same rules in the generator. The testbench matches every group by the
+tick of its first sample, so a reset may drop samples without hiding a wrong
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``intake_passthrough``
+     - reset settings, L1 and full-band E5 samples unchanged, histograms
+   * - ``intake_cw``, ``intake_two_cw``
+     - one and two CW interferers taken by the notch filters, zero readback
+   * - ``intake_pulses``, ``intake_dc``
+     - pulse blanking and its count, DC removal and its readback
+   * - ``intake_agc_step``
+     - a level step and the gain words that follow it
+   * - ``intake_sideband``
+     - E5L 12 dB stronger than E5U with DC offsets of +2 and -2, each gain
+       word closing its own path's loop
+   * - ``intake_fe_reset``, ``intake_resets``
+     - either reset in mid-traffic with conditioning on, a write in the
+       first cycle after a core reset and one during a front-end reset
+   * - ``intake_regs``, ``intake_limits``
+     - every register, strobes, errors, status hold, the crossing times,
+       saturated filter state and clamped codes and gain words
+
 Test plan for later units
 -------------------------
 

@@ -92,6 +92,26 @@ def quantize(values):
     return [int(c) for c in codes]
 
 
+def quantize_complex(values):
+    return quantize(np.real(values)), quantize(np.imag(values))
+
+
+class FrontEnd:
+    """RF path ahead of the ADC: the gain word scales the signal in steps of `db_per_step`
+    about 0x80, and the ADC adds its own DC offset after the gain."""
+
+    def __init__(self, source, db_per_step=0.25, dc=0j):
+        self.source = source
+        self.db_per_step = db_per_step
+        self.dc = dc
+
+    def code(self, gain):
+        value = self.source.values(1)[0] * 10 ** ((gain - 0x80) * self.db_per_step / 20)
+        value += self.dc
+        (ci,), (cq,) = quantize_complex(np.array([value]))
+        return ci, cq
+
+
 class Source:
     """Complex baseband test signal of one path: noise, CW tones, DC, pulses."""
 
@@ -105,6 +125,10 @@ class Source:
         self.index = 0
 
     def take(self, count):
+        return list(zip(*quantize_complex(self.values(count))))
+
+    def values(self, count):
+        """Complex levels before quantization."""
         n = np.arange(self.index, self.index + count)
         sigma = np.full(count, self.sigma)
         for start, value in self.steps:
@@ -117,7 +141,7 @@ class Source:
             period, width, amplitude = self.pulses
             x = np.where(n % period < width, x + amplitude * (1 + 1j), x)
         self.index += count
-        return list(zip(quantize(x.real), quantize(x.imag)))
+        return x
 
 
 class Scenario:
@@ -215,6 +239,22 @@ class Scenario:
                 self.note_gain(e5_path)
                 word |= 1 << 33 | int(e5_path == E5B) << 34 | ((ci & 15) | (cq & 15) << 4) << 8
                 word |= ((oi & 15) | (oq & 15) << 4) << 24 | int(check) << 36
+            self.words.append(word)
+        self.script.append(f"S {cycles}")
+
+    def closed_loop(self, cycles, e5a, e5b):
+        """Sideband samples from two RF paths whose gain follows the path's own gain word,
+        taking effect from the path's next sample."""
+        assert self.sideband
+        for _ in range(cycles):
+            self.sb_phase ^= 1
+            path, front_end = (E5B, e5b) if self.sb_phase == 0 else (E5A, e5a)
+            ci, cq = front_end.code(self.paths[path].gain)
+            oi, oq = self.paths[path].sample(ci, cq, self.settings[path])
+            self.outputs[path].append((oi, oq))
+            self.note_gain(path)
+            word = 1 << 33 | int(path == E5B) << 34 | ((ci & 15) | (cq & 15) << 4) << 8
+            word |= ((oi & 15) | (oq & 15) << 4) << 24 | 1 << 36
             self.words.append(word)
         self.script.append(f"S {cycles}")
 
@@ -386,19 +426,32 @@ def case_agc_step(s):
 
 
 def case_sideband(s):
+    """Two RF paths, E5L 12 dB stronger than E5U, with DC offsets of +2 and -2 at their ADCs;
+    each gain word closes its own path's loop and settles on that path's level."""
     s.sideband_mode()
-    lower = Source(71, sigma=2.0, dc=(2.0, 0.0))
-    upper = Source(72, sigma=5.0, dc=(0.0, -3.0), tones=[(6.0, 0.11)])
-    s.set(E5A, dc_shift=6, agc_en=1, agc_window=1, agc_bin=3, agc_shift=5, agc_target=60)
-    s.set(E5B, dc_shift=8, agc_en=1, agc_window=1, agc_bin=3, agc_shift=5, agc_target=60,
-          notch_en=(1, 0), notch_mu=(13, 0), notch_r=(2, 0))
-    s.samples(8192, e5a=lower, e5b=upper)
+    lower = FrontEnd(Source(71, sigma=2.4), dc=2.0 + 2.0j)
+    upper = FrontEnd(Source(72, sigma=0.6), dc=-2.0 - 2.0j)
+    agc = dict(agc_window=1, agc_bin=3, agc_shift=2, agc_target=64)
+    s.set(E5A, dc_shift=6, **agc)
+    s.set(E5B, dc_shift=6, **agc)
+    s.set(E5A, agc_en=1)
+    s.set(E5B, agc_en=1)
+    s.closed_loop(24576, lower, upper)
     s.idle(200)
     s.check_status(E5A)
     s.check_status(E5B)
     s.check_gains(E5A)
     s.check_gains(E5B)
-    print("sideband: gains", s.paths[E5A].gain, s.paths[E5B].gain)
+    # the window noise moves each word by a few steps, so the settled word is the mean
+    # over the last 20 changes
+    gains = [float(np.mean(s.gain_history[p][-20:])) for p in (E5A, E5B)]
+    dc = [[(v - (1 << 16) if v & 0x8000 else v) / 2048 for v in s.paths[p].dc_readback()]
+          for p in (E5A, E5B)]
+    apart = (gains[1] - gains[0]) * 0.25
+    print(f"sideband: gain words settle at {gains[0]:.1f} and {gains[1]:.1f}, {apart:.2f} dB "
+          f"apart for paths 12 dB apart; DC read back {dc}")
+    if abs(apart - 12.0) > 1.5:
+        sys.exit("sideband: the gain words did not settle on their own paths' levels")
 
 
 def case_fe_reset(s):
