@@ -713,15 +713,9 @@ and the configuration-error interrupt is raised.
 Rules for units not yet built
 -----------------------------
 
-The conditioning chain, the measurement latch and the acquisition engine are
-specified in full when they are built. The
-following rules already bind them.
+The measurement latch and the acquisition engine are specified in full when
+they are built. The following rules already bind them.
 
-* In sideband mode the intake keeps separate DC removal, notch filter,
-  blanker and histogram state for the E5L and E5U paths, selected by
-  ``e5_sb``, and drives ``agc_e5a_gain`` and ``agc_e5b_gain`` from them. In
-  full-band mode the E5 path drives ``agc_e5a_gain`` and ``agc_e5b_gain``
-  holds its reset value.
 * Acquisition folds a snapshot over code periods with a secondary-code
   hypothesis from real samples, up to the window's last lag plus one code
   period, and never extends the folded period periodically. The snapshot
