@@ -120,8 +120,9 @@ module rb_intake_fe
     end
   end
 
-  // conditioning settings; the first word after reset and a changed preset
-  // count load the preset in the first cycle the new settings are in force
+  // conditioning settings
+  // The first word after reset, and any word with a new preset count, loads the
+  // presets one cycle later, when the new settings are in force.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       paths_q        <= {N_PATHS{PATH_CFG_RESET}};
@@ -145,8 +146,7 @@ module rb_intake_fe
   assign e5_take  = e5_valid && open_q && !mode_change;
   assign e5_upper = mode_q == E5_SIDEBAND && e5_sb;
 
-  // conditioning chains, one per band; the E5 chain serves E5 or E5L as its
-  // path 0 and E5U as its path 1
+  // conditioning chains, E5 or E5L on path 0 of the E5 chain and E5U on path 1
   rb_intake_chain #(
       .PATHS (1),
       .PATH_W(1)
@@ -189,8 +189,8 @@ module rb_intake_fe
   assign agc_e5a_gain = chain_status[PATH_E5A].gain;
   assign agc_e5b_gain = chain_status[PATH_E5B].gain;
 
-  // samples leave the chains CHAIN_LATENCY cycles after the port, stamped
-  // with the tick of their port cycle
+  // Samples leave the chains CHAIN_LATENCY cycles after the port, so the stamp
+  // is taken back to the tick of their port cycle.
   assign chain_tick   = tick_q - TICK_W'(CHAIN_LATENCY);
 
   rb_intake_pack u_l1_pack (

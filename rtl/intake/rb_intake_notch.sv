@@ -127,7 +127,7 @@ module rb_intake_notch
     next.y1_im = filtered_im;
   end
 
-  // per-path state; a disabled filter rests at its preset
+  // per-path state, a disabled filter resting at its preset
   for (genvar p = 0; p < PATHS; p++) begin : g_path
     always_ff @(posedge clk) begin
       if (!rst_n) begin
