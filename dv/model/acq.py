@@ -406,10 +406,11 @@ class Scenario:
 
 
 def planted(code_len, seed, lag_chips, doppler, chip_rate, carrier, cn0, secondary=None,
-            epoch=0, start=0.0, rate=1.0):
+            epoch=0, start=0.0, rate=1.0, bits=None):
     """A BPSK signal whose epoch `epoch` starts `lag_chips` chips after stream time
-    `start / rate`, so that its correlation peaks at that lag in a snapshot from there."""
-    bits = random_code(code_len, seed)
+    `start / rate`, so that its correlation peaks at that lag in a snapshot from there. The
+    code is a random one of the seed unless `bits` are given."""
+    bits = random_code(code_len, seed) if bits is None else np.asarray(bits, dtype=np.int8)
     sec_bits = None if secondary is None else random_code(secondary, seed + 500)
     phase = epoch * code_len - lag_chips - start / rate * chip_rate * (1.0 + doppler / carrier)
     signal = signals.bpsk_signal(bits, secondary_bits=sec_bits, chip_rate=chip_rate,
@@ -441,11 +442,16 @@ def scenario_ca_edges(start=0):
     return _scenario("ca_edges", stream, 0, items, 5, signals.F_CHIP_L1, 1023)
 
 
-def scenario_e5(sideband=False, start=0, decimation=None):
+def scenario_e5(sideband=False, start=0, decimation=None, upper=False, codes=None):
     """Three 10,230-chip E5 codes with true lags at window edges (4,096 and 12,288 samples)
-    and near one period, on the full band at 81.84 Msps or on the lower sideband path at
-    40.92 Msps, both decimated to 20.46 Msps unless `decimation` is given."""
-    if sideband:
+    and near one period, on the full band at 81.84 Msps or on a sideband path at 40.92 Msps
+    (the lower one unless `upper`), both decimated to 20.46 Msps unless `decimation` is
+    given. `codes` replaces the random codes."""
+    codes = codes or (None, None, None)
+    if sideband and upper:
+        stream = signals.e5u_stream(seed=406, intermediate=0.0)
+        stream_id = 3
+    elif sideband:
         stream = signals.e5l_stream(seed=404, intermediate=0.0)
         stream_id = 2
     else:
@@ -454,15 +460,17 @@ def scenario_e5(sideband=False, start=0, decimation=None):
     decimation = decimation or (2 if sideband else 4)
     per_chip = stream.rate / decimation / signals.F_CHIP_E5
     items = [planted(10230, 44 + k, tau / per_chip, 1500.0 - 1000.0 * k, signals.F_CHIP_E5,
-                     signals.F_E5, 50.0, epoch=1, start=start, rate=stream.rate)
+                     signals.F_E5, 50.0, epoch=1, start=start, rate=stream.rate,
+                     bits=codes[k])
              for k, tau in enumerate((4095.6, 12287.8, 10230 * per_chip - 0.6))]
     if sideband:
-        # the sideband path passes the lower lobe, which sits at its centre
+        # the sideband path passes its own lobe, which sits at its centre
         for signal in items:
-            signal[0].lobes[0].side = -1
+            signal[0].lobes[0].side = 1 if upper else -1
             signal[0].subcarrier_ratio = signals.ALTBOC_RATIO
-    return _scenario("e5_sideband" if sideband else "e5", stream, stream_id, items, decimation,
-                     signals.F_CHIP_E5, 10230, bins=2)
+    name = "e5" if not sideband else "e5_upper" if upper else "e5_sideband"
+    return _scenario(name, stream, stream_id, items, decimation, signals.F_CHIP_E5, 10230,
+                     bins=2)
 
 
 def scenario_secondary(start=0):
@@ -481,6 +489,7 @@ SCENARIOS = {
     "ca_edges": scenario_ca_edges,
     "e5": scenario_e5,
     "e5_sideband": lambda start=0: scenario_e5(sideband=True, start=start),
+    "e5_upper": lambda start=0: scenario_e5(sideband=True, upper=True, start=start),
     "secondary": scenario_secondary,
 }
 

@@ -224,7 +224,7 @@ class PlantedSignals(unittest.TestCase):
         self.assertEqual(len(self.check("ca_edges")), 3)
 
     def test_e5_window_edges(self):
-        for name in ("e5", "e5_sideband"):
+        for name in ("e5", "e5_sideband", "e5_upper"):
             # the peaks of the first two signals in their bin lie on either side of a window
             # edge, and the third signal lies at the end of the period
             found = self.check(name)

@@ -14,11 +14,11 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from dv.model import acq  # noqa: E402
-from dv.model.codes import CodeSlot  # noqa: E402
+from dv.model.codes import CodeSlot, team_lfsr_slot  # noqa: E402
 from dv.model.lane import CHUNK, MASK32  # noqa: E402
 from gen_top import (REG_CMD_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
-                     REG_LATE, REG_OVERRUN, REG_REFUSED, RING_STATUS, STREAM_E5, STREAM_FILES,
-                     STREAM_L1, Case, Channel, await_records, reg_ring, start_all, stop_all)
+                     REG_LATE, REG_OVERRUN, REG_REFUSED, RING_STATUS, STREAM_E5, STREAM_E5U,
+                     STREAM_FILES, STREAM_L1, Case, Channel, await_records, reg_ring, start_all, stop_all)
 
 ACQ_BASE = 0x03000
 RING_ACQ = 3
@@ -26,6 +26,7 @@ RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_CTRL, RING_RECORDS = 0x0, 0x4, 0x8, 
 IRQ_ACQ_RING, IRQ_ACQ_DONE = 1 << 3, 1 << 11
 ACQ_RECORD_TIMEOUT = 0x400000
 CORE_CYCLES_PER_SAMPLE = {0: 10, 1: 5, 2: 10, 3: 10}
+PORT_OF_STREAM = {0: "l1", 1: "e5", 2: "sb", 3: "sb"}
 
 
 def reg_acq(word):
@@ -69,7 +70,7 @@ class AcqCase(Case):
         exactly that many samples written."""
         name = STREAM_FILES[stream_id]
         self.script.add("limit", name, "%x" % count)
-        self.script.add("samples", name, "1")
+        self.script.add("samples", PORT_OF_STREAM[stream_id], "1")
         self.script.add("wait_samples", name, "%x" % count, "%x" % timeout)
         self.script.poll(reg_stream_count(stream_id), count, MASK32, 0x4000)
 
@@ -308,6 +309,45 @@ def case_acq_abort():
     return case
 
 
+def case_acq_sideband_lfsr():
+    """A 10,230-chip LFSR code on the upper sideband path, so that the snapshot reads the E5U
+    half of the E5 ring and the code arrives in chip windows chained through the captured
+    register states; the peak lies on the first window edge."""
+    case = AcqCase("acq_sideband_lfsr")
+    s0 = 4096
+    slot = 7
+    case.codes.set_slot(slot, team_lfsr_slot(10230, 77))
+    bits = case.codes.code_bits(slot)
+    scenario = acq.scenario_e5(sideband=True, upper=True, start=s0, codes=(bits, None, None))
+    scenario.bins = 1
+    truth = scenario.truths[0]
+    cfg = scenario.cfg(truth, ch=40, slot=slot)
+    cfg.lfsr_a, cfg.lfsr_b = case.codes.slots[slot].init_a, case.codes.slots[slot].init_b
+    count = s0 + 32 * cfg.words * cfg.decim
+    case.add_stream(STREAM_E5U, scenario.stream, scenario.signals, stream_chunks(count))
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("limit", "e5u", "0")
+    case.setup()
+    script.wr(REG_E5_MODE, 1)
+    script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    case.load_codes()
+    case.acq_ring()
+    case.configure(cfg)
+    case.hold(STREAM_E5U, s0)
+    script.note("search of the upper sideband from sample %d" % s0)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_E5U)
+    result = case.expect(cfg, truth.code_bits, STREAM_E5U, s0)
+    require_found(case, scenario, truth, result)
+    case.await_acq()
+    case.check_cycles(cfg)
+    script.rd(reg_acq(acq.REG_STATUS), 1 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+    closing_checks(case)
+    return case
+
+
 def case_acq_resets():
     """A front-end reset during the snapshot ends the search with LOST; a core reset in the
     search phase ends it without a record and clears the engine; a search after both, on the
@@ -383,6 +423,7 @@ CASES = {
     "acq_tracking": case_acq_tracking,
     "acq_abort": case_acq_abort,
     "acq_resets": case_acq_resets,
+    "acq_sideband_lfsr": case_acq_sideband_lfsr,
 }
 
 
