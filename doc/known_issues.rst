@@ -73,12 +73,11 @@ Weaknesses
      - the engine holds 21 macros of 256x256 bits and six smaller ones
        (``doc/arch/acq.rst``), more than the rings, scheduler and code
        generator together
-   * - acquisition cases not yet run
-     - LFSR codes (the window chaining through the captured register
-       states), a snapshot that falls behind the ring, a stream restart
-       during the snapshot, and a core reset in mid-search are specified but
-       covered by no acquisition unit test; the unit chip port model
-       returns zero LFSR states
+   * - acquisition search of an LFSR code not run
+     - the code load chains its chip windows through the LFSR states each
+       window captures, but no test searches an LFSR code: the unit chip
+       port model returns zero states and the top-level acquisition cases
+       use code RAM slots
    * - thin timing margin
      - the full build meets the core clock with 34 ps to spare by the
        synthesis estimate (``make synth``); no layout has been run, so

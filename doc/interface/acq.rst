@@ -508,10 +508,11 @@ Where requests meet
    * - START while BUSY
      - answered with an error; the running search goes on unchanged
    * - ABORT while BUSY
-     - the engine issues no further ring or chip request and feeds no
-       further frame, waits for its outstanding responses and for the
-       transform to drain, and writes the record with ``ABORTED``;
-       SNAP_VALID is cleared when the abort came during the snapshot phase
+     - the engine issues no further ring or chip request, finishes the
+       transform frame it is feeding and feeds only idle frames after it,
+       waits for its outstanding answers and for the transform to drain,
+       and writes the record with ``ABORTED``; SNAP_VALID stays clear when
+       the abort came during the snapshot phase and set when it came later
    * - ring words overwritten before the snapshot reads them
      - the search ends with ``LOST``
    * - snapshot read and a lane read on one ring macro

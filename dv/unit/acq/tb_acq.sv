@@ -22,6 +22,10 @@ module tb_acq;
   string case_dir = "cases";
   int stall_percent = 0;
   int word_period = 40;
+  int overrun_at = 0;
+  int abort_at = 0;
+  int reads = 0;
+  logic [7:0] expected_flags = 8'h01;
 
   always #1.222 clk = ~clk;
   always @(posedge clk) cycle++;
@@ -131,8 +135,9 @@ module tb_acq;
       if (position >= written[SCOUNT_W-1:5])
         fail($sformatf("ring word %0d read before written", position));
       snap_rd.resp_valid <= 1'b1;
+      reads++;
       snap_rd.resp_data <= ring_mem[position%RingWords];
-      snap_rd.resp_overrun <= 1'b0;
+      snap_rd.resp_overrun <= overrun_at != 0 && reads == overrun_at;
     end
     if (snap_rd.req_valid && snap_rd.req_ready) begin
       if (snap_rd.req_stream !== stream_t'(stream)) fail("snapshot read of the wrong stream");
@@ -290,6 +295,8 @@ module tb_acq;
     int start_cycle;
     void'($value$plusargs("CASE_DIR=%s", case_dir));
     void'($value$plusargs("STALL=%d", stall_percent));
+    void'($value$plusargs("OVERRUN_AT=%d", overrun_at));
+    void'($value$plusargs("ABORT_AT=%d", abort_at));
     if ($test$plusargs("DUMP")) dump_file = $fopen("fft_in.txt", "w");
     $readmemh({case_dir, "/ring_words.hex"}, ring_mem);
     $readmemh({case_dir, "/code_bits.hex"}, code_bits);
@@ -297,6 +304,13 @@ module tb_acq;
     $readmemh({case_dir, "/powers.hex"}, power_mem);
     $readmemh({case_dir, "/record.hex"}, record_mem);
     $readmemh({case_dir, "/record_mask.hex"}, record_mask);
+
+    // an ended search defines only the header, s0 and stream
+    if (overrun_at != 0 || abort_at != 0) begin
+      expected_flags = overrun_at != 0 ? 8'h04 : 8'h02;
+      record_mem[0][63:56] = expected_flags;
+      for (int beat = 1; beat < 4; beat++) record_mask[beat] = '0;
+    end
     regs.req_valid = 1'b0;
     snap_rd.resp_valid = 1'b0;
     snap_rd.req_ready = 1'b0;
@@ -315,6 +329,11 @@ module tb_acq;
     reg_write(16'h0, 32'h1, 1'b1);
     reg_write(16'h2, 32'h0, 1'b1);
 
+    if (abort_at != 0) begin
+      repeat (abort_at) @(posedge clk);
+      reg_write(16'h0, 32'h2, 1'b0);
+    end
+
     do begin
       repeat (500) @(posedge clk);
       reg_read(16'h1, status);
@@ -326,9 +345,15 @@ module tb_acq;
     if (status[0]) fail("search did not end");
     if (beats != 4) fail($sformatf("%0d record beats", beats));
     if (irqs != 1) fail($sformatf("%0d done interrupts", irqs));
-    if (snap_checked != 32 * snapshot_words) fail("snapshot not stored whole");
-    if (power_mem[cells] !== 'x && cells < MaxCells)
-      fail($sformatf("only %0d cells offered", cells));
+    if (expected_flags == 8'h01) begin
+      if (snap_checked != 32 * snapshot_words) fail("snapshot not stored whole");
+      if (power_mem[cells] !== 'x && cells < MaxCells)
+        fail($sformatf("only %0d cells offered", cells));
+    end else if (overrun_at != 0) begin
+      // a lost snapshot is not valid, so a search of it is refused
+      if (status[3]) fail("snapshot valid after a loss");
+      reg_write(16'h0, 32'h5, 1'b1);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
