@@ -156,7 +156,14 @@ class Scenario:
         self.outputs = {L1: [], E5A: [], E5B: []}
         self.gain_history = {L1: [], E5A: [], E5B: []}
 
+    def hold_e5b(self):
+        """In full-band mode the E5U gain word is held at its reset value."""
+        if not self.sideband:
+            self.paths[E5B].model.gain = 0x80
+            self.paths[E5B].check.gain = 0x80
+
     def note_gain(self, path):
+        self.hold_e5b()
         history = self.gain_history[path]
         if self.paths[path].gain != (history[-1] if history else 0x80):
             history.append(self.paths[path].gain)
@@ -198,6 +205,16 @@ class Scenario:
         self.sideband = True
         for path in (E5A, E5B):
             self.paths[path].clear()
+            self.paths[path].settle(self.settings[path])
+            self.note_gain(path)
+
+    def full_band_mode(self):
+        self.script.append("M 0")
+        self.sideband = False
+        for path in (E5A, E5B):
+            self.paths[path].clear()
+            self.paths[path].settle(self.settings[path])
+            self.note_gain(path)
 
     def idle(self, cycles):
         self.script.append(f"I {cycles}")
@@ -452,6 +469,28 @@ def case_sideband(s):
           f"apart for paths 12 dB apart; DC read back {dc}")
     if abs(apart - 12.0) > 1.5:
         sys.exit("sideband: the gain words did not settle on their own paths' levels")
+
+
+def case_mode_change(s):
+    """Conditioning state of the E5 paths starts afresh at each mode change, and the E5U gain
+    word is held at 0x80 in full-band mode."""
+    full = Source(121, sigma=3.0, tones=[(6.0, -0.08)], dc=(1.5, -1.0))
+    lower = Source(122, sigma=3.0, dc=(-2.0, 0.0))
+    upper = Source(123, sigma=2.0, tones=[(5.0, 0.12)])
+    s.set(E5A, dc_shift=6, notch_en=(1, 0), notch_mu=(13, 0), notch_r=(3, 0), blank_en=1,
+          blank_threshold=16 * 14, blank_hold=2)
+    s.set(E5B, dc_shift=5, notch_en=(1, 0), notch_mu=(13, 0), notch_r=(3, 0), agc_preset=0x40)
+    s.samples(3000, e5a=full)
+    s.idle(100)
+    s.sideband_mode()
+    s.samples(4000, e5a=lower, e5b=upper)
+    s.idle(100)
+    s.check_status(E5B)
+    s.full_band_mode()
+    s.samples(3000, e5a=full)
+    s.idle(200)
+    s.check_status(E5A)
+    s.check_gains(E5B)
 
 
 def case_fe_reset(s):
