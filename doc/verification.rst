@@ -417,6 +417,9 @@ one.
    * - ``intake_fe_reset``, ``intake_resets``
      - either reset in mid-traffic with conditioning on, a write in the
        first cycle after a core reset and one during a front-end reset
+   * - ``intake_mode_change``
+     - E5 mode changes with conditioning on, the E5U gain word held in
+       full-band mode
    * - ``intake_regs``, ``intake_limits``
      - every register, strobes, errors, status hold, the crossing times,
        saturated filter state and clamped codes and gain words
