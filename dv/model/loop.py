@@ -46,6 +46,7 @@ class LoopRegs:
     flock_threshold: int = 0x0200
     flock_dumps: int = 0x0008
     coast_timeout: int = 0x03E8
+    pll_grace: int = 0x0014
     sp_limit: int = 3
     sp_threshold: int = 0
     aid_limit: int = MASK32
@@ -56,7 +57,7 @@ class LoopRegs:
         """Register values at byte offsets 0x00 to 0x14 of the global loop range."""
         return [self.settle_threshold | self.settle_dumps << 16,
                 self.flock_threshold | self.flock_dumps << 16,
-                self.coast_timeout,
+                self.coast_timeout | self.pll_grace << 16,
                 self.sp_limit | self.sp_threshold << 16,
                 self.aid_limit,
                 self.sp_total | self.coast_total << 16]
@@ -94,7 +95,7 @@ def tracking_mode(split):
     return MODE_SUBCARRIER if split else MODE_PLL
 
 
-def decide_mode(state, split, monitor, code_lock, phase_lock):
+def decide_mode(state, split, monitor, code_lock, phase_lock, grace=0):
     """Mode C of an update and whether it loses lock."""
     mode = state.mode
     target = tracking_mode(split)
@@ -102,6 +103,8 @@ def decide_mode(state, split, monitor, code_lock, phase_lock):
         chosen = MODE_CODE_ONLY if split and mode == MODE_CODE_ONLY else target
     elif mode == MODE_CODE_ONLY:
         chosen = MODE_CODE_ONLY
+    elif mode in (MODE_PLL, MODE_SUBCARRIER) and state.count < grace:
+        chosen = target
     elif mode in (MODE_PLL, MODE_SUBCARRIER):
         chosen = MODE_COAST if not code_lock else (MODE_FLL if not phase_lock else target)
     elif mode == MODE_FLL:
@@ -194,7 +197,7 @@ class Loop:
 
         # mode decision
         chosen, lost = decide_mode(state, split, aid.monitor & 1, disc["code_lock"],
-                                   disc["phase_lock"])
+                                   disc["phase_lock"], regs.pll_grace)
         count0 = state.count if chosen == state.mode else 0
 
         # carrier loop
@@ -241,7 +244,7 @@ class Loop:
                 state.count, state.cf, state.cf_valid = count1, filtered, 1
         elif chosen == target:
             next_mode = target
-            state.count = count0
+            state.count = min(65535, count0 + 1)
             if event and regs.sp_limit and state.sp_events == regs.sp_limit:
                 next_mode = MODE_CODE_ONLY
                 state.count, state.cf_valid = 0, 0

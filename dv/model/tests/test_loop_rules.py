@@ -103,6 +103,7 @@ class Monitor(unittest.TestCase):
         self.loop.start(3, 1, 0, 1 << 28)
         self.loop.aid[3].monitor = 1
         self.loop.state[3].mode = MODE_PLL
+        self.loop.state[3].count = 20
         self.cfg = loop_cfg(pll_k1=unit_gain(22), pll_k2=unit_gain(22), pll_k3=unit_gain(22),
                             fll_k1=unit_gain(22), fll_k2=unit_gain(22), dll_k1=unit_gain(22))
 
@@ -117,6 +118,18 @@ class Monitor(unittest.TestCase):
         self.assertEqual(update["ctl"]["carr_rate"], 0)
         self.assertEqual(update["ctl"]["code_rate"], 1002)
         self.assertEqual(state.count, 1)
+
+    def test_grace_after_entering_tracking(self):
+        self.loop.state[3].count = 18
+        first = self.loop.update(disc(split=0, code_lock=0, phase_lock=0, cfg=self.cfg))
+        second = self.loop.update(disc(split=0, code_lock=0, phase_lock=0, cfg=self.cfg))
+        self.assertEqual(first["ctl"]["mode"], MODE_PLL)
+        self.assertEqual(first["irq_lock"], 0)
+        self.assertEqual(self.loop.state[3].count, 20)
+        third = self.loop.update(disc(split=0, code_lock=0, phase_lock=0, cfg=self.cfg))
+        self.assertEqual((second["ctl"]["mode"], third["ctl"]["mode"]), (MODE_PLL, MODE_COAST))
+        self.assertEqual(third["irq_lock"], 1)
+        self.assertEqual(self.loop.state[3].count, 1)
 
     def test_cn0_loss_coasts(self):
         self.loop.state[3].w = 77 << 16

@@ -145,15 +145,16 @@ class LoopSettings:
     """Global loop registers and the combiner's calibration as the script writes them."""
 
     def __init__(self, settle_threshold=0x0800, settle_dumps=8, flock_threshold=0x0200,
-                 flock_dumps=8, coast_timeout=1000, sp_limit=3, sp_threshold=0,
+                 flock_dumps=8, coast_timeout=1000, pll_grace=20, sp_limit=3, sp_threshold=0,
                  aid_limit=MASK32, sb_cal=0):
         self.words = {LOOP_SETTLE: settle_threshold | settle_dumps << 16,
                       LOOP_FLOCK: flock_threshold | flock_dumps << 16,
-                      LOOP_COAST: coast_timeout, LOOP_SIDEPEAK: sp_limit | sp_threshold << 16,
+                      LOOP_COAST: coast_timeout | pll_grace << 16,
+                      LOOP_SIDEPEAK: sp_limit | sp_threshold << 16,
                       LOOP_AID_LIMIT: aid_limit}
         self.fields = dict(settle_threshold=settle_threshold, settle_dumps=settle_dumps,
                            flock_threshold=flock_threshold, flock_dumps=flock_dumps,
-                           coast_timeout=coast_timeout, sp_limit=sp_limit,
+                           coast_timeout=coast_timeout, pll_grace=pll_grace, sp_limit=sp_limit,
                            sp_threshold=sp_threshold, aid_limit=aid_limit)
         self.sb_cal = sb_cal
 
@@ -384,7 +385,7 @@ class Single:
             dll_k2=0, sdll_k1=0, sc_half_period=0,
             code_rate_nominal=round(chip_rate / self.rate * 2 ** 32),
             carrier_to_code=round(chip_rate / signals.F_L1 * 2 ** 32),
-            pli_threshold=0x8000)
+            pli_threshold=0x3333)
         self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
         phase = ((self.nco["code_idx"] << 32) | self.nco["code_frac"]) + (1 << 32) // 10
         self.nco["code_idx"], self.nco["code_frac"] = phase >> 32, phase & MASK32
@@ -396,8 +397,7 @@ class Single:
 
 
 def case_outage(aided):
-    """DR4 at the top level: a monitored L1 channel in the PLL loses its signal for 40 dumps.
-    The phase lock threshold is set to its minimum, so that only the C/N0 moves the monitor.
+    """DR4 at the top level: a monitored L1 channel in the PLL loses its signal for 36 dumps.
     With valid aiding, switched on while the channel is locked, it coasts on the aiding rate and
     recovers through the FLL; without aiding it coasts on its last rate until the coast limit
     returns it to code-only mode with an interrupt, and it settles again."""
