@@ -3,6 +3,7 @@
 and the expected acquisition records, with the dump records of any channel tracked meanwhile."""
 
 import argparse
+import copy
 import os
 import sys
 from pathlib import Path
@@ -253,9 +254,10 @@ def case_acq_tracking():
 
 
 def case_acq_abort():
-    """An abort in the snapshot phase, an abort in the search phase, then a search of the
-    stored snapshot (REUSE). The aborted records carry their header, s0 and stream, and
-    the last search matches the model over the snapshot of the second start."""
+    """An abort in the snapshot phase, an abort in the search phase, then two searches of
+    the stored snapshot (REUSE), the second with changed snapshot settings, which it must
+    ignore. The aborted records carry their header, s0 and stream, and the last searches
+    match the model over the snapshot of the second start."""
     case = AcqCase("acq_abort")
     first, second = 4096, 8192
     scenario = acq.scenario_l1(start=second)
@@ -305,6 +307,20 @@ def case_acq_abort():
     case.await_acq()
     case.check_cycles(cfg, fresh=False)
     script.rd(status, 3 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+
+    script.note("the stored snapshot again, with other snapshot settings and bins")
+    again = copy.copy(cfg)
+    again.bin_first = (cfg.bin_first - cfg.bin_step) & MASK32
+    written = copy.copy(again)
+    written.stream, written.decim, written.shift, written.freq = 1, 3, 2, 0x12345678
+    case.configure(written)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START | acq.CTRL_REUSE)
+    result = case.expect(again, truth.code_bits, STREAM_L1, second)
+    if abs(result.peaks[0][1] - scenario.expected_tau(truth)) > 1.5 or result.peaks[0][2] != 2:
+        raise SystemExit("acq_abort: the second bin set misses the signal: %s" % result.peaks)
+    case.await_acq()
+    case.check_cycles(again, fresh=False)
+    script.rd(status, 4 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
     closing_checks(case)
     return case
 
