@@ -180,9 +180,9 @@ scenarios against a double-precision search of the same snapshot. The
 bit-exact search must find each planted signal in its cell and bin, with at
 most 0.3 dB less peak over mean power. The scenarios are an L1 code on a
 4.092 MHz IF, three C/A-length codes at lags near zero, half and one period,
-three 10,230-chip codes on window edges on the full E5 band and on the E5L
-path, and a pilot whose secondary epoch starts half a period into the
-snapshot.
+three 10,230-chip codes on window edges on the full E5 band and on each
+sideband path, and a pilot whose secondary epoch starts half a period into
+the snapshot.
 
 ``dv/unit/acq/gen_acq_cases.py`` writes the transform and search cases of
 the unit testbench, and ``dv/tests/top/gen_acq.py`` the top-level cases. A
@@ -190,6 +190,36 @@ top-level case holds the stream at a chosen sample count before START, so
 the snapshot's first sample is known. The testbench compares every
 acquisition record with the model under a mask that leaves out the cycle
 count, and the results of an aborted search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Search
+   * - ``top_acq_l1``
+     - a 1,023-chip code on a 4.092 MHz IF, three bins
+   * - ``top_acq_e5``
+     - a 10,230-chip code on the full E5 band over five windows, its peak
+       on the first window edge; an E5 mode write during the snapshot is
+       refused
+   * - ``top_acq_sideband_lfsr``
+     - a 10,230-chip LFSR code on the E5U path, its peak on a window edge
+   * - ``top_acq_secondary``
+     - two periods folded under two hypotheses, the secondary epoch half a
+       period into the snapshot
+   * - ``top_acq_tracking``
+     - an L1 search while an L1 channel tracks, whose dump records are
+       checked as well
+   * - ``top_acq_abort``
+     - aborts in the snapshot and search phases, refused writes while busy,
+       and two searches of the stored snapshot
+   * - ``top_acq_resets``
+     - a front-end reset during the snapshot (``LOST``), a core reset in
+       the search phase (no record), and a search after both
+
+The unit cases ``random --seed N`` of the generator draw every register
+field at random within the ranges the specification allows, with M above
+L, because a rate of one chip a sample does not fit CODE_RATE.
 
 Test case files
 ---------------
