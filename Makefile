@@ -11,7 +11,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint elab test coverage synth fullload mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint elab test coverage formal synth fullload mutants mutants-ci print-sim-wrapper versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -54,6 +54,19 @@ SYNTH_SDC ?= syn/rb_top.sdc
 
 synth:
 	$(SYNTH_RECIPE)
+
+# formal: bounded proofs at small sizes; a task that does not pass fails the target
+FORMAL_TASKS := sched:bmc sched:cover
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_TASKS); do \
+	  proof=$${job%%:*}; task=$${job##*:}; \
+	  ( cd dv/formal/$$proof && sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task ) \
+	    > $(BUILD)/formal/$${proof}_$$task.log 2>&1; result=$$?; \
+	  tail -n 1 $(BUILD)/formal/$${proof}_$$task.log; \
+	  if [ $$result -ne 0 ]; then echo "formal: $$proof $$task did not pass"; status=1; fi; \
+	done; exit $$status
 
 # fullload: the ten-millisecond full-load run alone, then its figures
 fullload:

@@ -98,6 +98,50 @@ module rb_sched_chk
     else $error("lane %0d wrote back a job it never held", lane);
   end
 
+  // exclusive ownership at the lane ports: a lane holds each job from its handshake
+  // until its writeback, and no job goes out for a channel that any lane holds
+  logic [         1:0] owner_count_q[LANES];
+  logic [    CH_W-1:0] owner_ch_q   [LANES] [2];
+  logic [Channels-1:0] owned;
+  localparam int unsigned OwnerIdxW = Channels > 1 ? $clog2(Channels) : 1;
+
+  always_comb begin
+    owned = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int entry = 0; entry < 2; entry++) begin
+        if (entry < int'(owner_count_q[lane]) && int'(owner_ch_q[lane][entry]) < Channels)
+          owned[owner_ch_q[lane][entry][OwnerIdxW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) owner_count_q[lane] <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [CH_W-1:0] kept  [2];
+        logic [     1:0] count;
+        kept  = owner_ch_q[lane];
+        count = owner_count_q[lane];
+        if (wb_valid[lane] && wb_ready[lane] && count != 2'd0) begin
+          kept[0] = kept[1];
+          count   = count - 2'd1;
+        end
+        if (job_valid[lane] && job_ready[lane] && count != 2'd2) begin
+          kept[count[0]] = job_data.ch;
+          count = count + 2'd1;
+        end
+        owner_ch_q[lane] <= kept;
+        owner_count_q[lane] <= count;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |(job_valid & job_ready) |-> int'(job_data.ch) < Channels && !owned[job_data.ch[OwnerIdxW-1:0]])
+  else $error("job for channel %0d while a lane holds it", job_data.ch);
+
   // loop ports
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid && !update_ready |=> update_valid && $stable(
