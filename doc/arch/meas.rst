@@ -29,7 +29,7 @@ of the crossing, about three fe_clk cycles. The unit holds no RAM.
        flags, job matching, bound counter, epoch record fields
    * - ``rb_meas_latch``
      - core
-     - capture queue of four jobs and the eight-stage extrapolation pipeline
+     - capture queue of four jobs and the ten-stage extrapolation pipeline
    * - ``rb_meas_rec``
      - core
      - record assembly, per-channel sequence numbers, beat output
@@ -74,9 +74,13 @@ the one of the MEMBERS cycle. The scheduler's end pulse comes one cycle after
 the event, with the first flags that show it, so a channel that ends in the
 MEMBERS cycle is a member and is marked absent in the first COLLECT cycle.
 
-A taken job is registered with its reference stream, and in the next cycle
-its channel's member flag and chunk are compared. A hit pushes the job's
-fields into the capture queue in the same cycle.
+A taken job is registered with its reference stream, its channel's member
+flag and chunk are compared in the next cycle, and the outcome is applied
+to the flags a cycle later, when a hit also pushes the job's fields into the
+capture queue. The epoch counters add registered events, so neither the due
+test nor the state decode sits in front of their carry chains. The offsets
+of the instant from the stream origins are subtracted in every cycle and are
+settled by the CHUNK state.
 
 Extrapolation pipeline
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -90,21 +94,24 @@ taken, so a record in progress stalls it and the queue fills instead.
    * - Stage
      - Work
    * - 1
+     - queue head register
+   * - 2
      - 16 x 11 partial products of both rates with ``d``; alignment sums of
        the epoch count and secondary index
-   * - 2
+   * - 3
      - 43-bit products from the partial products (one 27-bit add each);
        alignment wraps
-   * - 3
-     - shift by one for two-tick streams; low-word adds of carrier and code
-       phase
    * - 4
-     - high-word adds with carries
+     - shift by one for two-tick streams
    * - 5
-     - code wrap test and reduction, epoch count and secondary index advance
+     - low-word adds of carrier and code phase
    * - 6
-     - fine delay low word
+     - high-word adds with carries
    * - 7
-     - fine delay chip index
+     - code wrap test and reduction, epoch count and secondary index advance
    * - 8
+     - fine delay low word
+   * - 9
+     - fine delay chip index
+   * - 10
      - fine delay reduction into the code period; output register

@@ -83,8 +83,8 @@ module rb_meas_epoch
   logic due;
   logic late;
   logic periodic_fire;
+  logic command_ready;
   logic command_take;
-  logic command_skip;
   logic periodic_skip;
 
   always_ff @(posedge clk) begin
@@ -108,8 +108,8 @@ module rb_meas_epoch
   assign late = !diff_hi_q[31] || (diff_hi_q == '1 && diff_lo_low_q >= LateLead);
   assign periodic_fire = diff_valid_q && periodic && due && settle_q == '0 && !next_changed;
   assign periodic_skip = periodic_fire && (late || state_q != ST_IDLE);
-  assign command_take = command && !periodic_fire && state_q == ST_IDLE && time_valid;
-  assign command_skip = command && !command_take;
+  assign command_ready = state_q == ST_IDLE && time_valid;
+  assign command_take = command && !periodic_fire && command_ready;
   assign next_advance = periodic_fire;
 
   // commanded instant, from the known time two cycles earlier
@@ -128,6 +128,7 @@ module rb_meas_epoch
   logic commanded_q;
   logic [31:0] epoch_q;
   logic [N_STREAMS-1:0][32:0] rel_lo_q;
+  logic [N_STREAMS-1:0][31:0] rel_raw_hi_q;
   logic [N_STREAMS-1:0][31:0] rel_hi_q;
   logic [N_STREAMS-1:0] stream_open_q;
   logic [N_STREAMS-1:0][CHUNK_W-1:0] stream_chunk_q;
@@ -140,6 +141,8 @@ module rb_meas_epoch
   logic [31:0] remain_q;
   logic bounded_q;
   logic expired_q;
+  logic [1:0] skip_events_q;
+  logic count_epoch_q;
 
   // chunk of a sample position: two ticks a sample except on the full-band E5 stream
   function automatic logic two_ticks(stream_t stream);
@@ -187,11 +190,36 @@ module rb_meas_epoch
   assign match_hit = match_member && match_job_q.chunk == match_chunk;
   assign match_later = match_member && match_job_q.chunk > match_chunk;
 
-  assign capture_valid = match_hit && capture_room;
+  // the outcome is applied a cycle later, which keeps the chunk compare off the flag writes
+  logic                           apply_valid_q;
+  logic                           apply_hit_q;
+  logic                           apply_later_q;
+  logic    [$clog2(CHANNELS)-1:0] apply_index_q;
+  job_t                           apply_job_q;
+  stream_t                        apply_stream_q;
+  logic    [                10:0] apply_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_valid_q <= 1'b0;
+      apply_hit_q   <= 1'b0;
+      apply_later_q <= 1'b0;
+    end else begin
+      apply_valid_q <= match_valid_q;
+      apply_hit_q   <= match_hit;
+      apply_later_q <= match_later;
+    end
+    apply_index_q  <= match_index;
+    apply_job_q    <= match_job_q;
+    apply_stream_q <= match_stream_q;
+    apply_offset_q <= stream_offset_q[match_stream_q];
+  end
+
+  assign capture_valid = apply_hit_q && capture_room;
   assign capture_epoch = epoch_q;
-  assign capture_stream = match_stream_q;
-  assign capture_offset = stream_offset_q[match_stream_q];
-  assign capture_job = match_job_q;
+  assign capture_stream = apply_stream_q;
+  assign capture_offset = apply_offset_q;
+  assign capture_job = apply_job_q;
 
   // epoch sequence
   always_ff @(posedge clk) begin
@@ -202,6 +230,8 @@ module rb_meas_epoch
       epoch_q <= '0;
       epoch_count <= '0;
       skip_count <= '0;
+      skip_events_q <= '0;
+      count_epoch_q <= 1'b0;
       last_instant <= '0;
       step_q <= '0;
       pending_q <= '0;
@@ -212,7 +242,12 @@ module rb_meas_epoch
       bounded_q <= 1'b0;
       expired_q <= 1'b0;
     end else begin
-      if (periodic_skip || command_skip) skip_count <= skip_count + 32'd1;
+      // the periodic skips and the epoch count add registered events, which keeps the due test
+      // and the state decode off their carry chains
+      skip_events_q <= 2'(periodic_skip) + 2'(command && periodic_fire && command_ready);
+      count_epoch_q <= 1'b0;
+      skip_count <= skip_count + 32'(skip_events_q) + 32'(command && !command_ready);
+      if (count_epoch_q) epoch_count <= epoch_count + 32'd1;
 
       case (state_q)
         ST_IDLE: begin
@@ -233,7 +268,7 @@ module rb_meas_epoch
           step_q <= step_q + 2'd1;
           if (step_q == 2'd1) begin
             epoch_q <= epoch_count;
-            epoch_count <= epoch_count + 32'd1;
+            count_epoch_q <= 1'b1;
             last_instant <= instant_q;
             state_q <= ST_CHUNK;
           end
@@ -267,13 +302,13 @@ module rb_meas_epoch
             end
           end
           // a job taken before the run ended stands against that channel's end
-          if (match_member && (match_hit || match_later)) begin
-            pending_q[match_index]  <= 1'b0;
-            absent_q[match_index]   <= match_later;
-            reported_q[match_index] <= match_hit && capture_room;
-            missing_q[match_index]  <= match_hit && !capture_room;
+          if (apply_hit_q || apply_later_q) begin
+            pending_q[apply_index_q]  <= 1'b0;
+            absent_q[apply_index_q]   <= apply_later_q;
+            reported_q[apply_index_q] <= apply_hit_q && capture_room;
+            missing_q[apply_index_q]  <= apply_hit_q && !capture_room;
           end
-          if (pending_q == '0 && !match_valid_q) begin
+          if (pending_q == '0 && !match_valid_q && !apply_valid_q) begin
             state_q <= ST_DRAIN;
           end else if (expired_q) begin
             missing_q <= missing_q | pending_q;
@@ -296,15 +331,13 @@ module rb_meas_epoch
     end
   end
 
-  // offsets of the instant from each stream origin, over two cycles
+  // offsets of the instant from each stream origin, low halves then high halves, ready in the
+  // CHUNK state
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      if (state_q == ST_LOCATE && step_q == 2'd0) begin
-        rel_lo_q[stream] <= {1'b0, instant_q[31:0]} - {1'b0, origin[stream][31:0]};
-        rel_hi_q[stream] <= instant_q[TICK_W-1:32] - origin[stream][TICK_W-1:32];
-      end else if (state_q == ST_LOCATE) begin
-        rel_hi_q[stream] <= rel_hi_q[stream] - 32'(rel_lo_q[stream][32]);
-      end
+      rel_lo_q[stream] <= {1'b0, instant_q[31:0]} - {1'b0, origin[stream][31:0]};
+      rel_raw_hi_q[stream] <= instant_q[TICK_W-1:32] - origin[stream][TICK_W-1:32];
+      rel_hi_q[stream] <= rel_raw_hi_q[stream] - 32'(rel_lo_q[stream][32]);
       if (state_q == ST_CHUNK) begin
         stream_open_q[stream] <= running[stream] && !rel_hi_q[stream][31];
         if (two_ticks(stream_t'(stream))) begin

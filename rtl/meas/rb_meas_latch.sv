@@ -43,7 +43,7 @@ module rb_meas_latch
 );
 
   localparam int unsigned Depth = 1 << DEPTH_LOG2;
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 10;
 
   // the fields of a job that the extrapolation needs
   typedef struct packed {
@@ -140,39 +140,38 @@ module rb_meas_latch
 
   assign out_valid = valid_q[Stages-1];
 
-  // stage 1: partial products of the rates and the tick offset, sync alignment sums
+  // stage 1: the queue head
   entry_t s1_q;
-  logic [26:0] s1_carr_low_q;
-  logic signed [26:0] s1_carr_high_q;
-  logic [26:0] s1_code_low_q;
-  logic [26:0] s1_code_high_q;
-  logic signed [EPOCH_W+1:0] s1_epoch_sum_q;
-  logic signed [SEC_LEN_W:0] s1_sec_sum_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) s1_q <= queue_q[head_q];
+  end
+
+  // stage 2: partial products of the rates and the tick offset, sync alignment sums
+  entry_t s2_q;
+  logic [26:0] s2_carr_low_q;
+  logic signed [26:0] s2_carr_high_q;
+  logic [26:0] s2_code_low_q;
+  logic [26:0] s2_code_high_q;
+  logic signed [EPOCH_W+1:0] s2_epoch_sum_q;
+  logic signed [SEC_LEN_W:0] s2_sec_sum_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s1_q <= queue_q[head_q];
-      s1_carr_low_q <= queue_q[head_q].carr_rate[15:0] * queue_q[head_q].offset;
-      s1_carr_high_q <= 27'($signed(
-          queue_q[head_q].carr_rate[31:16]
-      ) * $signed(
-          {1'b0, queue_q[head_q].offset}
-      ));
-      s1_code_low_q <= queue_q[head_q].code_rate[15:0] * queue_q[head_q].offset;
-      s1_code_high_q <= queue_q[head_q].code_rate[31:16] * queue_q[head_q].offset;
-      s1_epoch_sum_q <= $signed(
-          {2'b0, queue_q[head_q].epoch}
-      ) + (EPOCH_W + 2)'(queue_q[head_q].epoch_delta);
-      s1_sec_sum_q <= $signed(
-          {2'b0, queue_q[head_q].sec_idx}
-      ) + (SEC_LEN_W + 1)'(queue_q[head_q].sec_delta);
+      s2_q <= s1_q;
+      s2_carr_low_q <= s1_q.carr_rate[15:0] * s1_q.offset;
+      s2_carr_high_q <= 27'($signed(s1_q.carr_rate[31:16]) * $signed({1'b0, s1_q.offset}));
+      s2_code_low_q <= s1_q.code_rate[15:0] * s1_q.offset;
+      s2_code_high_q <= s1_q.code_rate[31:16] * s1_q.offset;
+      s2_epoch_sum_q <= $signed({2'b0, s1_q.epoch}) + (EPOCH_W + 2)'(s1_q.epoch_delta);
+      s2_sec_sum_q <= $signed({2'b0, s1_q.sec_idx}) + (SEC_LEN_W + 1)'(s1_q.sec_delta);
     end
   end
 
-  // stage 2: whole products, aligned epoch count and secondary index
-  entry_t s2_q;
-  logic signed [42:0] s2_carr_q;
-  logic [42:0] s2_code_q;
+  // stage 3: whole products, aligned epoch count and secondary index
+  entry_t s3_q;
+  logic signed [42:0] s3_carr_q;
+  logic [42:0] s3_code_q;
 
   function automatic logic [EPOCH_W-1:0] wrap_epoch(logic signed [EPOCH_W+1:0] value,
                                                     logic [EPOCH_W-1:0] modulus);
@@ -195,169 +194,177 @@ module rb_meas_latch
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s2_q <= s1_q;
-      s2_carr_q <= {s1_carr_high_q, 16'h0000} + 43'(s1_carr_low_q);
-      s2_code_q <= {s1_code_high_q, 16'h0000} + 43'(s1_code_low_q);
-      if (s1_q.align) begin
-        s2_q.epoch   <= wrap_epoch(s1_epoch_sum_q, s1_q.int_len);
-        s2_q.sec_idx <= wrap_sec(s1_sec_sum_q, s1_q.sec_len);
+      s3_q <= s2_q;
+      s3_carr_q <= {s2_carr_high_q, 16'h0000} + 43'(s2_carr_low_q);
+      s3_code_q <= {s2_code_high_q, 16'h0000} + 43'(s2_code_low_q);
+      if (s2_q.align) begin
+        s3_q.epoch   <= wrap_epoch(s2_epoch_sum_q, s2_q.int_len);
+        s3_q.sec_idx <= wrap_sec(s2_sec_sum_q, s2_q.sec_len);
       end
     end
   end
 
-  // stage 3: offset in samples, low words of carrier and code phase
-  entry_t s3_q;
-  logic signed [10:0] s3_carr_q;
-  logic [10:0] s3_code_q;
-  logic [32:0] s3_carr_low_q;
-  logic [32:0] s3_code_low_q;
-  logic signed [42:0] carr_step;
-  logic [42:0] code_step;
-
-  assign carr_step = s2_q.stream == STREAM_E5 ? s2_carr_q : s2_carr_q >>> 1;
-  assign code_step = s2_q.stream == STREAM_E5 ? s2_code_q : s2_code_q >> 1;
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      s3_q <= s2_q;
-      s3_carr_q <= carr_step[42:32];
-      s3_code_q <= code_step[42:32];
-      s3_carr_low_q <= {1'b0, s2_q.theta} + {1'b0, carr_step[31:0]};
-      s3_code_low_q <= {1'b0, s2_q.frac} + {1'b0, code_step[31:0]};
-    end
-  end
-
-  // stage 4: high words
+  // stage 4: offset in samples
   entry_t s4_q;
-  logic [TICK_W-1:0] s4_carrier_q;
-  logic [CHIP_FRAC_W-1:0] s4_frac_q;
-  logic [CHIP_IDX_W:0] s4_idx_q;
+  logic signed [42:0] s4_carr_q;
+  logic [42:0] s4_code_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s4_q <= s3_q;
-      s4_carrier_q <= {
-        s3_q.cycles + {{21{s3_carr_q[10]}}, s3_carr_q} + 32'(s3_carr_low_q[32]), s3_carr_low_q[31:0]
-      };
-      s4_frac_q <= s3_code_low_q[31:0];
-      s4_idx_q <= (CHIP_IDX_W + 1)'(s3_q.idx) + (CHIP_IDX_W + 1)'(s3_code_q) +
-          (CHIP_IDX_W + 1)'(s3_code_low_q[32]);
+      s4_carr_q <= s3_q.stream == STREAM_E5 ? s3_carr_q : s3_carr_q >>> 1;
+      s4_code_q <= s3_q.stream == STREAM_E5 ? s3_code_q : s3_code_q >> 1;
     end
   end
 
-  // stage 5: epoch wrap before the instant
+  // stage 5: low words of carrier and code phase
   entry_t s5_q;
-  logic [TICK_W-1:0] s5_carrier_q;
-  logic [CHIP_FRAC_W-1:0] s5_frac_q;
-  logic [CHIP_IDX_W-1:0] s5_idx_q;
-  logic s5_wrap_q;
-  logic wrap;
-  logic [EPOCH_W:0] epoch_next;
-  logic [SEC_IDX_W:0] sec_next;
-
-  assign wrap = s4_idx_q >= (CHIP_IDX_W + 1)'(s4_q.code_len);
-  assign epoch_next = (EPOCH_W + 1)'(s4_q.epoch) + (EPOCH_W + 1)'(1);
-  assign sec_next = (SEC_IDX_W + 1)'(s4_q.sec_idx) + (SEC_IDX_W + 1)'(1);
+  logic signed [10:0] s5_carr_q;
+  logic [10:0] s5_code_q;
+  logic [32:0] s5_carr_low_q;
+  logic [32:0] s5_code_low_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s5_q <= s4_q;
-      s5_carrier_q <= s4_carrier_q;
-      s5_frac_q <= s4_frac_q;
-      s5_wrap_q <= wrap;
-      s5_idx_q <= wrap ? CHIP_IDX_W'(s4_idx_q - (CHIP_IDX_W + 1)'(s4_q.code_len)) :
-          CHIP_IDX_W'(s4_idx_q);
-      if (wrap) begin
-        s5_q.epoch <= epoch_next == (EPOCH_W + 1)'(s4_q.int_len) ? '0 : epoch_next[EPOCH_W-1:0];
-        s5_q.sec_idx <= s4_q.sec_len == '0 || sec_next >= (SEC_IDX_W + 1)'(s4_q.sec_len) ?
-            '0 : sec_next[SEC_IDX_W-1:0];
-      end
+      s5_carr_q <= s4_carr_q[42:32];
+      s5_code_q <= s4_code_q[42:32];
+      s5_carr_low_q <= {1'b0, s4_q.theta} + {1'b0, s4_carr_q[31:0]};
+      s5_code_low_q <= {1'b0, s4_q.frac} + {1'b0, s4_code_q[31:0]};
     end
   end
 
-  // stage 6: fine delay, low word
+  // stage 6: high words
   entry_t s6_q;
   logic [TICK_W-1:0] s6_carrier_q;
   logic [CHIP_FRAC_W-1:0] s6_frac_q;
-  logic [CHIP_IDX_W-1:0] s6_idx_q;
-  logic s6_wrap_q;
-  logic [32:0] s6_fine_low_q;
+  logic [CHIP_IDX_W:0] s6_idx_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s6_q <= s5_q;
-      s6_carrier_q <= s5_carrier_q;
-      s6_frac_q <= s5_frac_q;
-      s6_idx_q <= s5_idx_q;
-      s6_wrap_q <= s5_wrap_q;
-      s6_fine_low_q <= {1'b0, s5_frac_q} + {1'b0, s5_q.sc_offset};
+      s6_carrier_q <= {
+        s5_q.cycles + {{21{s5_carr_q[10]}}, s5_carr_q} + 32'(s5_carr_low_q[32]), s5_carr_low_q[31:0]
+      };
+      s6_frac_q <= s5_code_low_q[31:0];
+      s6_idx_q <= (CHIP_IDX_W + 1)'(s5_q.idx) + (CHIP_IDX_W + 1)'(s5_code_q) +
+          (CHIP_IDX_W + 1)'(s5_code_low_q[32]);
     end
   end
 
-  // stage 7: fine delay, chip index before reduction
-  // verilator lint_off UNUSEDSIGNAL
-  // the phases and offsets of the job were used in the stages before
+  // stage 7: epoch wrap before the instant
   entry_t s7_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic [TICK_W-1:0] s7_carrier_q;
   logic [CHIP_FRAC_W-1:0] s7_frac_q;
   logic [CHIP_IDX_W-1:0] s7_idx_q;
   logic s7_wrap_q;
-  logic [CHIP_FRAC_W-1:0] s7_fine_frac_q;
-  logic signed [CHIP_IDX_W+1:0] s7_fine_idx_q;
+  logic wrap;
+  logic [EPOCH_W:0] epoch_next;
+  logic [SEC_IDX_W:0] sec_next;
+
+  assign wrap = s6_idx_q >= (CHIP_IDX_W + 1)'(s6_q.code_len);
+  assign epoch_next = (EPOCH_W + 1)'(s6_q.epoch) + (EPOCH_W + 1)'(1);
+  assign sec_next = (SEC_IDX_W + 1)'(s6_q.sec_idx) + (SEC_IDX_W + 1)'(1);
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s7_q <= s6_q;
       s7_carrier_q <= s6_carrier_q;
       s7_frac_q <= s6_frac_q;
-      s7_idx_q <= s6_idx_q;
-      s7_wrap_q <= s6_wrap_q;
-      s7_fine_frac_q <= s6_fine_low_q[31:0];
-      s7_fine_idx_q <= $signed(
-          {2'b00, s6_idx_q}
+      s7_wrap_q <= wrap;
+      s7_idx_q <= wrap ? CHIP_IDX_W'(s6_idx_q - (CHIP_IDX_W + 1)'(s6_q.code_len)) :
+          CHIP_IDX_W'(s6_idx_q);
+      if (wrap) begin
+        s7_q.epoch <= epoch_next == (EPOCH_W + 1)'(s6_q.int_len) ? '0 : epoch_next[EPOCH_W-1:0];
+        s7_q.sec_idx <= s6_q.sec_len == '0 || sec_next >= (SEC_IDX_W + 1)'(s6_q.sec_len) ?
+            '0 : sec_next[SEC_IDX_W-1:0];
+      end
+    end
+  end
+
+  // stage 8: fine delay, low word
+  entry_t s8_q;
+  logic [TICK_W-1:0] s8_carrier_q;
+  logic [CHIP_FRAC_W-1:0] s8_frac_q;
+  logic [CHIP_IDX_W-1:0] s8_idx_q;
+  logic s8_wrap_q;
+  logic [32:0] s8_fine_low_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s8_q <= s7_q;
+      s8_carrier_q <= s7_carrier_q;
+      s8_frac_q <= s7_frac_q;
+      s8_idx_q <= s7_idx_q;
+      s8_wrap_q <= s7_wrap_q;
+      s8_fine_low_q <= {1'b0, s7_frac_q} + {1'b0, s7_q.sc_offset};
+    end
+  end
+
+  // stage 9: fine delay, chip index before reduction
+  // verilator lint_off UNUSEDSIGNAL
+  // the phases and offsets of the job were used in the stages before
+  entry_t s9_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TICK_W-1:0] s9_carrier_q;
+  logic [CHIP_FRAC_W-1:0] s9_frac_q;
+  logic [CHIP_IDX_W-1:0] s9_idx_q;
+  logic s9_wrap_q;
+  logic [CHIP_FRAC_W-1:0] s9_fine_frac_q;
+  logic signed [CHIP_IDX_W+1:0] s9_fine_idx_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      s9_q <= s8_q;
+      s9_carrier_q <= s8_carrier_q;
+      s9_frac_q <= s8_frac_q;
+      s9_idx_q <= s8_idx_q;
+      s9_wrap_q <= s8_wrap_q;
+      s9_fine_frac_q <= s8_fine_low_q[31:0];
+      s9_fine_idx_q <= $signed(
+          {2'b00, s8_idx_q}
       ) + $signed(
-          {(CHIP_IDX_W + 2) {s6_q.sc_offset[31]}}
+          {(CHIP_IDX_W + 2) {s8_q.sc_offset[31]}}
       ) + $signed(
-          {{(CHIP_IDX_W + 1) {1'b0}}, s6_fine_low_q[32]}
+          {{(CHIP_IDX_W + 1) {1'b0}}, s8_fine_low_q[32]}
       );
     end
   end
 
-  // stage 8: fine delay reduced into the code period
+  // stage 10: fine delay reduced into the code period
   logic [CHIP_IDX_W-1:0] fine_idx;
 
   always_comb begin
-    if (s7_fine_idx_q < 0) begin
-      fine_idx = CHIP_IDX_W'(s7_fine_idx_q + $signed({2'b00, s7_q.code_len}));
-    end else if (s7_fine_idx_q >= $signed({2'b00, s7_q.code_len})) begin
-      fine_idx = CHIP_IDX_W'(s7_fine_idx_q - $signed({2'b00, s7_q.code_len}));
+    if (s9_fine_idx_q < 0) begin
+      fine_idx = CHIP_IDX_W'(s9_fine_idx_q + $signed({2'b00, s9_q.code_len}));
+    end else if (s9_fine_idx_q >= $signed({2'b00, s9_q.code_len})) begin
+      fine_idx = CHIP_IDX_W'(s9_fine_idx_q - $signed({2'b00, s9_q.code_len}));
     end else begin
-      fine_idx = CHIP_IDX_W'(s7_fine_idx_q);
+      fine_idx = CHIP_IDX_W'(s9_fine_idx_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      out_ch <= s7_q.ch;
-      out_gen <= s7_q.gen;
-      out_epoch <= s7_q.epoch_number;
-      out_chunk <= s7_q.chunk;
-      out_stream <= s7_q.stream;
-      out_offset <= s7_q.offset;
-      out_split <= s7_q.split;
-      out_wrap <= s7_wrap_q;
-      out_carrier <= s7_carrier_q;
-      out_code_idx <= s7_idx_q;
-      out_code_frac <= s7_frac_q;
-      out_fine_idx <= s7_q.split ? fine_idx : s7_idx_q;
-      out_fine_frac <= s7_q.split ? s7_fine_frac_q : s7_frac_q;
-      out_carr_rate <= s7_q.carr_rate;
-      out_code_rate <= s7_q.code_rate;
-      out_sc_offset <= s7_q.sc_offset;
-      out_epoch_count <= s7_q.epoch;
-      out_sec_idx <= s7_q.sec_idx;
-      out_mode <= s7_q.mode;
+      out_ch <= s9_q.ch;
+      out_gen <= s9_q.gen;
+      out_epoch <= s9_q.epoch_number;
+      out_chunk <= s9_q.chunk;
+      out_stream <= s9_q.stream;
+      out_offset <= s9_q.offset;
+      out_split <= s9_q.split;
+      out_wrap <= s9_wrap_q;
+      out_carrier <= s9_carrier_q;
+      out_code_idx <= s9_idx_q;
+      out_code_frac <= s9_frac_q;
+      out_fine_idx <= s9_q.split ? fine_idx : s9_idx_q;
+      out_fine_frac <= s9_q.split ? s9_fine_frac_q : s9_frac_q;
+      out_carr_rate <= s9_q.carr_rate;
+      out_code_rate <= s9_q.code_rate;
+      out_sc_offset <= s9_q.sc_offset;
+      out_epoch_count <= s9_q.epoch;
+      out_sec_idx <= s9_q.sec_idx;
+      out_mode <= s9_q.mode;
     end
   end
 
