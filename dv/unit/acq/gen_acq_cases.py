@@ -140,9 +140,33 @@ def random_case(seed):
     return cfg, bits, codes_i, codes_q, first_word
 
 
+def limit_case(name):
+    """Settings at the limits of the registers, on random samples and code."""
+    rng = np.random.default_rng(2000 + len(name))
+    if name == "many_hyps":
+        # H + K = 65, so z(h + k) reaches bit 63 of the pattern
+        cfg = acq.AcqCfg(decim=3, shift=7, code_len=511, period=512, folds=8, hyps=57,
+                         pattern=int(rng.integers(0, 1 << 62)) | 1 << 63 | 1 << 62, bins=1,
+                         bin_first=0x01000000, mask_d=0x3F, mask_c=0x1FFF, mask_i=0x1FF0, psh=6)
+        cfg.words = -(-cfg.needed_samples() // 32)
+    else:
+        # the longest code, and every word of the sample memory
+        cfg = acq.AcqCfg(stream=1, decim=1, shift=4, freq=0x0ABCDEF1, code_len=16383,
+                         period=24575, folds=1, hyps=1, bins=1, bin_first=0xFFF00000,
+                         mask_d=0x1F, mask_c=0x1FFF, mask_i=0x1FFF, psh=5, words=2048)
+    cfg.code_rate = (cfg.code_len << 32) // cfg.period
+    bits = rng.integers(0, 2, cfg.code_len).astype(np.int8)
+    ring = 32 * cfg.words * cfg.decim
+    return cfg, bits, rng.integers(-8, 8, ring), rng.integers(-8, 8, ring), 0x200
+
+
+LIMIT_CASES = ("many_hyps", "long_code")
+
+
 def write_search(directory, banner, name, seed=1):
-    if name == "random":
-        cfg, bits, codes_i, codes_q, first_word = random_case(seed)
+    if name == "random" or name in LIMIT_CASES:
+        make = random_case if name == "random" else limit_case
+        cfg, bits, codes_i, codes_q, first_word = make(seed if name == "random" else name)
         return write_files(directory, banner, cfg, bits, codes_i, codes_q, 32 * first_word)
     make, index, changes, first_word = search_cases()[name]
     s0 = 32 * first_word
@@ -181,7 +205,7 @@ def write_files(directory, banner, cfg, code_bits, codes_i, codes_q, s0):
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name", help="fft, random or a search case: "
-                        + ", ".join(search_cases()))
+                        + ", ".join(list(search_cases()) + list(LIMIT_CASES)))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1, help="seed of the fft and random cases")
     args = parser.parse_args(argv)
@@ -193,7 +217,7 @@ def main(argv=None):
         return 0
     if args.name == "random":
         banner += " --seed %d" % args.seed
-    elif args.name not in search_cases():
+    elif args.name not in search_cases() and args.name not in LIMIT_CASES:
         parser.error("no case %s" % args.name)
     cfg, result = write_search(args.out, banner, args.name, args.seed)
     print("%s: M %d, %d windows, %d segments, %d cells, peaks %s"
