@@ -73,11 +73,6 @@ Weaknesses
      - the engine holds 21 macros of 256x256 bits and six smaller ones
        (``doc/arch/acq.rst``), more than the rings, scheduler and code
        generator together
-   * - acquisition search of an LFSR code not run
-     - the code load chains its chip windows through the LFSR states each
-       window captures, but no test searches an LFSR code: the unit chip
-       port model returns zero states and the top-level acquisition cases
-       use code RAM slots
    * - thin timing margin
      - the full build meets the core clock with 34 ps to spare by the
        synthesis estimate (``make synth``); no layout has been run, so
