@@ -454,6 +454,46 @@ one.
      - every register, strobes, errors, status hold, the crossing times,
        saturated filter state and clamped codes and gain words
 
+The measurement unit has a testbench of its own (``dv/unit/meas``), which
+drives the register bus, the stream origins, the scheduler's channel views
+and the lanes' job handoffs, and takes the records from the unit's record
+port. Its case generator (``dv/unit/meas/gen_meas.py``) computes the
+reporting set, the chunk and offset of each stream and every channel and
+epoch record from the measurement section of the specification in plain
+integers, and writes them with the jobs into a script for the testbench.
+The PPS, time-mark, register and reset tests compute their expectations in
+the testbench from the same section. The reference model has no measurement
+part yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``meas_epoch_mix``
+     - an earlier chunk, a split-lobe member, a member whose run ends, an
+       outsider with its start chunk ahead, a code wrap exactly at the
+       instant on an integration boundary, a later chunk and the bound
+   * - ``meas_epoch_sideband``
+     - sideband reference streams with distinct origins, sync alignment,
+       a wrap before the instant, three epochs
+   * - ``meas_epoch_random``
+     - twelve epochs of eight members with random NCO states, rates and
+       offsets, a quarter of them wrapping
+   * - ``meas_regs``
+     - reset values, errors, strobes, NEXT and TIME latching, a commanded
+       epoch, a skip while open, a NEXT in the past, an access in the first
+       cycle after reset
+   * - ``meas_pps``, ``meas_mark``
+     - PPS edges checked every cycle, wide pulses, catch-up, disable, either
+       reset; time-mark stamps, counts, records, interrupts and marks lost
+       in a core reset
+   * - ``meas_reset``
+     - a core reset and a front-end reset while an epoch is open
+   * - ``top_meas``
+     - the unit's registers through the AXI4-Lite port, a commanded epoch
+       with a running member and a time mark, records counted at the host
+
 Test plan for later units
 -------------------------
 
