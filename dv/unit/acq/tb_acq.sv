@@ -322,6 +322,35 @@ module tb_acq;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    // refusals out of reset: unmapped, read-only, a partial write, a start
+    // without a shape and a search of a snapshot never taken
+    begin
+      logic err;
+      logic [31:0] rdata;
+      reg_access(1'b0, 16'h12, '0, err, rdata);
+      if (!err) fail("read of an unmapped address answered OKAY");
+      reg_access(1'b0, 16'h100, '0, err, rdata);
+      if (!err) fail("read beyond the range answered OKAY");
+      reg_write(16'h1, 32'h0, 1'b1);
+      reg_write(16'h11, 32'h0, 1'b1);
+      reg_write(16'h0, 32'h1, 1'b1);
+      reg_write(16'h0, 32'h5, 1'b1);
+      reg_write(16'h0, 32'h2, 1'b0);
+      regs.req_valid <= 1'b1;
+      regs.req_write <= 1'b1;
+      regs.req_addr  <= 16'h3;
+      regs.req_wdata <= 32'hFFFF_FFFF;
+      regs.req_wstrb <= 4'h3;
+      do @(posedge clk); while (!regs.req_ready);
+      regs.req_valid <= 1'b0;
+      do @(posedge clk); while (!regs.resp_valid);
+      if (!regs.resp_err) fail("partial write answered OKAY");
+      reg_read(16'h3, rdata);
+      if (rdata != 0) fail("refused writes changed SNAP_FREQ");
+      reg_read(16'h1, rdata);
+      if (rdata != 0) fail($sformatf("STATUS %h out of reset", rdata));
+    end
+
     run_script();
     start_cycle = cycle;
 
