@@ -228,7 +228,7 @@ Second review
      - After either reset the core resends all front-end configuration
        from its registers and opens the sample path only when the front
        end has acknowledged it.
-     - ``ring_resets`` and ``top_fe_reset``
+     - ``ring_resets``, ``top_fe_reset`` and ``intake_resets``
    * - R6
      - In sideband mode two RF paths share one DC estimate, notch state,
        histogram and gain word, so one path clips or the other drops to

@@ -54,7 +54,10 @@ register and the destination register, so the two words cost about 1,500 and
 2,500 flops. The core side also keeps the status copy, which
 ``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
 filter, and the front end loads the preset when a word brings a count that
-differs from the last one it received.
+differs from the last one it received. In ``intake_regs`` a write reaches the
+gain port 10 fe_clk cycles after it is answered, and the new gain reaches the
+status copy 7 fe_clk cycles later, against the 32 that the specification
+allows each way.
 
 The tick counter and the drop counters are plain 64-bit and 32-bit
 incrementers, well inside the 12.2 ns fe_clk period.
