@@ -281,7 +281,10 @@ the lane's wipeoff table (lane arithmetic): ``m = psi(n) >> 26``,
 mixed samples ``n = D*i`` to ``D*i + D - 1``, separately for I and Q, and is
 stored as the codes ``clamp((sum >> sq), -8, 7)``. Its levels are ``2c + 1``
 as for ring samples. The sample memory holds 65,536 samples. The search reads
-snapshot sample ``i`` as zero when ``i`` is at or above ``32 * WORDS``.
+snapshot sample ``i`` as zero when ``i`` is at or above ``32 * WORDS``, with
+WORDS as SNAP_CFG holds it at the START of the search, also with REUSE. A
+REUSE search with a larger WORDS than the stored snapshot reads samples that
+hold no defined value.
 
 A response with ``resp_overrun`` set, or a ``restart`` pulse of the
 snapshot's band while the snapshot runs, ends the search: the record is
