@@ -625,6 +625,114 @@ module tb_top;
     $display("acquisition scoreboard: %0d records checked", acq_received);
   endtask
 
+  // measurement records: each is matched to the first unmatched expected record of its
+  // channel and kind, because the order of records between channels follows the lanes
+  localparam int unsigned MaxMeasRecords = 256;
+  localparam int unsigned MeasBeats = 4;
+  localparam int unsigned MeasRecordBytes = 16 * MeasBeats;
+  localparam logic [19:0] RegMeasRingWrIndex = 20'h0014C;
+  localparam logic [19:0] RegMeasRingRdIndex = 20'h00150;
+  localparam logic [19:0] RegMeasRingRecordCount = 20'h00160;
+  localparam logic [19:0] RegMeasRingDropCount = 20'h0015C;
+  localparam logic [19:0] RegMeasNextLo = 20'h02010;
+  localparam logic [19:0] RegMeasNextHi = 20'h02014;
+
+  logic [128*MeasBeats-1:0] meas_expected[MaxMeasRecords];
+  logic [128*MeasBeats-1:0] meas_mask[MaxMeasRecords];
+  bit meas_matched[MaxMeasRecords];
+  int unsigned meas_expected_count = 0;
+  int unsigned meas_received = 0;
+  logic [39:12] meas_ring_base = '0;
+  int unsigned meas_ring_size_log2 = 12;
+  int unsigned meas_ring_read = 0;
+
+  task automatic load_meas_expected(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/meas_records.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", meas_expected_count);
+    $fclose(handle);
+    if (found != 1 || meas_expected_count > MaxMeasRecords)
+      $fatal(1, "unreadable meas_records.txt");
+    if (meas_expected_count != 0) begin
+      $readmemh({dir, "/meas_records.hex"}, meas_expected);
+      $readmemh({dir, "/meas_masks.hex"}, meas_mask);
+    end
+  endtask
+
+  function automatic void check_meas(input logic [128*MeasBeats-1:0] record);
+    for (int index = 0; index < int'(meas_expected_count); index++) begin
+      if (!meas_matched[index] && meas_expected[index][14:8] == record[14:8] &&
+          meas_expected[index][57:56] == record[57:56]) begin
+        meas_matched[index] = 1'b1;
+        if ((record & meas_mask[index]) !== meas_expected[index]) begin
+          report($sformatf("measurement record %0d (%s kind %0d) differs from the model", index,
+                           record_key(record[37:8]), record[57:56]));
+          for (int beat = 0; beat < MeasBeats; beat++)
+          $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
+                   meas_expected[index][128*beat+:128]);
+        end
+        return;
+      end
+    end
+    report($sformatf("unexpected measurement record %s kind %0d", record_key(record[37:8]),
+                     record[57:56]));
+  endfunction
+
+  task automatic drain_meas();
+    logic [31:0] write_index;
+    logic [2:0] resp;
+    logic [128*MeasBeats-1:0] record;
+    logic [39:4] address;
+    int unsigned moved = 0;
+    host.read(RegMeasRingWrIndex, write_index, resp);
+    if (resp != 0) report($sformatf("measurement WR_INDEX read answered %0d", resp));
+    while (resp == 0 && meas_ring_read != write_index) begin
+      address = {meas_ring_base, 8'h00} | 36'(meas_ring_read >> 4);
+      for (int beat = 0; beat < MeasBeats; beat++)
+      record[128*beat+:128] = memory.peek(address + 36'(beat));
+      check_meas(record);
+      meas_received++;
+      meas_ring_read = (meas_ring_read + MeasRecordBytes) % (1 << meas_ring_size_log2);
+      moved++;
+    end
+    if (moved != 0) begin
+      host.write(RegMeasRingRdIndex, meas_ring_read, 4'hf, resp);
+      if (resp != 0) report($sformatf("measurement RD_INDEX write answered %0d", resp));
+    end
+  endtask
+
+  task automatic meas_final();
+    logic [31:0] value;
+    drain_meas();
+    for (int index = 0; index < int'(meas_expected_count); index++)
+    if (!meas_matched[index])
+      report($sformatf("measurement record %0d (%s kind %0d) never arrived", index,
+                       record_key(meas_expected[index][37:8]), meas_expected[index][57:56]));
+    checked_read(RegMeasRingRecordCount, value);
+    if (value != meas_received)
+      report($sformatf("measurement RECORD_COUNT %0d, %0d records seen", value, meas_received));
+    checked_read(RegMeasRingDropCount, value);
+    if (value != 0) report($sformatf("measurement DROP_COUNT %0d", value));
+    $display("measurement scoreboard: %0d records checked", meas_received);
+  endtask
+
+  // the next periodic epoch at a tick offset from a stream's origin
+  task automatic meas_next(input int unsigned stream, input logic [31:0] offset);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [63:0] instant;
+    logic [2:0] resp;
+    checked_read(20'h000C8 + 20'(16 * stream), low);
+    checked_read(20'h000CC + 20'(16 * stream), high);
+    instant = {high, low} + 64'(offset);
+    host.write(RegMeasNextLo, instant[31:0], 4'hf, resp);
+    if (resp != 0) report($sformatf("NEXT_LO write answered %0d", resp));
+    host.write(RegMeasNextHi, instant[63:32], 4'hf, resp);
+    if (resp != 0) report($sformatf("NEXT_HI write answered %0d", resp));
+  endtask
+
   // poll a channel until a lane holds its chunk `chunk`, so the script lines after it land
   // while that job is in flight; passing the chunk without seeing it held fails the test
   task automatic await_busy(input int unsigned channel, input logic [31:0] chunk,
@@ -910,6 +1018,33 @@ module tb_top;
                    ));
         end
         "acq_final": acq_final();
+        "meas_ring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          meas_ring_base = {b[7:0], a[31:12]};
+          meas_ring_size_log2 = c < 12 ? 12 : int'(c);
+          meas_ring_read = 0;
+        end
+        "meas_records": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(b);
+          while (meas_received < a && core_cycle < limit) begin
+            drain_meas();
+            if (meas_received < a) repeat (2000) @(posedge core_clk);
+          end
+          if (meas_received < a)
+            report($sformatf(
+                   "line %0d: %0d measurement records after %0d cycles, want %0d",
+                   line_number,
+                   meas_received,
+                   b,
+                   a
+                   ));
+        end
+        "meas_next": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          meas_next(a, b);
+        end
+        "meas_final": meas_final();
         "acq_cycles": begin
           fields = $sscanf(line, "%s %h", command, a);
           checked_read(RegAcqCycles, value);
@@ -1043,6 +1178,7 @@ module tb_top;
     samples.load(dir);
     load_expected(dir);
     load_acq_expected(dir);
+    load_meas_expected(dir);
 
     // the design state is undefined until each reset has been held for four cycles, so the
     // bound checkers are held off until then
