@@ -422,10 +422,11 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    and the combiner restarts both indicators (0 for 16 dumps) when a
    split-lobe channel changes between the envelope and the coherent form.
    A channel that has just entered its tracking mode therefore keeps it for
-   ``pll_grace`` dumps whatever the indicators show. Lock is lost when ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C``
-   is ``MODE_FLL`` or ``MODE_COAST``, or when ``M = MODE_FLL`` and
-   ``C = MODE_COAST``. The counter entering the update is
-   ``n0 = count`` if ``C = M`` and 0 otherwise.
+   ``pll_grace`` dumps whatever the indicators show. Lock is lost when
+   ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C`` is ``MODE_FLL``
+   or ``MODE_COAST``, or when ``M = MODE_FLL`` and ``C = MODE_COAST``. The
+   counter entering the update is ``n0 = count`` if ``C = M`` and 0
+   otherwise.
 
 3. Carrier loop. ``P(G)`` is ``g(G, e_p)`` when ``C = T`` and there is no
    jump, else 0. ``F(G)`` is ``g(G, e_f)`` when ``C`` is not
@@ -481,10 +482,9 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
      ``N = MODE_CODE_ONLY``, ``count = n1``, ``cf = cf1`` and
      ``cf_valid = 1``.
    * ``T``: ``N = T`` and ``count = min(65535, n0 + 1)``, except that a
-     side-peak event that
-     brings ``sp_events`` to ``sp_limit`` (``sp_limit`` not 0) gives
-     ``N = MODE_CODE_ONLY``, ``count = 0`` and ``cf_valid = 0``, with the
-     stepped ``s`` carried.
+     side-peak event that brings ``sp_events`` to ``sp_limit`` (``sp_limit``
+     not 0) gives ``N = MODE_CODE_ONLY``, ``count = 0`` and
+     ``cf_valid = 0``, with the stepped ``s`` carried.
    * ``MODE_FLL``: ``n1 = min(65535, n0 + 1)`` if
      ``|e_f| <= flock_threshold``, else ``n1 = 0``. When
      ``|e_f| <= flock_threshold`` and ``n1 >= flock_dumps``, ``N = T`` and
