@@ -69,6 +69,8 @@ Storage
      - three 256x256 macros laid out by owner, the loop-owned RAM
    * - rb_code
      - sixteen 256x256 code RAM banks, secondary memory macros
+   * - rb_loop
+     - loop state in two 64x256 macros, aiding rates in one 256x32 macro
    * - rb_host
      - the shadow configuration RAM, record FIFOs
 
