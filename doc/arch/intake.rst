@@ -50,9 +50,9 @@ The conditioning registers of the three paths (163 bits each) travel with
 the tag and mode in the forward crossing, and the status of the three paths
 (272 bits each) with the open flag and drop counts in the status crossing.
 Each crossing's word is held in a source register, the crossing's own hold
-register and the destination register, so the two words cost about 1,500 and
-2,500 flops. The core side also keeps the status copy, which
-``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
+register and the destination register, about 1,500 flops forward and 2,650
+back. The front end also keeps its settings in force (489 bits), and the core
+side keeps the status copy (816 bits), which ``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
 filter, and the front end loads the preset when a word brings a count that
 differs from the last one it received. In ``intake_regs`` a write reaches the
 gain port 10 fe_clk cycles after it is answered, and the new gain reaches the
