@@ -142,19 +142,19 @@ module rb_acq_spectrum
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid_1_q <= 1'b0;
+      valid_1_q  <= 1'b0;
       valid_1b_q <= 1'b0;
-      valid_2_q <= 1'b0;
-      valid_3_q <= 1'b0;
-      valid_4_q <= 1'b0;
-      valid_5_q <= 1'b0;
+      valid_2_q  <= 1'b0;
+      valid_3_q  <= 1'b0;
+      valid_4_q  <= 1'b0;
+      valid_5_q  <= 1'b0;
     end else begin
-      valid_1_q <= replica_valid;
+      valid_1_q  <= replica_valid;
       valid_1b_q <= valid_1_q;
-      valid_2_q <= valid_1b_q;
-      valid_3_q <= valid_2_q;
-      valid_4_q <= valid_3_q;
-      valid_5_q <= valid_4_q;
+      valid_2_q  <= valid_1b_q;
+      valid_3_q  <= valid_2_q;
+      valid_4_q  <= valid_3_q;
+      valid_5_q  <= valid_4_q;
     end
   end
 
