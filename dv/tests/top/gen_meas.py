@@ -191,7 +191,72 @@ def case_epochs_e5():
     return case
 
 
+def case_dr3():
+    """The reporting set of an epoch is fixed when it is taken: a channel whose start chunk
+    lies ahead stays outside it, a member stopped before its job for the epoch's chunk ends
+    absent, and a bound shorter than the wait for the job closes the next epoch with its
+    member missing."""
+    case = MeasCase("meas_dr3")
+    l1 = signals.l1_stream(seed=63)
+    member = Channel(case, 0, STREAM_L1, l1, 0, 421, 3, 12, 1100.0, code_len=1023,
+                     chip_rate=10.23e6)
+    outsider = Channel(case, 1, STREAM_L1, l1, 1, 422, 3, 1, -500.0, code_len=1023,
+                       chip_rate=10.23e6)
+    stopped = Channel(case, 2, STREAM_L1, l1, 2, 423, 3, 1, 2300.0, code_len=1023,
+                      chip_rate=10.22e6)
+    stopped.dumps = 1
+    build_streams(case, {STREAM_L1: l1}, [member, stopped])
+    interval = 8 * 2 * CHUNK
+    first = 12 * 2 * CHUNK + 10
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.meas_ring()
+    case.load_codes()
+    for channel in (member, outsider, stopped):
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    for channel in (member, stopped):
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+        case.track_jobs(channel)
+    script.note("a start far ahead: the channel is outside every epoch of the test")
+    case.start(outsider.ch, 300, outsider.nco, outsider.state["carr_rate"],
+               outsider.state["code_rate"], lfsr=outsider.lfsr)
+
+    script.wr(MEAS_INTERVAL, interval)
+    script.add("meas_next", "%x" % STREAM_L1, "%x" % first)
+    script.wr(MEAS_CTRL, 1)
+    script.note("epoch 0 taken: stop a member long before its chunk is complete")
+    script.poll(MEAS_EPOCH_COUNT, 1, MASK32, 0x400000)
+    case.stop(stopped.ch)
+    chunk, _ = meas.locate(first, STREAM_L1)
+    case.meas_records.append((meas.channel_record(case.jobs[member.ch][chunk], 0, first,
+                                                  STREAM_L1, 0), FULL))
+    case.meas_records.append((meas.epoch_record(0, 0, [member.ch], [stopped.ch], []),
+                              INSTANT_MASK))
+    script.add("meas_records", "2", "%x" % 0x400000)
+    script.note("epoch 1 closed by a bound far shorter than the wait for the chunk")
+    script.wr(MEAS_BOUND, 64)
+    script.poll(MEAS_EPOCH_COUNT, 2, MASK32, 0x400000)
+    script.wr(MEAS_CTRL, 0)
+    case.meas_records.append((meas.epoch_record(1, 0, [], [], [member.ch], bound=1),
+                              INSTANT_MASK))
+    script.add("meas_records", "3", "%x" % 0x400000)
+    script.rd(MEAS_SKIP_COUNT, 0)
+    script.poll(reg_chan(stopped.ch, CHAN_STATUS), 0,
+                ST_ACTIVE | ST_BUSY | ST_UPDATE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    case.stop(outsider.ch)
+    script.poll(reg_chan(outsider.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x4000)
+    finish(case, [member])
+    return case
+
+
 CASES = {
+    "dr3": case_dr3,
     "l1": case_epochs_l1,
     "e5": case_epochs_e5,
 }
