@@ -54,7 +54,10 @@ First review
      - ``meas_epoch_mix`` (a member with its run ending, a later chunk,
        an outsider whose start chunk is ahead, and the bound) and
        ``meas_reset`` (a front-end reset and a core reset while an epoch
-       is open), unit level only; no top-level measurement test yet
+       is open) at unit level, and ``top_meas_dr3`` at the top level (an
+       outsider whose start chunk is ahead, a member stopped in the window
+       reported absent, a member missing at a short bound); no top-level
+       test resets the front end while an epoch is open
    * - DR4
      - After an outage the aiding monitor never closes the loop again, and
        switching aiding on for a locked channel doubles its Doppler.
