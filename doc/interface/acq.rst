@@ -287,8 +287,9 @@ REUSE search with a larger WORDS than the stored snapshot reads samples that
 hold no defined value.
 
 A response with ``resp_overrun`` set, or a ``restart`` pulse of the
-snapshot's band while the snapshot runs, ends the search: the record is
-written at once with flag ``LOST``, and SNAP_VALID stays clear.
+snapshot's band while the snapshot runs, ends the search: no further ring
+read is requested, and once the outstanding answers have arrived the record
+is written with flag ``LOST``. SNAP_VALID stays clear.
 ``snapshot_active`` is high when the stream is E5, E5L or E5U, from the
 second cycle after the START access is taken until the last word is stored,
 or after a loss or abort until the last outstanding ring answer has
