@@ -416,8 +416,8 @@ For a four-quadrant PLL ``g(x) = x``, for a Costas PLL ``g(x) = fold(x)``.
 pilots. ``theta_prev``, ``prev_a`` and ``prev_b`` are the angles stored by
 the channel's previous dump (see per-channel state). The angle differences are
 taken modulo 2^16 before ``g``, and the envelope sum is formed in 17 bits.
-``fll_disc`` is 0 and ``prev_valid`` is 0 when the detectors restart (see
-per-channel state). Both carrier discriminators are in cycles (unit 2^-16),
+``fll_disc`` is 0 and ``prev_valid`` is 0 when the detectors restart or the
+form changes (see per-channel state). Both carrier discriminators are in cycles (unit 2^-16),
 the FLL discriminator per integration. A positive value means the received
 carrier leads the replica.
 
@@ -429,8 +429,8 @@ variance, filtered per channel. Per dump:
 
 1. The prompt envelope is ``p = min(65535, floor(mag * 2^sh_p / 2^(9 + k)))``
    in the single and coherent forms and
-   ``p = min(65535, floor((mag_a + mag_b) * 2^sh_q / 2^(9 + k)))`` in the
-   envelope form.
+   ``p = min(65535, floor((mag_a + mag_b) * 2^sh_q / 2^(10 + k)))`` in the
+   envelope form, the mean of the two lobe envelopes.
 2. ``D = p * 256 - M``, where ``M`` is the channel's mean filter (24 bits,
    8 fraction bits). Then ``M = M + (D >> 4)``.
 3. ``e = sat16(D >> 4)`` and ``V = V + ((e*e - V) >> 4)``, where ``V`` is the
@@ -446,7 +446,8 @@ fraction bits and 7,680 is 30 dB, the conversion from an integration of
 ``2^k`` ms to one second. The estimate assumes that the integration lasts
 ``2^k`` ms and that the envelope lies well above the noise. It reads high below
 about 30 dB-Hz, where the envelope mean is biased by noise. For a split-lobe
-channel it covers the power of both lobes.
+channel both forms give the same envelope mean and noise when the subcarrier
+is locked, so the filters carry on across a change of form.
 
 Lock indicators
 ~~~~~~~~~~~~~~~
@@ -506,11 +507,13 @@ a channel at its start initialization, and a core reset clears every channel.
 A start waits until no update of the channel is pending, so a clear never
 meets a dump of its own channel inside the combiner.
 The first dump of a generation takes ``seq`` = 0. A dump restarts the
-detectors when it is the first of its generation, finds ``count`` = 0, or is
-processed in the envelope form while ``env`` is 0 or in another form while
-``env`` is 1. A restart takes the state as ``M = p * 256``, ``V = 0``,
-``F = c``, ``count = 0`` and no previous angle, and the updates above then
-apply. ``count`` advances by one per dump up to 16, and the lock indicators
+detectors when it is the first of its generation or finds ``count`` = 0. A
+restart takes the state as ``M = p * 256``, ``V = 0``, ``F = c``,
+``count = 0`` and no previous angle, and the updates above then apply. A dump
+processed in the envelope form while ``env`` is 0, or in another form while
+``env`` is 1, has no previous angle but keeps ``M``, ``V``, ``F`` and
+``count``, so the lock indicators carry on when the loop switches a split-lobe
+channel to subcarrier tracking. ``count`` advances by one per dump up to 16, and the lock indicators
 use the advanced value. Every dump stores ``seq + 1``, its own ``gen`` and
 ``env``, ``phi_b`` as ``prev_b``, and ``phi_a`` (envelope form) or
 ``theta`` (other forms) as ``theta_prev``.

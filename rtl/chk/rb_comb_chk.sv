@@ -35,13 +35,22 @@ module rb_comb_chk
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     int passed_over;
     dump_t lane_payload;
+    dump_t held_payload_q;
+    logic held_q;
 
     assign lane_payload = lane_dump[lane];
+
+    // the held dump is kept in a flop, because $stable of the 1,342-bit payload
+    // misfired in one simulator while the payload was held
+    always_ff @(posedge clk) begin
+      held_q <= rst_n && lane_valid[lane] && !lane_ready[lane];
+      held_payload_q <= lane_payload;
+    end
 
     a_lane_hold :
     assert property (lane_valid[lane] && !lane_ready[lane] |=> lane_valid[lane]);
     a_lane_stable :
-    assert property (lane_valid[lane] && !lane_ready[lane] |=> $stable(lane_payload));
+    assert property (held_q |-> lane_payload == held_payload_q);
     a_ready_needs_valid :
     assert property (lane_ready[lane] |-> lane_valid[lane]);
 

@@ -528,6 +528,7 @@ module rb_comb_calc
   state_t state_q;
   logic first_q;
   logic restart_q;
+  logic no_prev;
   logic signed [ANGLE_W-1:0] angle_q;
   logic signed [ANGLE_W-1:0] lobe_angle_q[N_LOBES];
   logic [16:0] magnitude_q;
@@ -546,8 +547,9 @@ module rb_comb_calc
     lobe_shift22_q <= lobe_shift_d_q[StageCordicOut];
   end
 
-  // restart covers a new generation and a change between the envelope and the other forms
-  assign restart_q = first_q || state_q.count == '0 || state_q.envelope != ctx_q[22].envelope;
+  // a change between the envelope and the other forms only drops the previous angles
+  assign restart_q = first_q || state_q.count == '0;
+  assign no_prev   = restart_q || state_q.envelope != ctx_q[22].envelope;
 
   // stage 23
   logic [15:0] envelope_q;
@@ -572,7 +574,7 @@ module rb_comb_calc
   always_comb begin
     envelope_shift = 6'd9 + 6'(ctx_q[22].ms_log2);
     if (ctx_q[22].envelope) begin
-      envelope_wide = (64'(lobe_magnitude_q) << lobe_shift22_q) >> envelope_shift;
+      envelope_wide = (64'(lobe_magnitude_q) << lobe_shift22_q) >> (envelope_shift + 6'd1);
     end else begin
       envelope_wide = (64'(magnitude_q) << prompt_shift22_q) >> envelope_shift;
     end
@@ -584,8 +586,8 @@ module rb_comb_calc
   always_ff @(posedge clk) begin
     envelope_q <= envelope_wide > 64'd65535 ? 16'hffff : envelope_wide[15:0];
     pll_q <= ctx_q[22].four_quad ? angle_q : fold(angle_q);
-    prev_valid_q <= !restart_q;
-    if (restart_q) fll_q <= '0;
+    prev_valid_q <= !no_prev;
+    if (no_prev) fll_q <= '0;
     else fll_q <= ctx_q[22].four_quad ? angle_step : fold(angle_step);
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       lobe_fll_q[lobe] <= ctx_q[22].four_quad ? lobe_step[lobe] : fold(lobe_step[lobe]);
@@ -693,7 +695,7 @@ module rb_comb_calc
     state_d_q[24] <= state23_q;
     restart_d_q[24] <= restart23_q;
     pll_d_q[24] <= pll_q;
-    if (ctx_q[23].envelope && !restart23_q) begin
+    if (ctx_q[23].envelope && prev_valid_q) begin
       fll_d_q[24] <= 16'((17'(lobe_fll_q[0]) + 17'(lobe_fll_q[1])) >>> 1);
     end else begin
       fll_d_q[24] <= fll_q;

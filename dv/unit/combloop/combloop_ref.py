@@ -237,7 +237,7 @@ def comb_dump(state, dump, sideband_cal=0):
     phi_a, mag_a = cordic(q[0], q[1])
     phi_b, mag_b = cordic(q[2], q[3])
     if envelope:
-        level = min(65535, ((mag_a + mag_b) << lobe_shift) >> (9 + k))
+        level = min(65535, ((mag_a + mag_b) << lobe_shift) >> (10 + k))
         lock_raw = divide(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
                           sum(value * value for value in q), "lock_div")
     else:
@@ -248,7 +248,8 @@ def comb_dump(state, dump, sideband_cal=0):
     if level == 65535:
         hits["envelope_clamp"] += 1
 
-    restart = first or state.count == 0 or state.envelope != envelope
+    restart = first or state.count == 0
+    no_prev = restart or state.envelope != envelope
     four_quad = cfg["pll_type"]
 
     def g(angle):
@@ -257,16 +258,19 @@ def comb_dump(state, dump, sideband_cal=0):
 
     out["pll"] = g(theta)
     if restart:
-        out["fll"] = 0
         mean, variance, lock, count = level * 256, 0, lock_raw, 0
     else:
-        if envelope:
-            out["fll"] = (g(phi_a - state.angle) + g(phi_b - state.angle_b)) >> 1
-            hits["envelope_fll"] += 1
-        else:
-            out["fll"] = g(theta - state.angle)
         mean, variance, lock, count = state.mean, state.variance, state.lock, state.count
-    out["prev_valid"] = 0 if restart else 1
+    if no_prev:
+        out["fll"] = 0
+        if not restart:
+            hits["form_change"] += 1
+    elif envelope:
+        out["fll"] = (g(phi_a - state.angle) + g(phi_b - state.angle_b)) >> 1
+        hits["envelope_fll"] += 1
+    else:
+        out["fll"] = g(theta - state.angle)
+    out["prev_valid"] = 0 if no_prev else 1
 
     # C/N0
     difference = level * 256 - mean
@@ -945,7 +949,8 @@ def build(name, seed, lanes):
             for _ in range(30):
                 case.dump(ch, gens[ch], cfg, signal, rng.randrange(lanes), 1,
                           saturated=3, lobe_ratio=rng.choice([0xFFFF, 1, 3072]))
-        required = ["envelope", "coherent", "envelope_fll", "rotate_shift_17", "physics_sc",
+        required = ["envelope", "coherent", "envelope_fll", "form_change", "rotate_shift_17",
+                    "physics_sc",
                     "physics_pll", "physics_code"]
     else:
         raise SystemExit("unknown case " + name)
