@@ -16,8 +16,9 @@ Features not yet built
      - the chain is built and checked in its unit tests; the suppression
        in dB and the C/N0 held with interference are not yet measured at
        top level
-   * - split-lobe combination, bit and secondary-code synchronization
-     - not built yet
+   * - bit and secondary-code synchronization, symbol records
+     - not built yet; the combiner delivers ``sym_p`` and ``sym_dp`` in
+       every discriminator set
    * - symbol host ring
      - registers exist, no producer writes it yet
 
@@ -34,6 +35,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - combiner testbench under the coverage build
+     - ``tb_combloop`` reports update mismatches when run through the
+       Verilator coverage wrapper, already before the split-lobe
+       combination was added; the simulator runs it clean. The combiner's
+       lines are covered only through the top-level tests there
+   * - combiner area
+     - the detector pipeline carries 28 multipliers, three vectoring
+       CORDICs and four dividers for every dump, single-lobe or split; the
+       side-peak and subcarrier groups could share the code group's
+       multipliers at the cost of a longer take interval
    * - measurement records at the top level
      - ``top_meas`` takes an epoch and a time mark through the whole block
        and counts their records at the host, but only the unit tests

@@ -1,17 +1,52 @@
 Combiner microarchitecture
 --------------------------
 
-``rb_comb`` is a round-robin lane arbiter in front of a four-entry slot ring
-and a fixed-latency detector pipeline (``rb_comb_calc``). A dump is copied
-whole into the slot at the write pointer in the cycle it is taken, and its
-lobe 0 early, prompt and late sums enter the pipeline with the slot index.
-The pipeline never stalls. Its results are written into the slot 34 cycles
-later, and the slot at the read pointer is then offered as an eight-beat
-record and as a discriminator set at the same time. The slot is released
-when both have been accepted.
+``rb_comb`` is a round-robin lane arbiter in front of a four-entry slot ring,
+a lobe rotation front end (``rb_comb_split``) and a fixed-latency detector
+pipeline (``rb_comb_calc``). A dump is copied whole into the slot at the
+write pointer in the cycle it is taken. The front end reads the slot's sums
+back, rotates the lobes of split-lobe dumps and hands the operands to the
+detector pipeline 27 cycles after the take. Single-lobe dumps take the same
+path, with their raw lobe 0 sums read from the slot at the pipeline's input,
+so every dump has the same latency. The pipeline never stalls. Its results
+are written into the slot 34 cycles later, and the slot at the read pointer
+is then offered as an eight-beat record and as a discriminator set at the
+same time. The slot is released when both have been accepted.
 
-Pipeline
-~~~~~~~~
+Lobe rotation front end
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the take
+     - Work
+   * - 1
+     - slot read, one's complement OR of the 16 rotated operands, block
+       shift; ``sc_offset`` times ``lobe_ratio`` as two 16 x 16 products
+   * - 2
+     - scaled 15-bit operands, subcarrier angle from the partial products
+   * - 3
+     - rotation angles of both lobes, operands held for the feed
+   * - 4 to 7
+     - early, prompt, late and data prompt fed into one rotation CORDIC per
+       lobe, one tap per cycle
+   * - 5 to 25
+     - pre-rotation, 16 iterations on 20-bit X and Y, gain products
+   * - 22 to 25
+     - rotated taps collected
+   * - 26
+     - lobe sum and difference of the prompt and data prompt
+   * - 27
+     - operands shifted back to the scale of the sums, detector pipeline
+       input
+
+The two rotation pipelines are time-shared over four taps, so the combiner
+takes a dump at most every four cycles. The very-early and very-late taps
+are not rotated, because the side-peak measurement combines them in power.
+
+Detector pipeline
+~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -19,56 +54,60 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - sums registered
+     - operands registered
    * - 1
-     - E - L differences, formed for every dump
+     - E - L differences of both lobes, formed for every dump; symbol values
    * - 2
-     - code operand group (the differences for the dot product), one's
-       complement OR and leading-one search, block shifts
+     - five operand groups (code, prompt, lobe prompt, subcarrier, side
+       peak), one's complement OR and leading-one search, block shifts
    * - 3
      - scaled 16-bit operands
    * - 4
-     - six 16 x 16 products, CORDIC pre-rotation
+     - 28 16 x 16 products, CORDIC pre-rotations
    * - 5 to 6
      - pair sums, numerators and denominators
    * - 7 to 24
-     - two restoring dividers (code and phase lock), 15 quotient bits each
+     - four restoring dividers (code, phase lock, subcarrier, side peak),
+       15 quotient bits each
    * - 5 to 21
-     - 16 CORDIC iterations on 20-bit X and Y, gain product
+     - three vectoring CORDICs (coherent prompt and the two lobe prompts)
    * - 20
      - per-channel state read
    * - 22 to 32
-     - envelope, carrier discriminators, mean and variance filters,
-       logarithms, C/N0 product and limits, lock filter
+     - envelope, carrier and frequency discriminators, mean and variance
+       filters, logarithms, C/N0 product and limits, lock filter
    * - 33
      - state write and slot result
 
 Every stage holds at most one carry-propagate add of up to 35 bits or one
-16 x 16 (at most 20 x 16) multiply. The divider iterations compare 36-bit
-values alone in their stage. The E - L subtract has no select in front of
-it, because synthesis of the full build turned a select by the discriminator
-type into the carry-in of a ripple-carry subtract.
+16 x 16 (at most 20 x 17) multiply, except stage 6, whose four-term sums of
+the code, side-peak and phase lock groups are one carry-save level in front
+of a single carry-propagate add. The divider iterations compare 36-bit values
+alone in their stage. The E - L subtract has no select in front of it,
+because synthesis of the full build turned a select by the discriminator type
+into the carry-in of a ripple-carry subtract. The symbol values are written
+into the slot from stage 1, because they need no per-channel state.
 
 Storage
 ~~~~~~~
 
-The per-channel detector state (111 bits) is an ``rb_ram_sp`` of 128 words of
-128 bits, two 128x64 macros. A reset flop per channel marks state written
+The per-channel detector state (128 bits) is an ``rb_ram_sp`` of 128 words
+of 128 bits, two 128x64 macros. A reset flop per channel marks state written
 since the last clear, so the RAM contents after power-up are never used. The
-read at stage 20 and the write at stage 33 share the single port, so a dump
-is not taken in the cycle that would put its read on top of an older dump's
-write. Same-channel hazards cannot arise, because a channel's next dump comes
-only after its update has been written, hundreds of cycles after the write.
+read at stage 20 and the write at stage 33 share the single port. A dump is
+therefore not taken 13 cycles after another, which would put its read on top
+of that dump's write. Same-channel hazards cannot arise, because a channel's
+next dump comes only after its update has been written, hundreds of cycles
+after the write.
 
-The slot ring holds four dumps of 1,326 bits with their results in flops. The
+The slot ring holds four dumps of 1,342 bits with their results in flops. The
 slots are declared as a packed array, because synthesis would take an
-unpacked array of 5,304 bits for a memory and refuse it without a macro.
+unpacked array of 5,368 bits for a memory and refuse it without a macro.
 
 Throughput
 ~~~~~~~~~~
 
 Records leave at one beat per cycle, so the combiner passes one dump per
-eight cycles and takes a burst of four dumps back to back. The loop unit,
-which answers one dump per 20 cycles, sets the sustained rate. The testbench
-measured 400 dumps from eight lanes in 8,036 cycles and at most 195 cycles
-from a dump being offered to its update in a burst of eight.
+eight cycles. The loop unit, which answers one dump per 20 cycles, sets the
+sustained rate. In ``combloop_burst`` a burst of eight dumps, one per lane,
+was answered within 223 cycles against the bound of 227 cycles.
