@@ -1,4 +1,5 @@
 tb_sample_bfm.sv
 tb_axil_bfm.sv
 tb_axi_mem.sv
+tb_track_probe.sv
 tb_top.sv

@@ -840,6 +840,55 @@ module tb_top;
       report($sformatf("first access after front-end reset: ID %h response %0d", value, resp));
   endtask
 
+  // An aiding write whose register request reaches the loop in the cycle in which the loop
+  // takes set `index` of the channel. A write to the spare address first measures the request
+  // delay, and the channel's previous dump gives the delay from a dump to its set.
+  task automatic aid_collide(input int unsigned channel, input logic [19:0] address,
+                             input logic [31:0] data, input int unsigned index,
+                             input logic [19:0] spare, input int line_number);
+    logic [2:0] resp;
+    realtime start;
+    realtime period;
+    int unsigned skew;
+    int request_delay;
+    int set_delay;
+    longint unsigned limit;
+    period = 2 * core_half;
+    skew = host.max_skew;
+    host.max_skew = 0;
+    limit = core_cycle + 64'd4_000_000;
+    wait (tb_track_pkg::set_count[channel] >= index || core_cycle >= limit);
+    set_delay = int'((tb_track_pkg::set_time[channel] - tb_track_pkg::dump_time[channel]) / period);
+    @(posedge core_clk);
+    start = $realtime;
+    host.write(spare, data, 4'hf, resp);
+    request_delay = int'((tb_track_pkg::req_time - start) / period);
+    tb_track_pkg::watch_ch = channel;
+    tb_track_pkg::watch_index = index;
+    tb_track_pkg::watch_addr = 16'h8000 + 16'(16 * channel) + 16'((address & 20'hFF) - 20'hC0) / 4;
+    tb_track_pkg::hit = 1'b0;
+    tb_track_pkg::watch = 1'b1;
+    wait (tb_track_pkg::dump_count[channel] >= index + 1 || core_cycle >= limit);
+    repeat (set_delay - request_delay) @(posedge core_clk);
+    host.write(address, data, 4'hf, resp);
+    if (resp != 0) report($sformatf("line %0d: aiding write answered %0d", line_number, resp));
+    wait (tb_track_pkg::set_count[channel] > index || core_cycle >= limit);
+    tb_track_pkg::watch = 1'b0;
+    host.max_skew = skew;
+    if (!tb_track_pkg::hit)
+      report($sformatf(
+             "line %0d: write of %h not requested as set %0d of channel %0d was taken at %0t",
+             line_number,
+             address,
+             index,
+             channel,
+             tb_track_pkg::watch_set_time
+             ));
+    else
+      $display("%0d: write of %h requested in the cycle of set %0d of channel %0d", core_cycle,
+               address, index, channel);
+  endtask
+
   // host script
   task automatic run_script(input string dir);
     int handle;
@@ -1141,6 +1190,10 @@ module tb_top;
           if (irq !== a[0]) report($sformatf("line %0d: irq %b, want %0d", line_number, irq, a[0]));
         end
         "time_mark": pulse_time_mark(50);
+        "aid_collide": begin
+          fields = $sscanf(line, "%s %h %h %h %h %h", command, a, b, c, d, value);
+          aid_collide(int'(a), 20'(b), c, int'(d), 20'(value), line_number);
+        end
         "agc_free": agc_checked = 1'b0;
         "agc_port": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);

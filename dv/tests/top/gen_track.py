@@ -474,7 +474,68 @@ def case_outage(aided):
     return case
 
 
+def case_aid_collide():
+    """Aiding writes whose register requests reach the loop in the cycle in which it takes the
+    channel's discriminator set: the update answering that set uses the old value and the next
+    update the new one, once for AID_RATE and once for AID_CTL."""
+    case = Case("track_aid_collide")
+    channel_spec = Single(case, 2, 0, 983, 3, doppler=1400.0)
+    dumps, moved, switched = 40, 16, 28
+    settings = LoopSettings(settle_dumps=4, settle_threshold=0x2000)
+    chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
+    case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
+                    channel_spec.start_chunk + chunks + 4)
+    rate = channel_spec.rate
+    aid_first = signals.rate_word(channel_spec.doppler + 4.0, rate)
+    aid_moved = signals.rate_word(channel_spec.doppler - 25.0, rate)
+    begin(case, channel_spec, settings)
+    script = case.script
+    script.wr(reg_chan(channel_spec.ch, AID_RATE), aid_first)
+    script.wr(reg_chan(channel_spec.ch, AID_CTL), 1)
+    case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
+               channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
+
+    def first(model):
+        model.loop.aid[channel_spec.ch].rate, model.loop.aid[channel_spec.ch].valid = \
+            aid_first, 1
+
+    def move(model):
+        model.loop.aid[channel_spec.ch].rate = aid_moved
+
+    def switch_off(model):
+        model.loop.aid[channel_spec.ch].valid = 0
+
+    # the update of set k uses the old value, so the model applies each write from set k + 1
+    hooks = {0: first, moved + 1: move, switched + 1: switch_off}
+    block, channel = follow(case, channel_spec, settings, chunks, dumps, hooks)
+    # a write taken before the set instead would change that set's own update by the change
+    # of aiding, so the records tell the two orders apart
+    kept = len(case.records)
+    _, early = follow(case, channel_spec, settings, chunks, dumps,
+                      {0: first, moved: move, switched + 1: switch_off})
+    del case.records[kept:]
+    step = tlm_signed(early.updates[moved + 1]["ctl"]["carr_rate"]) \
+        - tlm_signed(channel.updates[moved + 1]["ctl"]["carr_rate"])
+    if step != tlm_signed(aid_moved) - tlm_signed(aid_first) \
+            or early.records[moved + 1] == channel.records[moved + 1]:
+        raise SystemExit("%s: the order of the write and the update is not visible" % case.name)
+    spare = reg_chan(0, AID_RATE)
+    script.add("aid_collide", "%x" % channel_spec.ch, "%x" % reg_chan(channel_spec.ch, AID_RATE),
+               "%x" % aid_moved, "%x" % moved, "%x" % spare)
+    script.add("aid_collide", "%x" % channel_spec.ch, "%x" % reg_chan(channel_spec.ch, AID_CTL),
+               "0", "%x" % switched, "%x" % reg_chan(0, AID_CTL))
+    script.rd(reg_chan(channel_spec.ch, AID_RATE), aid_moved)
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    script.rd(reg_chan(channel_spec.ch, LOOP_STATUS), MODE_PLL, 0xF)
+    case.stop(channel_spec.ch)
+    script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "aid_collide": case_aid_collide,
     "outage": lambda: case_outage(False),
     "outage_aided": lambda: case_outage(True),
     "side_peak": case_side_peak,
