@@ -12,6 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint elab test coverage formal synth fullload mutants mutants-ci print-sim-wrapper versions clean \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -72,6 +73,21 @@ formal:
 fullload:
 	python3 dv/run_tests.py -k '^top_full_load$$'
 	@grep '^load:' $(BUILD)/test/top_full_load/sim.log
+
+# dump-level runs of the combiner and loop in a compiled build, each with a wall-time budget
+DUMPLEVEL := python3 dv/dumplevel/run.py
+
+dumplevel-scurves:
+	python3 -m dv.model.dumpgen --cn0 27 --spacing 0.1 --realizations 1000
+
+dumplevel-bpsk:
+	$(DUMPLEVEL) bpsk_jitter --trials 32 --ms 1200 --settle 300 --budget 120
+
+dumplevel-jitter:
+	$(DUMPLEVEL) altboc_jitter --trials 48 --ms 2000 --settle 400 --budget 180
+
+dumplevel-pullin:
+	$(DUMPLEVEL) altboc_pullin --trials 100 --ms 1000 --budget 180
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

@@ -23,26 +23,35 @@ module dl_harness;
   rb_record_if record_port ();
   rb_nco_update_if update_port ();
   rb_init_if init_port ();
+  rb_reg_if comb_regs ();
   rb_reg_if loop_regs ();
-  logic irq_lock = 1'b0;
-  logic irq_coast_timeout = 1'b0;
+  e5_mode_t e5_mode = E5_FULL_BAND;
+  logic irq_lock;
+  logic irq_coast_timeout;
 
+  // every channel is an E5 channel, so the sideband calibration applies to all
   rb_comb #(
-      .LANES(Lanes)
+      .LANES      (Lanes),
+      .L1_CHANNELS(0)
   ) u_comb (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .dump  (dump_port),
-      .disc  (disc_link),
-      .record(record_port)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .dump   (dump_port),
+      .disc   (disc_link),
+      .record (record_port),
+      .regs   (comb_regs),
+      .e5_mode(e5_mode)
   );
 
   rb_loop u_loop (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .disc  (disc_link),
-      .update(update_port),
-      .init  (init_port)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disc             (disc_link),
+      .update           (update_port),
+      .init             (init_port),
+      .regs             (loop_regs),
+      .irq_lock         (irq_lock),
+      .irq_coast_timeout(irq_coast_timeout)
   );
 
   // interrupt events
@@ -54,40 +63,57 @@ module dl_harness;
     if (rst_n && irq_coast_timeout) coast_events <= coast_events + 1;
   end
 
-  // register accesses, one at a time
-  initial begin
-    loop_regs.req_valid = 1'b0;
-    loop_regs.req_write = 1'b0;
-    loop_regs.req_addr  = '0;
-    loop_regs.req_wdata = '0;
-    loop_regs.req_wstrb = '0;
-  end
+  // register accesses, one at a time, to the combiner or the loop
+  logic                  reg_to_loop = 1'b0;
+  logic                  reg_valid = 1'b0;
+  logic                  reg_write = 1'b0;
+  logic [REG_ADDR_W-1:0] reg_addr = '0;
+  logic [          31:0] reg_wdata = '0;
+  logic                  reg_ready;
+  logic                  reg_resp_valid;
+  logic                  reg_resp_err;
+  logic [          31:0] reg_resp_rdata;
 
-  task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+  assign comb_regs.req_valid = reg_valid && !reg_to_loop;
+  assign loop_regs.req_valid = reg_valid && reg_to_loop;
+  assign comb_regs.req_write = reg_write;
+  assign loop_regs.req_write = reg_write;
+  assign comb_regs.req_addr = reg_addr;
+  assign loop_regs.req_addr = reg_addr;
+  assign comb_regs.req_wdata = reg_wdata;
+  assign loop_regs.req_wdata = reg_wdata;
+  assign comb_regs.req_wstrb = 4'hF;
+  assign loop_regs.req_wstrb = 4'hF;
+  assign reg_ready = reg_to_loop ? loop_regs.req_ready : comb_regs.req_ready;
+  assign reg_resp_valid = reg_to_loop ? loop_regs.resp_valid : comb_regs.resp_valid;
+  assign reg_resp_err = reg_to_loop ? loop_regs.resp_err : comb_regs.resp_err;
+  assign reg_resp_rdata = reg_to_loop ? loop_regs.resp_rdata : comb_regs.resp_rdata;
+
+  task automatic reg_access(input bit to_loop, input bit write, input logic [REG_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata);
     int waited = 0;
     @(negedge clk);
-    loop_regs.req_valid = 1'b1;
-    loop_regs.req_write = write;
-    loop_regs.req_addr  = addr;
-    loop_regs.req_wdata = wdata;
-    loop_regs.req_wstrb = 4'hF;
+    reg_to_loop = to_loop;
+    reg_valid   = 1'b1;
+    reg_write   = write;
+    reg_addr    = addr;
+    reg_wdata   = wdata;
     @(posedge clk);
-    while (!loop_regs.req_ready) @(posedge clk);
+    while (!reg_ready) @(posedge clk);
     @(negedge clk);
-    loop_regs.req_valid = 1'b0;
-    while (!loop_regs.resp_valid) begin
+    reg_valid = 1'b0;
+    while (!reg_resp_valid) begin
       @(posedge clk);
       if (++waited > 1000) begin
         $display("test failed: no register answer for address %h", addr);
         $finish;
       end
     end
-    if (loop_regs.resp_err) begin
+    if (reg_resp_err) begin
       $display("test failed: register access to %h answered with an error", addr);
       $finish;
     end
-    rdata = loop_regs.resp_rdata;
+    rdata = reg_resp_rdata;
     @(negedge clk);
   endtask
 
@@ -230,8 +256,9 @@ module dl_harness;
         lane_queue[lane].push_back(dump_t'(bits));
         dumps++;
       end else if (command == "W" || command == "X") begin
-        void'($sscanf(line.substr(2, line.len() - 1), "%h %h", field_addr, field_data));
-        reg_access(command == "W", field_addr[REG_ADDR_W-1:0], field_data, field_data);
+        void'($sscanf(line.substr(4, line.len() - 1), "%h %h", field_addr, field_data));
+        reg_access(line.substr(2, 2) == "l", command == "W", field_addr[REG_ADDR_W-1:0],
+                   field_data, field_data);
         if (command == "X") begin
           $fwrite(StdOut, "V %h\n", field_data);
           $fflush(StdOut);
@@ -240,6 +267,8 @@ module dl_harness;
         run_batch(inits + dumps, dumps);
         inits = 0;
         dumps = 0;
+      end else if (command == "M") begin
+        e5_mode = line.substr(2, 2) == "1" ? E5_SIDEBAND : E5_FULL_BAND;
       end else if (command == "Q") begin
         $display("harness quit at cycle %0d", cycle);
         $finish;

@@ -56,11 +56,15 @@ class Harness:
     def dump(self, lane, bits):
         self.lines.append(f"D {lane} {bits:x}\n")
 
-    def write(self, address, data):
-        self.lines.append(f"W {address:x} {data & MASK32:x}\n")
+    def write(self, unit, address, data):
+        """Register write to unit "l" (loop) or "c" (combiner) at its word address."""
+        self.lines.append(f"W {unit} {address:x} {data & MASK32:x}\n")
 
-    def read(self, address):
-        self.process.stdin.write("".join(self.lines) + f"X {address:x} 0\n")
+    def e5_mode(self, sideband):
+        self.lines.append(f"M {int(sideband)}\n")
+
+    def read(self, unit, address):
+        self.process.stdin.write("".join(self.lines) + f"X {unit} {address:x} 0\n")
         self.process.stdin.flush()
         self.lines = []
         line = self.process.stdout.readline()
@@ -196,6 +200,27 @@ class Setup:
         """dll gain whose first-order loop moves the code by `loop_gain` of the error per dump."""
         return gain_field(loop_gain * 2.0 ** 32 / (self.samples * self.code_slope()))
 
+    def sc_moments(self, cn0_dbhz):
+        """Slope, variance and mean denominator of the subcarrier discriminator at zero error.
+
+        Early and late are the split prompt with the subcarrier turned an
+        eighth of a cycle either way, so each has the mean of the split prompt
+        and, with independent lobes, the noise of one lobe sum, uncorrelated
+        between the two (the split correlator paper, section III, equations
+        16 to 18, with the subcarrier spacing at an eighth of a cycle).
+        """
+        generator = dumpgen.DumpGenerator(self.spec, self.offsets, 0)
+        amplitude = float(generator.component_amplitude(cn0_dbhz, self.spec.pilot_power)) * self.samples
+        sigma2 = generator.sigma(self.ms) ** 2
+        slope = 4.0 * amplitude ** 2 * 2.0 * np.pi * self.spec.ratio
+        variance = dumpgen.nelp_variance(amplitude, amplitude, sigma2, 0.0)
+        power = 2.0 * amplitude ** 2 + 4.0 * sigma2
+        return slope, variance, power
+
+    def sdll_gain_field(self, loop_gain, cn0_dbhz):
+        slope, _, power = self.sc_moments(cn0_dbhz)
+        return gain_field(loop_gain * 2.0 ** 32 / (32768.0 * slope / power))
+
     def fixed_fields(self):
         return {
             "split": 1 if self.kind == "split" else 0,
@@ -259,6 +284,50 @@ class Run:
 
     def modes(self):
         return np.array([ctl["mode"] for ctl in self.ctl])
+
+    def write_loop(self, address, data):
+        self.harness.write("l", address, data)
+
+
+def aid_word(doppler, setup):
+    return int(round(doppler / setup.spec.sample_rate * 2 ** 32))
+
+
+def aid_rate_address(channel):
+    return 0x8000 + 16 * channel
+
+
+def aid_ctl_address(channel):
+    return 0x8000 + 16 * channel + 1
+
+
+LOOP_COAST = 0x08 // 4
+LOOP_EVENTS = 0x14 // 4
+
+
+def altboc_setup(cn0_dbhz, sdll_loop, narrow_loop, wide_loop=0.02):
+    """AltBOC(15,10) full band: E-L 0.3 chip, very early and late at half a subcarrier period."""
+    setup = Setup("split", el_offset=154 / 1024, vel_offset=341 / 1024)
+    setup.set_carrier_loop(10.0, 0.05)
+    setup.cfg["dll_k1"] = setup.dll_gain_field(wide_loop)
+    setup.cfg["dll_k2"] = setup.dll_gain_field(narrow_loop)
+    setup.cfg["sdll_k1"] = setup.sdll_gain_field(sdll_loop, cn0_dbhz)
+    return setup
+
+
+def start_trials(setup, count, code_error, cn0_dbhz, seed, doppler_span=3000.0, frequency_offset=5.0,
+                 doppler_rate=0.0):
+    rng = np.random.Generator(np.random.PCG64(seed))
+    generator = dumpgen.DumpGenerator(setup.spec, setup.offsets, seed)
+    doppler = rng.uniform(-doppler_span, doppler_span, count)
+    truth = dumpgen.Truth(code_error=np.asarray(code_error, dtype=float).copy(),
+                          phase_error=rng.uniform(0, 1, count), doppler=doppler,
+                          doppler_rate=np.full(count, doppler_rate))
+    carr = np.round((doppler + rng.uniform(-frequency_offset, frequency_offset, count))
+                    / setup.spec.sample_rate * 2 ** 32)
+    code = np.full(count, setup.nominal) + np.floor(carr * setup.carrier_to_code / 2 ** 32)
+    trials = dumpgen.Trials(generator, truth, carr, code, setup.ms, cn0_dbhz, seed + 1)
+    return trials, carr, code
 
 
 def harness_binary():
@@ -324,13 +393,101 @@ def bpsk_jitter(binary, arguments):
     slope, variance, power = nemlp_moments(amplitude, sigma2, setup.el_offset, dumpgen.acf_bpsk)
     actual_gain = gain_value(setup.cfg["dll_k1"]) * setup.samples * 32768.0 * slope / power / 2 ** 32
     theory = first_order_jitter(actual_gain, variance, slope)
+
+    # the thesis's closed form for the NEMLP DLL (section 3.5, equation 3.65 with unit slope)
+    bandwidth = actual_gain / (2.0 * (2.0 - actual_gain)) / (setup.ms * 1e-3)
+    spacing = 2.0 * setup.el_offset
+    density = 10.0 ** (arguments.cn0 / 10.0) * setup.spec.pilot_power * quantization_loss(generator)
+    closed = math.sqrt(bandwidth * spacing / (2.0 * density)
+                       * (1.0 + 2.0 / ((2.0 - spacing) * setup.ms * 1e-3 * density)))
+    print(f"  noise bandwidth {bandwidth:.2f} Hz; closed form of the thesis {closed:.5f} chip")
     return report_jitter("BPSK(10) NEMLP", errors, theory, arguments)
+
+
+def quantization_loss(generator):
+    """Fraction of C/N0 left after the front end's quantizer and the wipeoff table."""
+    return generator.amplitude_gain ** 2 / generator.noise_power
+
+
+def altboc_jitter(binary, arguments):
+    """AltBOC(15,10) at 45 dB-Hz: jitter of the fine delay (code phase plus sc_offset) against theory."""
+    sdll_loop, narrow_loop = 0.02, 0.001
+    setup = altboc_setup(arguments.cn0, sdll_loop, narrow_loop)
+    rng = np.random.Generator(np.random.PCG64(arguments.seed + 7))
+    trials, carr, code = start_trials(setup, arguments.trials, rng.uniform(-0.01, 0.01, arguments.trials),
+                                      arguments.cn0, arguments.seed)
+    harness = Harness(binary, package())
+    run = Run(harness, setup, trials)
+    run.start(carr, code)
+    errors = []
+    for index in range(arguments.ms):
+        run.step()
+        if index >= arguments.settle:
+            errors.append(trials.fine_error().copy())
+    modes = run.modes()
+    harness.close()
+    errors = np.array(errors)
+
+    slope, variance, power = setup.sc_moments(arguments.cn0)
+    loop_gain = gain_value(setup.cfg["sdll_k1"]) * 32768.0 * slope / power / 2 ** 32
+    theory = first_order_jitter(loop_gain, variance, slope)
+    print(f"  subcarrier loop gain {loop_gain:.4f} per dump (noise bandwidth "
+          f"{loop_gain / (2 * (2 - loop_gain)) / (setup.ms * 1e-3):.2f} Hz), "
+          f"discriminator noise {math.sqrt(variance) / slope:.4f} chip per dump")
+    tracking = np.count_nonzero(modes == MODE_SUBCARRIER)
+    print(f"  {tracking} of {len(modes)} channels in subcarrier mode at the end")
+    return report_jitter("AltBOC(15,10) fine delay", errors, theory, arguments) and tracking == len(modes)
+
+
+def pullin_errors(count, seed):
+    """Initial code errors: the half-chip span, with a fifth of the starts within 0.03 chip of a side peak."""
+    rng = np.random.Generator(np.random.PCG64(seed))
+    near = count // 5
+    side = rng.choice([-1.0, 1.0], near) * (1.0 / 3.0 + rng.uniform(-0.03, 0.03, near))
+    spread = rng.uniform(-0.5, 0.5, count - near)
+    spread[:2] = (-0.5, 0.5)
+    return np.concatenate((side, spread))
+
+
+def altboc_pullin(binary, arguments):
+    """AltBOC(15,10) starts up to half a chip off: settled on the main peak in at least 98 of 100."""
+    setup = altboc_setup(arguments.cn0, 0.02, 0.001)
+    start = pullin_errors(arguments.trials, arguments.seed + 11)
+    trials, carr, code = start_trials(setup, arguments.trials, start, arguments.cn0, arguments.seed)
+    harness = Harness(binary, package())
+    run = Run(harness, setup, trials)
+    run.start(carr, code)
+    window = min(100, arguments.ms // 4)
+    worst = np.zeros(arguments.trials)
+    settled_at = np.full(arguments.trials, -1)
+    for index in range(arguments.ms):
+        run.step()
+        modes = run.modes()
+        newly = (settled_at < 0) & (modes == MODE_SUBCARRIER)
+        settled_at[newly] = index
+        if index >= arguments.ms - window:
+            worst = np.maximum(worst, np.abs(trials.fine_error()))
+    modes = run.modes()
+    events = harness.read("l", LOOP_EVENTS)
+    harness.close()
+
+    quarter = 0.25 / setup.spec.ratio
+    on_peak = (modes == MODE_SUBCARRIER) & (worst < quarter)
+    print(f"AltBOC(15,10) pull-in: {arguments.trials} trials at {arguments.cn0:.0f} dB-Hz, "
+          f"starts from {start.min():+.3f} to {start.max():+.3f} chip, {arguments.ms} ms")
+    print(f"  settled on the main peak: {np.count_nonzero(on_peak)} of {arguments.trials} "
+          f"(fine delay within {quarter:.4f} chip over the last {window} dumps, subcarrier mode)")
+    print(f"  subcarrier mode reached after {np.median(settled_at[settled_at >= 0]):.0f} dumps (median), "
+          f"{np.max(settled_at):.0f} at most; side-peak steps {events & 0xFFFF}")
+    for channel in np.flatnonzero(~on_peak):
+        print(f"  trial {channel}: start {start[channel]:+.3f} chip, mode {MODE_NAMES[modes[channel]]}, "
+              f"fine delay off by up to {worst[channel]:.4f} chip")
+    return np.count_nonzero(on_peak) >= math.ceil(0.98 * arguments.trials)
 
 
 def report_jitter(name, errors, theory, arguments):
     bias = np.mean(errors)
-    centered = errors - np.mean(errors, axis=0, keepdims=True)
-    measured = float(np.sqrt(np.mean(centered ** 2)))
+    measured = float(np.sqrt(np.mean((errors - bias) ** 2)))
     ratio = measured / theory
     print(f"{name}: {errors.shape[1]} trials, {errors.shape[0]} dumps each after settling")
     print(f"  jitter measured {measured:.5f} chip, theory {theory:.5f} chip, ratio {ratio:.3f}, "
@@ -340,22 +497,22 @@ def report_jitter(name, errors, theory, arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=["bpsk_jitter"])
+    parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin"])
     parser.add_argument("--trials", type=int, default=64)
     parser.add_argument("--ms", type=int, default=3000)
     parser.add_argument("--settle", type=int, default=1000)
     parser.add_argument("--cn0", type=float, default=45.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tolerance", type=float, default=0.15)
-    parser.add_argument("--budget", type=float, default=240.0, help="wall-time budget, seconds")
+    parser.add_argument("--budget", type=float, default=180.0, help="wall-time budget of the run, seconds")
     arguments = parser.parse_args()
 
     start = time.monotonic()
     binary = harness_binary()
     built = time.monotonic()
     passed = globals()[arguments.scenario](binary, arguments)
-    seconds = time.monotonic() - start
-    print(f"build {built - start:.1f} s, run {seconds - (built - start):.1f} s, budget {arguments.budget:.0f} s")
+    seconds = time.monotonic() - built
+    print(f"build {built - start:.1f} s, run {seconds:.1f} s, run budget {arguments.budget:.0f} s")
     if seconds > arguments.budget:
         print("test failed: over the wall-time budget")
         return 1
