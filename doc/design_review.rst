@@ -69,7 +69,12 @@ First review
        on while locked, an aiding jump, a coast past its limit, at dump
        level on the loop unit), ``loop_aiding`` and ``loop_random`` (an
        aiding write in the same cycle as the take of a set of the channel);
-       not yet run through the combiner
+       from samples at the top level, ``top_track_outage`` and
+       ``top_track_outage_aided`` (a monitored channel through a 36-dump
+       outage, coasting on the aiding rate or on its last rate, the coast
+       limit, recovery through the FLL, aiding switched on while locked)
+       and ``top_track_aid_collide`` (AID_RATE and AID_CTL writes requested
+       in the cycle in which the loop takes the channel's set)
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
        pointers behind, which shift every later transfer.
@@ -88,7 +93,13 @@ First review
      - A per-channel lobe phase constant and a per-band inter-path
        calibration enter the subcarrier angle; the side-peak check measures
        from that lock point.
-     - not yet covered (split combination not built)
+     - ``top_track_boc`` (sine-phased BOC, lobe phase half a cycle),
+       ``top_track_altboc`` and ``top_track_sideband`` (AltBOC on the full
+       band, and on two sideband paths 0.2 cycle apart with ``SB_CAL``)
+       track from samples through the mode switch, every record checked
+       bit for bit; the model's ``test_comb_split`` shows sine-phased lobes
+       cancelling without the lobe phase. No top-level test makes the
+       side-peak check step
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.
@@ -127,7 +138,11 @@ First review
        offset that the loop writes; ``meas_epoch_mix``,
        ``meas_epoch_sideband`` and ``meas_epoch_random`` check the fine
        delay of split-lobe members in the measurement records against the
-       reference; no top-level check yet
+       reference; ``top_track_altboc``, ``top_track_sideband`` and
+       ``top_track_boc`` check the offset in every dump record bit for bit,
+       and their generator checks that the code phase plus the offset ends
+       within 0.05 chip of the signal; no top-level test reads the fine
+       delay from a measurement record
    * - DR11
      - A two-pass job dispatched just before its deadline reads its last
        word up to 544 cycles later.
@@ -214,7 +229,10 @@ Second review
      - serious
      - In code-only mode the FLL products, C/N0 and lock indicators are
        formed per lobe and summed, never from the coherent split prompt.
-     - not yet covered (split combination not built)
+     - ``top_track_side_peak``: one AltBOC channel started half a chip off
+       and one on the side peak two thirds of a chip off; the code-only
+       C/N0 shows the signal from the third dump on, and both pull in to
+       the main peak
    * - R4
      - A sideband IF rate rounded to 32 bits drifts between the lobes and
        reads as a false range rate, and an offset phase started with the

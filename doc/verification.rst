@@ -143,9 +143,23 @@ Combiner, loop and block
 ``comb.Combiner`` follows the combiner section: block scaling, the code
 discriminator with its divider, the 16-iteration CORDIC, the carrier and
 frequency discriminators, the C/N0 estimate, the lock indicators, the
-per-channel detector state and the eight-beat dump record. ``loop.Loop``
-follows the loop section: gains, the closed update, null updates and the
-start initialization, which also clears the combiner's state of the channel.
+per-channel detector state and the eight-beat dump record. For a split-lobe
+dump it forms the lobe rotation through the subcarrier angle with the
+rotation CORDIC, the envelope and coherent forms, the subcarrier and
+side-peak discriminators and the symbol values. ``loop.Loop`` follows the
+loop section: gains, the closed update with the aiding monitor, the mode
+table and its grace, the SDLL and side-peak check and the mode counters,
+null updates and the start initialization, which also clears the
+combiner's state of the channel. Both keep the host's registers as plain
+fields (``Combiner.sb_cal``, ``Loop.regs``, ``Loop.aid``), and
+``Block.dump_hooks`` changes them between two updates as a host write would.
+The self-tests ``test_comb_split`` and ``test_loop_rules`` check each rule
+against values worked out by hand or by complex arithmetic: rotations
+against ``e^(j 2 pi a)``, the coherent and difference prompts of lobes with a
+known subcarrier error, the half-cycle lobe phase of sine-phased BOC, the
+sideband calibration, the restart and carry-over at a change of form, the
+aiding shifts of the integrator, every row of the mode table, the settling
+filter, the side-peak steps and their deferral.
 
 ``tlm.Block`` joins them with one ring per stream. Samples are written a
 chunk at a time, and every channel whose next chunk is complete runs it at
@@ -165,6 +179,51 @@ A closed-loop test runs an L1 channel at 48 dB-Hz through the block for
 250 ms, from a 3 Hz carrier error and an eighth of a chip of code error. It
 expects both lock indicators in the last 50 dumps, a C/N0 estimate within
 2 dB and a code error below 0.05 chip.
+
+Split-lobe tracking from samples
+--------------------------------
+
+``dv/tests/top/gen_track.py`` writes the top-level cases of split-lobe
+tracking, the lock monitor and aiding. Each runs its channels closed-loop
+through ``tlm.Block`` on the samples that the testbench plays and expects
+every dump record bit for bit. The generator also checks the model's own
+run, so a case that would not show what it is named for is refused: the mode
+sequence, the code and fine delay at the end against the signal, and for
+the collision case that the two orders of write and update give different
+records. AltBOC cases use 4,092-chip codes, because the lane's lobe phase
+restarts with the code phase at every epoch and a code must hold a whole
+number of subcarrier cycles. The BOC case has the sine-phased BOC(1,1)
+structure at five times its rates, so that a dump takes 0.2 ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``top_track_altboc``
+     - full-band AltBOC started 0.04 chip and 12 Hz off, code-only mode,
+       the switch to subcarrier mode and 12 dumps of tracking
+   * - ``top_track_sideband``
+     - AltBOC on E5L and E5U with a path phase of 0.2 cycle and ``SB_CAL``
+   * - ``top_track_boc``
+     - sine-phased BOC on L1 with the lobe phase at half a cycle
+   * - ``top_track_side_peak``
+     - AltBOC channels started on the side peak two thirds of a chip off and
+       half a chip off; per-lobe C/N0 in code-only mode
+   * - ``top_track_outage``, ``top_track_outage_aided``
+     - a monitored L1 channel through a 36-dump outage, with aiding
+       switched on while locked or without aiding, the coast limit and
+       recovery through the FLL
+   * - ``top_track_aid_collide``
+     - AID_RATE and AID_CTL writes whose requests reach the loop in the
+       cycle in which it takes the channel's set
+
+The collision case times its writes with probes bound to every ``rb_lane``
+and to ``rb_loop`` (``dv/tb/tb_track_probe.sv``). A write to another
+channel's aiding register measures the delay from the start of a write to
+its request at the loop, the channel's previous dump gives the delay from a
+dump to its set, and the testbench fails the test when the request and the
+set do not meet in one cycle.
 
 Acquisition
 -----------
