@@ -242,14 +242,15 @@ class Combiner:
         phi_a, magnitude_a = cordic(q[0], q[1])
         phi_b, magnitude_b = cordic(q[2], q[3])
         if envelope:
-            level = min(65535, ((magnitude_a + magnitude_b) << shift_q) >> (9 + k))
+            level = min(65535, ((magnitude_a + magnitude_b) << shift_q) >> (10 + k))
             lock = div(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
                        sum(value * value for value in q))
         else:
             level = min(65535, (magnitude << shift_p) >> (9 + k))
             lock = div(p[0] * p[0] - p[1] * p[1], p[0] * p[0] + p[1] * p[1])
 
-        restart = first or state.count == 0 or bool(state.env) != envelope
+        restart = first or state.count == 0
+        fresh = restart or bool(state.env) != envelope
         if restart:
             state.mean = level * 256
             state.variance = 0
@@ -262,7 +263,7 @@ class Combiner:
             return fold(angle) if costas else angle
 
         out["pll_disc"] = carrier(theta)
-        if not restart:
+        if not fresh:
             if envelope:
                 out["fll_disc"] = (carrier(wrap16(phi_a - state.theta_prev))
                                    + carrier(wrap16(phi_b - state.prev_b))) >> 1

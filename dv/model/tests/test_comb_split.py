@@ -178,10 +178,14 @@ class Forms(unittest.TestCase):
         self.assertAlmostEqual(second["fll_disc"] / 65536, (angle_a + angle_b) / 2, delta=2e-4)
         self.assertEqual(coherent["prev_valid"], 0)
         self.assertEqual(coherent["fll_disc"], 0)
-        # the coherent dump restarts the mean at the envelope of the coherent prompt, whose
+        # the coherent dump has no previous angle but carries the filters on: the mean moves
+        # from the mean lobe envelope a sixteenth of the way to the coherent prompt's, whose
         # lobes lie 0.42 cycle apart
-        level = 2e5 * abs(math.cos(math.pi * 0.42)) / 512
-        self.assertAlmostEqual(combiner.state[5].mean / 256, level, delta=1)
+        envelope = 2e5 / 512
+        coherent = 2e5 * abs(math.cos(math.pi * 0.42)) / 512
+        self.assertAlmostEqual(combiner.state[5].mean / 256,
+                               envelope + (coherent - envelope) / 16, delta=1)
+        self.assertEqual(combiner.state[5].count, 4)
         beat = records[1][1][1]
         self.assertEqual(beat >> 48 & 0xFFFF, second["sc_disc"] & 0xFFFF)
         self.assertEqual(beat >> 82 & 7, MODE_CODE_ONLY)
@@ -195,7 +199,7 @@ class Forms(unittest.TestCase):
         # opposite lobes cancel in the coherent prompt but not in the envelope
         self.assertEqual(combiner.state[5].env, 1)
         self.assertGreater(disc["cn0"], 0)
-        self.assertGreater(combiner.state[5].mean, 256 * 300)
+        self.assertGreater(combiner.state[5].mean, 256 * 150)
 
     def test_single_lobe_unchanged(self):
         combiner = Combiner()
