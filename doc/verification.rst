@@ -269,6 +269,10 @@ count, and the results of an aborted search.
    * - ``top_acq_tracking``
      - an L1 search while an L1 channel tracks, whose dump records are
        checked as well
+   * - ``top_acq_load``
+     - an E5 search beside three AltBOC split channels and one LFSR channel
+       on two lanes, with every dump record checked and no late or
+       overrun chunk
    * - ``top_acq_abort``
      - aborts in the snapshot and search phases, refused writes while busy,
        and two searches of the stored snapshot

@@ -19,7 +19,8 @@ from dv.model.codes import CodeSlot, team_lfsr_slot  # noqa: E402
 from dv.model.lane import CHUNK, MASK32  # noqa: E402
 from gen_top import (REG_CMD_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
                      REG_LATE, REG_OVERRUN, REG_REFUSED, RING_STATUS, STREAM_E5, STREAM_E5U,
-                     STREAM_FILES, STREAM_L1, Case, Channel, await_records, reg_ring, start_all, stop_all)
+                     STREAM_FILES, STREAM_L1, Case, Channel, SplitChannel, await_records,
+                     reg_ring, start_all, stop_all)
 
 ACQ_BASE = 0x03000
 RING_ACQ = 3
@@ -364,6 +365,58 @@ def case_acq_sideband_lfsr():
     return case
 
 
+def case_acq_load():
+    """An E5 search beside four E5 channels on two lanes, three of them AltBOC split channels
+    of two lobe passes and one on an LFSR code, so that the snapshot and the search's code
+    windows meet the lanes at the ring and the code generator. Every dump record matches the
+    model, no chunk is late or overrun, and the search finds its own signal."""
+    case = AcqCase("acq_load", lanes=2)
+    s0 = 8 * CHUNK
+    scenario = acq.scenario_e5(start=s0)
+    scenario.bins = 1
+    truth = scenario.truths[1]
+    e5 = scenario.stream
+    channels = [SplitChannel(case, 4 + k, e5, 4 * k, 301 + 10 * k, 3, 8,
+                             (1200.0, -700.0, 2300.0)[k], code_phase=29.5 + 211.0 * k)
+                for k in range(3)]
+    channels.append(Channel(case, 7, STREAM_E5, e5, 12, 331, 4, 8, -1900.0, source=1,
+                            code_len=1023, chip_rate=10.23e6, secondary=20))
+    cfg = scenario.cfg(truth, ch=5, slot=20)
+    case.load_code(cfg.slot, truth.code_bits)
+    count = s0 + 32 * cfg.words * cfg.decim
+    chunks = max([stream_chunks(count)] + [channel.last_chunk() + 4 for channel in channels])
+    case.add_stream(STREAM_E5, e5, [channel.signal for channel in channels] + scenario.signals,
+                    chunks)
+    # the channels run until the stop, so every chunk of the stream may give a dump
+    for channel in channels:
+        channel.chunks = chunks - channel.start_chunk - 1
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("limit", "e5", "%x" % s0)
+    script.add("samples", "e5", "1")
+    case.setup()
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    case.acq_ring()
+    case.configure(cfg)
+    script.add("wait_samples", "e5", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, channels)
+    case.hold(STREAM_E5, s0)
+    script.note("search with four E5 channels running")
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_E5)
+    result = case.expect(cfg, truth.code_bits, STREAM_E5, s0)
+    require_found(case, scenario, truth, result)
+    case.await_acq()
+    case.check_cycles(cfg)
+    await_records(case)
+    stop_all(case, channels)
+    closing_checks(case)
+    return case
+
+
 def case_acq_resets():
     """A front-end reset during the snapshot ends the search with LOST; a core reset in the
     search phase ends it without a record and clears the engine; a search after both, on the
@@ -440,6 +493,7 @@ CASES = {
     "acq_abort": case_acq_abort,
     "acq_resets": case_acq_resets,
     "acq_sideband_lfsr": case_acq_sideband_lfsr,
+    "acq_load": case_acq_load,
 }
 
 
