@@ -257,7 +257,7 @@ def case_acq_tracking():
 def case_acq_abort():
     """An abort in the snapshot phase, an abort in the search phase, then two searches of
     the stored snapshot (REUSE), the second with changed snapshot settings, which it must
-    ignore. The aborted records carry their header, s0 and stream, and the last searches
+    ignore but for a shorter WORDS. The aborted records carry their header, s0 and stream, and the last searches
     match the model over the snapshot of the second start."""
     case = AcqCase("acq_abort")
     first, second = 4096, 8192
@@ -312,6 +312,8 @@ def case_acq_abort():
     script.note("the stored snapshot again, with other snapshot settings and bins")
     again = copy.copy(cfg)
     again.bin_first = (cfg.bin_first - cfg.bin_step) & MASK32
+    # a shorter WORDS reads the end of the stored snapshot as zero
+    again.words = cfg.words - 100
     written = copy.copy(again)
     written.stream, written.decim, written.shift, written.freq = 1, 3, 2, 0x12345678
     case.configure(written)
