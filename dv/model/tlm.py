@@ -8,6 +8,7 @@ from .comb import Combiner
 from .lane import CHUNK, WORD_SAMPLES, DynState, Job, LaneCfg, NcoCtl, run_job
 from .loop import Loop
 from .stimulus import STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1, pass_stream, ring_words
+from .sync import Sync
 
 RING_DEPTH = {STREAM_L1: 16384, STREAM_E5: 16384, STREAM_E5L: 8192, STREAM_E5U: 8192}
 DEADLINE = {STREAM_L1: 12288, STREAM_E5: 12288, STREAM_E5L: 6144, STREAM_E5U: 6144}
@@ -90,6 +91,7 @@ class Channel:
     discs: list = field(default_factory=list)
     records: list = field(default_factory=list)
     updates: list = field(default_factory=list)
+    symbols: list = field(default_factory=list)
     active: bool = False
 
 
@@ -107,6 +109,7 @@ class Block:
         self.combiner = Combiner(channels)
         self.combiner.e5_mode = e5_mode
         self.loop = Loop(channels, self.combiner)
+        self.sync = Sync(channels)
         self.channels = {}
         self.e5_mode = e5_mode
         self.if_rates = if_rates or {stream: 0 for stream in RING_DEPTH}
@@ -123,6 +126,7 @@ class Block:
             gen = (channel.gen + 1) & 3 if channel else 1
         channel = Channel(ch=ch, band=band, cfg=cfg, loop_cfg=loop_cfg, gen=gen, chunk=chunk)
         update = self.loop.start(ch, gen, carr_rate, code_rate)
+        self.sync.start(ch, gen)
         self.events.append(("init", {"ch": ch, "gen": gen, "carr_rate": carr_rate & 0xFFFFFFFF,
                                      "code_rate": code_rate & 0xFFFFFFFF}))
         channel.updates.append(update)
@@ -190,6 +194,7 @@ class Block:
         self.events.append(("dump", dump))
         disc, beats = self.combiner.process(dump)
         update = self.loop.update(disc)
+        channel.symbols.extend(self.sync.observe(disc, update))
         channel.dumps.append(dump)
         channel.discs.append(disc)
         channel.records.append(beats)

@@ -1,0 +1,85 @@
+"""Bit-exact synchronization unit: bit edges from prompt signs, soft symbols and symbol records.
+
+API: ``Sync(channels)`` holds the SYNC_BIT settings (``bit_epochs``, ``bit_win``,
+``symbols_on``) and the per-channel state. ``start(ch, gen)`` is the update that answers a
+start initialization. ``observe(disc, update)`` takes a discriminator set with the update that
+answers it and returns the symbol records it writes, each as a list of two 128-bit beats.
+"""
+
+from dataclasses import dataclass, field
+
+MASK24 = (1 << 24) - 1
+SAMPLE_MASK = (1 << 42) - 1
+
+
+@dataclass
+class SyncState:
+    started: bool = False
+    gen: int = 0
+    pos: int = 0
+    prev_sign: int = 0
+    prev_valid: bool = False
+    bins: list = field(default_factory=lambda: [0] * 32)
+    total: int = 0
+    locked: bool = False
+    sum_p: int = 0
+    sum_dp: int = 0
+    summed: int = 0
+    seq: int = 0
+
+
+def record(ch, gen, seq, flags, sample, payload):
+    header = 3 | (ch << 8) | (gen << 16) | (2 << 18) | ((seq & 0xFFFF) << 22) | (flags << 56)
+    return [header | ((sample & SAMPLE_MASK) << 64), payload]
+
+
+class Sync:
+    def __init__(self, channels=128):
+        self.state = [SyncState() for _ in range(channels)]
+        self.bit_epochs = 0
+        self.bit_win = 8
+        self.symbols_on = 0
+
+    def start(self, channel, gen):
+        self.state[channel] = SyncState(started=True, gen=gen)
+
+    def observe(self, disc, update):
+        state = self.state[disc["ch"]]
+        if not state.started or disc["gen"] != state.gen:
+            return []
+        epochs = min(32, self.bit_epochs & 0x3F)
+        win = max(1, self.bit_win & 0x1F)
+        sample = disc["chunk"] * 1024 + disc["offset"]
+        sym_p = disc["sym_p"]
+        sym_dp = disc["sym_dp"]
+        records = []
+
+        if not state.locked:
+            if epochs < 2:
+                return []
+            sign = int(sym_p < 0)
+            pos = state.pos
+            if state.prev_valid and state.prev_sign != sign:
+                state.bins[pos] = min(31, state.bins[pos] + 1)
+                state.total = min(255, state.total + 1)
+            if state.bins[pos] >= win and 2 * state.bins[pos] > state.total:
+                state.locked = True
+                payload = (pos & 0x1F) | (state.bins[pos] << 24) | (state.total << 48)
+                records.append(record(disc["ch"], disc["gen"], state.seq, 0b11, sample, payload))
+                state.seq += 1
+            else:
+                state.pos = pos + 1 if pos + 1 < epochs else 0
+                state.prev_sign, state.prev_valid = sign, True
+                return records
+
+        state.sum_p += sym_p
+        state.sum_dp += sym_dp
+        state.summed += 1
+        if state.summed >= epochs:
+            if self.symbols_on & 1:
+                payload = (state.sum_p & MASK24) | ((state.sum_dp & MASK24) << 24) \
+                    | ((epochs & 0xFF) << 48)
+                records.append(record(disc["ch"], disc["gen"], state.seq, 0b10, sample, payload))
+                state.seq += 1
+            state.sum_p = state.sum_dp = state.summed = 0
+        return records
