@@ -260,7 +260,8 @@ count, and the results of an aborted search.
    * - ``top_acq_e5``
      - a 10,230-chip code on the full E5 band over five windows, its peak
        on the first window edge; an E5 mode write during the snapshot is
-       refused
+       refused, and one in the search phase is taken without ending the
+       search
    * - ``top_acq_sideband_lfsr``
      - a 10,230-chip LFSR code on the E5U path, its peak on a window edge
    * - ``top_acq_secondary``

@@ -173,6 +173,12 @@ def single_search(name, scenario, stream_id, index=0, s0=4096, hyp=0, e5_mode_ch
         script.rd(REG_E5_MODE, 0)
         script.rd(REG_CMD_STATUS, 9 << 12, 0xF000)
     case.release(stream_id)
+    if e5_mode_check:
+        script.note("an E5 mode change in the search phase restarts the stream, not the search")
+        script.poll(reg_acq(acq.REG_STATUS), acq.STATUS_BUSY | acq.STATUS_SEARCH, 0x7, 0x200000)
+        script.wr(REG_E5_MODE, 1)
+        script.rd(REG_E5_MODE, 1)
+        script.poll(REG_FE_STATUS, 3, 3, 0x4000)
     result = case.expect(cfg, truth.code_bits, stream_id, s0)
     require_found(case, scenario, truth, result, hyp)
     case.await_acq()
@@ -191,7 +197,8 @@ def case_acq_l1():
 
 def case_acq_e5():
     """A 10,230-chip code on the full E5 band, searched over five windows, whose peak lies
-    on the edge between the first two; an E5 mode change during the snapshot is refused."""
+    on the edge between the first two. An E5 mode change during the snapshot is refused, and
+    one in the search phase is taken without ending the search."""
     s0 = 8192
     scenario = acq.scenario_e5(start=s0)
     scenario.bins = 1
