@@ -114,6 +114,14 @@ class Path:
     gain: int = 0x80
     gains: list = field(default_factory=list)
 
+    def settle(self, settings):
+        """State after cycles with no sample while every stage was off and the registers other
+        than CTRL already held `settings`, as when CTRL is written last: each notch holds its
+        preset and the gain word the AGC preset."""
+        for index, notch in enumerate(self.notches):
+            notch.z = list(settings.preset[index])
+        self.gain = settings.agc_preset
+
     def load_preset(self, settings, index):
         """A preset write reaching the front end: loads z once if the filter is enabled."""
         if settings.notch_en[index]:

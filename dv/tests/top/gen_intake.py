@@ -3,6 +3,7 @@
 the conditioned samples from the intake model, and dump records from the lane model."""
 
 import argparse
+import copy
 import sys
 from pathlib import Path
 
@@ -15,8 +16,11 @@ sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 from dv.model import intake, signals  # noqa: E402
 from dv.model.lane import CHUNK  # noqa: E402
 from dv.model.stimulus import STREAM_E5L, STREAM_E5U, STREAM_L1  # noqa: E402
-from gen_top import (CHAN_STATUS, ST_ACTIVE, ST_BUSY, ST_ERROR, ST_OUTSTANDING,  # noqa: E402
-                     ST_UPDATE, Case, Channel, closing_checks, reg_chan)
+from gen_top import (CHAN_STATUS, IRQ_STREAM_RESTART, REG_CMD_STATUS,  # noqa: E402
+                     REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW, REG_IRQ_STATUS, ST_ACTIVE,
+                     ST_BUSY, ST_ERROR, ST_OUTSTANDING, ST_START, ST_UPDATE, Case, Channel,
+                     SplitChannel, await_records, chunks_for, closing_checks, reg_chan,
+                     start_all, start_state, stop_all)
 
 INTAKE_BASE = 0x01000
 STATUS_HOLD = INTAKE_BASE + 0x300
@@ -71,7 +75,9 @@ class IntakeCase(Case):
         codes_i, codes_q = signals.quantize(values, stream.sigma_levels)
         self.streams[stream_id] = (codes_i, codes_q)
         self.if_rates[stream_id] = signals.rate_word(stream.offset_frequency(), stream.rate, 48)
+        # the registers are written with CTRL last, before the first sample
         path = intake.Path()
+        path.settle(settings)
         self.conditioned[stream_id] = path.run(codes_i, codes_q, settings)
         self.paths[stream_id] = path
         self.settings[stream_id] = settings
@@ -140,6 +146,7 @@ def tracked_channel(case, stream, dumps, seed=301):
 
 def run_channel(case, channel, settings, interference):
     chunks = channel.last_chunk() + 3
+    channel.chunks = chunks - channel.start_chunk
     case.add_conditioned_stream(STREAM_L1, signals.l1_stream(seed=311), [channel.signal], chunks,
                                 settings, interference)
     script = case.script
@@ -197,13 +204,13 @@ def cw_case(name, tones, settings, limit_db):
 
 def case_cw():
     """One CW interferer in the band, taken by notch 0, with the channel's C/N0 held."""
-    settings = intake.Settings(notch_en=(1, 0), notch_mu=(16, 16), notch_r=(3, 3))
+    settings = intake.Settings(notch_en=(1, 0), notch_mu=(18, 18), notch_r=(5, 5))
     return cw_case("intake_cw", [(1.3e6, 2.0)], settings, 15.0)
 
 
 def case_two_cw():
     """Two CW interferers, one for each notch filter."""
-    settings = intake.Settings(notch_en=(1, 1), notch_mu=(16, 16), notch_r=(3, 3),
+    settings = intake.Settings(notch_en=(1, 1), notch_mu=(18, 18), notch_r=(5, 5),
                                preset=((0x4000, 0x1000), (0x4000, -0x1000)))
     return cw_case("intake_two_cw", [(1.3e6, 1.5), (-2.1e6, 1.5)], settings, 12.0)
 
@@ -270,7 +277,143 @@ def case_agc():
     return case
 
 
+def case_sideband():
+    """Sideband mode with unequal DC and levels on the E5L and E5U paths: each path removes
+    its own offset and its AGC sets its own gain word, one lobe stream on each path."""
+    case = IntakeCase("intake_sideband")
+    e5l = signals.e5l_stream(seed=321)
+    e5u = signals.e5u_stream(seed=322)
+    split = SplitChannel(case, 4, e5l, 0, 331, 3, 10, 700.0, e5_mode=1)
+    single = Channel(case, 5, STREAM_E5U, e5u, 8, 335, 3, 10, -1300.0, chip_rate=10.23e6,
+                     sideband_sel=1)
+    window = 1 << (6 + 4)
+    paths = {STREAM_E5L: (e5l, Interference(dc=0.4 + 0.2j)),
+             STREAM_E5U: (e5u, Interference(dc=-0.3j, step_at=0, step_gain=0.6))}
+    chunks = max(split.last_chunk(), single.last_chunk()) + 3
+    for channel in (split, single):
+        channel.chunks = chunks - channel.start_chunk
+    members = {STREAM_E5L: [split.signal], STREAM_E5U: [split.signal, single.signal]}
+
+    # one target for both paths, the high count of the E5L path's level: the weaker E5U path
+    # then drives its own gain word up while the E5L word holds
+    count = 16 * window
+    stream, interference = paths[STREAM_E5L]
+    values = signals.clean(stream, members[STREAM_E5L], 0, count) + signals.noise(stream, 0, count)
+    quiet_i, quiet_q = signals.quantize(interference.apply(values, stream.rate),
+                                        stream.sigma_levels)
+    target = high_count(quiet_i, quiet_q, 4, count) // 16
+    for stream_id, (stream, interference) in paths.items():
+        settings = intake.Settings(dc_shift=10, agc_en=1, agc_window=4, agc_bin=4, agc_shift=4,
+                                   agc_target=target)
+        case.add_conditioned_stream(stream_id, stream, members[stream_id], chunks, settings,
+                                    interference)
+
+    script = case.script
+    script.add("agc_free")
+    script.wait(0x1000)
+    case.setup()
+    case.load_codes()
+    script.note("sideband mode, then the two paths' own settings")
+    script.wr(REG_E5_MODE, 1)
+    script.rd(REG_CMD_STATUS, 0, 0xF000)
+    script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    case.program_paths()
+    for channel in (split, single):
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("samples", "sb", "1")
+    script.add("wait_samples", "e5u", "%x" % CHUNK, "%x" % 0x10000)
+    for channel in (split, single):
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                   channel.state, channel.chunks, channel.dumps, e5_mode=1)
+    script.add("records", "%x" % 0x400000, "%x" % len(case.records))
+    script.add("wait_samples", "e5u", "%x" % (chunks * CHUNK), "%x" % 0x400000)
+    for channel in (split, single):
+        case.stop(channel.ch)
+        script.poll(reg_chan(channel.ch, CHAN_STATUS), 0,
+                    ST_ACTIVE | ST_BUSY | ST_UPDATE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    for stream_id in (STREAM_E5L, STREAM_E5U):
+        case.check_status(stream_id)
+        script.add("agc_port", "%x" % PATH_OF[stream_id], "%x" % case.paths[stream_id].gain)
+    closing_checks(case)
+    gains = [case.paths[stream_id].gain for stream_id in (STREAM_E5L, STREAM_E5U)]
+    offsets = [case.paths[stream_id].dc_readback() for stream_id in (STREAM_E5L, STREAM_E5U)]
+    print("intake_sideband: gain words %s, DC estimates %s (units 2^-11 level)" % (gains, offsets))
+    if abs(gains[0] - gains[1]) < 64 or offsets[0] == offsets[1]:
+        raise SystemExit("intake_sideband: the two paths do not keep their own state")
+    return case
+
+
+def case_fe_reset():
+    """A front-end reset while two channels dump through the pulse blanker. The core sends
+    the conditioning settings again after the reset, so the pulses of the new run are blanked
+    with no host write, and the same channels run again on the new stream numbering."""
+    case = IntakeCase("intake_fe_reset")
+    l1 = signals.l1_stream(seed=341)
+    first = [Channel(case, 0, STREAM_L1, l1, 0, 611, 4, 3, 1250.0, chip_rate=10.25e6),
+             Channel(case, 2, STREAM_L1, l1, 1, 612, 4, 3, -1750.0, chip_rate=10.17e6)]
+    restart_chunk = 6
+    again = []
+    for channel in first:
+        follow = copy.copy(channel)
+        follow.start_chunk = restart_chunk
+        follow.nco, follow.state = start_state(channel.signal, l1, restart_chunk, channel.cfg)
+        follow.state["lfsr"] = [0, 0, 0, 0]
+        follow.dumps = 4
+        follow.chunks = chunks_for(4, channel.cfg, follow.state["code_rate"], 4)
+        again.append(follow)
+    for channel in first:
+        channel.chunks = 40
+    chunks = max(channel.last_chunk() for channel in first + again) + 3
+
+    # pulses in both runs, none near the realignment, so the blanker's hold is clear there
+    pulses = tuple((CHUNK * chunk + 300, 12, 6.0 - 3j) for chunk in (5, 7, 16, 18))
+    settings = intake.Settings(blank_en=1, blank_threshold=16 * 24, blank_hold=6)
+    case.add_conditioned_stream(STREAM_L1, l1, [channel.signal for channel in first], chunks,
+                                settings, Interference(pulses=pulses))
+
+    script = case.script
+    script.wait(0x1000)
+    case.setup()
+    case.load_codes()
+    case.program_paths()
+    script.add("samples", "l1", "1")
+    for channel in first:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, first)
+    await_records(case)
+
+    script.note("front-end reset with samples, pulses and records flowing")
+    script.add("reset_fe", "8")
+    script.poll(REG_IRQ_RAW, IRQ_STREAM_RESTART, IRQ_STREAM_RESTART, 0x4000)
+    for channel in first:
+        case.gen[channel.ch] = (case.gen[channel.ch] + 1) & 3
+        script.poll(reg_chan(channel.ch, CHAN_STATUS), case.gen[channel.ch] << 5,
+                    ST_ACTIVE | ST_BUSY | ST_START | 0x60, 0x4000)
+    script.poll(REG_FE_STATUS, 1, 1, 0x4000)
+    script.wr(REG_IRQ_STATUS, IRQ_STREAM_RESTART)
+    script.add("align", "%x" % (restart_chunk * CHUNK))
+
+    script.note("the same channels on the new numbering, no conditioning write since the reset")
+    for channel in again:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"])
+    script.add("samples", "l1", "1")
+    for channel in again:
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                   channel.state, channel.chunks, channel.dumps)
+    await_records(case)
+    stop_all(case, again)
+    script.add("rd_min", "%x" % path_reg(0, REG_BLANK_COUNT), "1")
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "fe_reset": case_fe_reset,
+    "sideband": case_sideband,
     "cw": case_cw,
     "two_cw": case_two_cw,
     "pulses": case_pulses,
