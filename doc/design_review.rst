@@ -249,7 +249,9 @@ Second review
      - After either reset the core resends all front-end configuration
        from its registers and opens the sample path only when the front
        end has acknowledged it.
-     - ``ring_resets``, ``top_fe_reset`` and ``intake_resets``
+     - ``ring_resets``, ``top_fe_reset``, ``intake_resets`` and
+       ``top_intake_fe_reset`` (the blanker keeps working after a
+       front-end reset with no host write)
    * - R6
      - In sideband mode two RF paths share one DC estimate, notch state,
        histogram and gain word, so one path clips or the other drops to
@@ -257,4 +259,6 @@ Second review
      - serious
      - Separate conditioning state per sideband path, selected by the
        sideband flag, and a gain word output for each RF path.
-     - ``intake_sideband``
+     - ``intake_sideband`` and ``top_intake_sideband`` (unequal DC and
+       levels on the two paths, each with its own DC estimate and gain
+       word)
