@@ -11,7 +11,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint elab test coverage formal synth fullload mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
         dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -68,6 +68,11 @@ formal:
 	  tail -n 1 $(BUILD)/formal/$${proof}_$$task.log; \
 	  if [ $$result -ne 0 ]; then echo "formal: $$proof $$task did not pass"; status=1; fi; \
 	done; exit $$status
+
+# intake: the top-level conditioning tests, then their figures
+intake:
+	python3 dv/run_tests.py -k '^top_intake_'
+	@grep -h '^intake_' $(BUILD)/test/top_intake_*/sim.log
 
 # fullload: the ten-millisecond full-load run alone, then its figures
 fullload:
