@@ -44,10 +44,12 @@ The front end sends ``fe_tick`` to the core repeatedly through a handshake
 crossing, one value whenever the previous one has been taken. The core keeps
 the last value received as its known time ``K``. ``K`` is never ahead of
 ``fe_tick`` and lags it by a few ticks. TIME_LO and TIME_HI read ``K``, and
-STATUS.TIME_VALID is set by the first value received after a core reset. The
-first value sent after a front-end reset is marked, and its arrival in the
-core is the core's front-end restart event, at which ``K`` restarts from the
-new run's tick.
+STATUS.TIME_VALID is set by the first value received after a core reset.
+Software waits for TIME_VALID before it programs epochs. The first value
+sent after a front-end reset is marked. Its arrival in the core with
+TIME_VALID already 1 is the core's front-end restart event, at which ``K``
+restarts from the new run's tick. A marked value that sets TIME_VALID (the
+first after both resets) is no restart.
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~

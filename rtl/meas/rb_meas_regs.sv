@@ -131,7 +131,8 @@ module rb_meas_regs
   assign addr = reg_t'(regs.req_addr[4:0]);
   assign wdata = regs.req_wdata;
   assign wstrb = regs.req_wstrb;
-  assign fe_restart = tick_valid && tick_fresh;
+  // the first time after a core reset is no restart: there is no earlier run to leave
+  assign fe_restart = tick_valid && tick_fresh && time_valid;
   assign next_sum = {1'b0, next_q[31:0]} + {1'b0, interval_q};
 
   always_comb begin
@@ -198,10 +199,8 @@ module rb_meas_regs
       if (next_carry_q) next_q[TICK_W-1:32] <= next_q[TICK_W-1:32] + 32'd1;
 
       if (pps_valid && pps_ready) pps_dirty_q <= 1'b0;
-      if (fe_restart) begin
-        periodic_q  <= 1'b0;
-        pps_dirty_q <= 1'b1;
-      end
+      if (tick_valid && tick_fresh) pps_dirty_q <= 1'b1;
+      if (fe_restart) periodic_q <= 1'b0;
 
       if (take && mapped(regs.req_addr)) begin
         if (!write) begin

@@ -116,7 +116,7 @@ module tb_rb_meas;
   int ready_pct = 100;
   int irq_count;
 
-  always @(posedge clk) if (irq_time_mark) irq_count++;
+  always @(posedge clk) if (rst_n && irq_time_mark) irq_count++;
 
   task automatic reg_access(logic write, logic [11:0] offset, logic [31:0] data, logic [3:0] strobe,
                             output logic err, output logic [31:0] rdata);
@@ -248,6 +248,20 @@ module tb_rb_meas;
         return;
       end
     end while (status[0] !== value);
+  endtask
+
+  task automatic wait_time_valid();
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      read_reg(RegStatus, status);
+      polls++;
+      if (polls > 1000) begin
+        fail("STATUS.TIME_VALID did not become 1");
+        return;
+      end
+    end while (status[1] !== 1'b1);
   endtask
 
   task automatic send_job(int lane, job_t value);
@@ -493,6 +507,8 @@ module tb_rb_meas;
     pps_offset = now + 300;
     pps_width  = 50;
     program_pps(1'b1, pps_offset, pps_period, pps_width);
+    // the previous configuration runs until the new one has crossed
+    repeat (20) @(negedge fe_clk);
     pps_check = 1'b1;
     repeat (600) @(negedge fe_clk);
 
@@ -630,6 +646,7 @@ module tb_rb_meas;
     write_reg(RegCommand, 32'h0);
     expect_reg(RegStatus, 32'h3, '1, "epoch open");
     reset_core(6);
+    wait_time_valid();
     expect_reg(RegStatus, 32'h0, 32'h1, "no epoch after a core reset");
     expect_reg(RegEpochCount, 32'h0, '1, "EPOCH_COUNT after a core reset");
     wait_cycles(200);
@@ -767,6 +784,7 @@ module tb_rb_meas;
       reset_core(20);
     join
     wait_cycles(40);
+    wait_time_valid();
 
     case (test)
       "script": begin
