@@ -96,6 +96,7 @@ module rb_meas_rec
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] beats_q;
   logic [1:0] beat_q;
   logic busy_q;
+  logic free;
   logic take_mark;
   logic take_chan;
   logic take_epoch;
@@ -103,9 +104,11 @@ module rb_meas_rec
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] epoch_beats;
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] mark_beats;
 
-  assign take_mark   = !busy_q && mark_valid;
-  assign take_chan   = !busy_q && !mark_valid && chan_valid;
-  assign take_epoch  = !busy_q && !mark_valid && !chan_valid && epoch_valid;
+  // the next record is taken as the last beat of the previous one leaves
+  assign free        = !busy_q || (record.ready && beat_q == 2'(MEAS_BEATS - 1));
+  assign take_mark   = free && mark_valid;
+  assign take_chan   = free && !mark_valid && chan_valid;
+  assign take_epoch  = free && !mark_valid && !chan_valid && epoch_valid;
   assign mark_ready  = take_mark;
   assign chan_ready  = take_chan;
   assign epoch_ready = take_epoch;
@@ -148,12 +151,11 @@ module rb_meas_rec
     if (!rst_n) begin
       busy_q <= 1'b0;
       beat_q <= '0;
-    end else if (!busy_q) begin
+    end else if (free) begin
       busy_q <= take_mark || take_chan || take_epoch;
       beat_q <= '0;
     end else if (record.ready) begin
       beat_q <= beat_q + 2'd1;
-      if (beat_q == 2'(MEAS_BEATS - 1)) busy_q <= 1'b0;
     end
   end
 
