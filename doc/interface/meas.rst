@@ -91,7 +91,7 @@ chunk at ``T``. A channel's reference stream is the stream of its lobe 0: L1
 for an L1 channel, E5 in full-band mode, and in sideband mode E5U for a
 single-lobe channel with ``sideband_sel`` = 1 and E5L otherwise. A channel is
 a member of the epoch when, in the cycle its reporting set is fixed (the
-fifth cycle after the epoch is taken), its ``chan_live`` flag is set, its
+fourth cycle after the cycle in which the epoch is taken), its ``chan_live`` flag is set, its
 reference stream has a chunk at ``T``, and its ``chan_next_chunk`` is at most
 ``k_s``. A channel that ends in that cycle is a member and ends absent. A
 channel started later, or whose run begins after chunk ``k_s``, is outside
