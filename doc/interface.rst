@@ -713,8 +713,8 @@ and the configuration-error interrupt is raised.
 Rules for units not yet built
 -----------------------------
 
-The measurement latch and the acquisition engine are specified in full when
-they are built. The following rules already bind them.
+The acquisition engine is specified in full when it is built. The following
+rule already binds it.
 
 * Acquisition folds a snapshot over code periods with a secondary-code
   hypothesis from real samples, up to the window's last lag plus one code
