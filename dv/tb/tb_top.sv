@@ -418,6 +418,105 @@ module tb_top;
     return count;
   endfunction
 
+  // symbol ring: expected records from sym_records.hex, when the case has them
+  localparam int unsigned MaxSymbols = 1024;
+  localparam int unsigned SymbolBytes = 32;
+  localparam logic [19:0] RegSymWrIndex = 20'h0018C;
+  localparam logic [19:0] RegSymRdIndex = 20'h00190;
+  localparam logic [19:0] RegSymDropCount = 20'h0019C;
+  localparam logic [19:0] RegSymRecordCount = 20'h001A0;
+  logic [255:0] sym_expected[MaxSymbols];
+  logic [7:0] sym_expected_flags[MaxSymbols];
+  int unsigned sym_expected_count = 0;
+  int unsigned sym_pending[int unsigned][$];
+  logic [39:12] sym_base = '0;
+  int unsigned sym_size_log2 = 12;
+  int unsigned sym_read = 0;
+  int unsigned sym_received = 0;
+
+  task automatic load_symbols(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/sym_records.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", sym_expected_count);
+    $fclose(handle);
+    if (found != 1 || sym_expected_count > MaxSymbols) $fatal(1, "unreadable sym_records.txt");
+    if (sym_expected_count != 0) begin
+      $readmemh({dir, "/sym_records.hex"}, sym_expected);
+      $readmemh({dir, "/sym_record_flags.hex"}, sym_expected_flags);
+    end
+    for (int unsigned index = 0; index < sym_expected_count; index++)
+      sym_pending[record_channel(sym_expected[index][14:8])].push_back(index);
+  endtask
+
+  task automatic check_symbol(input logic [255:0] record);
+    int unsigned channel;
+    int unsigned index;
+    channel = record_channel(record[14:8]);
+    sym_received++;
+    if (!sym_pending.exists(channel) || sym_pending[channel].size() == 0) begin
+      report($sformatf("unexpected symbol record %s", record_key(record[37:8])));
+      return;
+    end
+    index = sym_pending[channel].pop_front();
+    if (record !== sym_expected[index]) begin
+      report($sformatf("symbol record %s differs from the model", record_key(record[37:8])));
+      for (int beat = 0; beat < 2; beat++)
+      if (record[128*beat+:128] !== sym_expected[index][128*beat+:128])
+        $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
+                 sym_expected[index][128*beat+:128]);
+    end
+  endtask
+
+  task automatic drain_symbols();
+    logic [31:0] write_index;
+    logic [255:0] record;
+    logic [39:4] address;
+    int unsigned moved = 0;
+    checked_read(RegSymWrIndex, write_index);
+    while (sym_read != write_index) begin
+      address = {sym_base, 8'h00} | 36'(sym_read >> 4);
+      for (int beat = 0; beat < 2; beat++) record[128*beat+:128] = memory.peek(address + 36'(beat));
+      check_symbol(record);
+      sym_read = (sym_read + SymbolBytes) % (1 << sym_size_log2);
+      moved++;
+    end
+    if (moved != 0) host_write_checked(RegSymRdIndex, sym_read);
+  endtask
+
+  function automatic int unsigned symbols_left(input int unsigned limit);
+    int unsigned count = 0;
+    foreach (sym_pending[channel])
+    for (int position = 0; position < sym_pending[channel].size(); position++)
+    if (sym_pending[channel][position] < limit && !sym_expected_flags[sym_pending[channel][position]][0])
+      count++;
+    return count;
+  endfunction
+
+  task automatic host_write_checked(input logic [19:0] address, input logic [31:0] value);
+    logic [2:0] resp;
+    host.write(address, value, 4'hf, resp);
+    if (resp != 0) report($sformatf("write %h answered %0d", address, resp));
+  endtask
+
+  // every required symbol record arrived, none is left over, and the ring counted them all
+  task automatic symbols_final();
+    logic [31:0] value;
+    drain_symbols();
+    foreach (sym_pending[channel])
+      for (int position = 0; position < sym_pending[channel].size(); position++)
+        if (!sym_expected_flags[sym_pending[channel][position]][0])
+          report($sformatf("symbol record %s never arrived",
+                           record_key(sym_expected[sym_pending[channel][position]][37:8])));
+    checked_read(RegSymRecordCount, value);
+    if (value != sym_received)
+      report($sformatf("symbol RECORD_COUNT %0d, %0d records seen", value, sym_received));
+    checked_read(RegSymDropCount, value);
+    if (value != 0) report($sformatf("symbol DROP_COUNT %0d", value));
+    $display("symbol scoreboard: %0d records checked", sym_received);
+  endtask
+
   // software reading the dump ring
   task automatic drain();
     logic [31:0] write_index;
@@ -1042,6 +1141,24 @@ module tb_top;
                    ));
         end
         "drain": drain();
+        "symring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          sym_base = {b[7:0], a[31:12]};
+          sym_size_log2 = c < 12 ? 12 : int'(c);
+          sym_read = 0;
+        end
+        "symbols": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(a);
+          while (symbols_left(b) != 0 && core_cycle < limit) begin
+            drain_symbols();
+            if (symbols_left(b) != 0) repeat (2000) @(posedge core_clk);
+          end
+          if (symbols_left(b) != 0)
+            report($sformatf("line %0d: %0d required symbol records missing after %0d cycles",
+                             line_number, symbols_left(b), a));
+        end
+        "symbols_final": symbols_final();
         "acq_ring": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           acq_ring_base = {b[7:0], a[31:12]};
@@ -1230,6 +1347,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     samples.load(dir);
     load_expected(dir);
+    load_symbols(dir);
     load_acq_expected(dir);
     load_meas_expected(dir);
 

@@ -3,6 +3,7 @@
 subcarrier-delay loop with its sequencing and side-peak check, aiding and synchronization."""
 
 import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -13,7 +14,7 @@ sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from dv.model import signals, tlm  # noqa: E402
-from dv.model.codes import CodeSlot, random_code  # noqa: E402
+from dv.model.codes import CodeSlot, bits_to_signs, random_code  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
 from dv.model.loop import (MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_PLL,  # noqa: E402
@@ -21,10 +22,12 @@ from dv.model.loop import (MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_PLL,  # no
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                pass_stream)
 from gen_top import (CHAN_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
-                     ST_ACTIVE, ST_ERROR, ST_OUTSTANDING, Case, closing_checks, gain_field,
-                     reg_chan, start_state)
+                     RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, ST_ACTIVE, ST_ERROR,
+                     ST_OUTSTANDING, Case, closing_checks, gain_field, reg_chan, reg_ring,
+                     start_state)
 
-LOOP_BASE, COMB_SB_CAL = 0x05000, 0x04000
+LOOP_BASE, COMB_SB_CAL, COMB_SYNC_BIT = 0x05000, 0x04000, 0x04004
+RING_SYM = 2
 LOOP_SETTLE, LOOP_FLOCK, LOOP_COAST, LOOP_SIDEPEAK, LOOP_AID_LIMIT, LOOP_EVENTS = \
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
 AID_RATE, AID_CTL, LOOP_STATUS = 0xC0, 0xC4, 0xC8
@@ -357,7 +360,8 @@ IRQ_LOCK, IRQ_COAST_TIMEOUT = 1 << 9, 1 << 12
 class Single:
     """A single-lobe L1 BPSK channel with its loops closed, for the lock monitor and aiding."""
 
-    def __init__(self, case, ch, slot, seed, start_chunk, doppler=-1100.0, cn0=55.0):
+    def __init__(self, case, ch, slot, seed, start_chunk, doppler=-1100.0, cn0=55.0,
+                 bit_epochs=0):
         self.ch, self.start_chunk, self.band, self.e5_mode = ch, start_chunk, 0, 0
         code_len, chip_rate = 511, 5.11e6
         bits = random_code(code_len, seed)
@@ -373,6 +377,10 @@ class Single:
         self.signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
                                           doppler=doppler, code_phase=code_len * 2 + 61.5,
                                           cn0_dbhz=cn0)
+        if bit_epochs:
+            component = self.signal.lobes[0].components[0]
+            component.data = bits_to_signs(signals.random_bits(4096, seed))
+            component.epochs_per_symbol = bit_epochs
         unit = 2.0 ** 32 / self.rate
         omega = 0.06 / self.period / 0.7845
         self.loop_cfg = dict(
@@ -534,7 +542,83 @@ def case_aid_collide():
     return case
 
 
+def case_sync():
+    """Bit synchronization of a running L1 channel with four-epoch data bits: the histogram of
+    prompt sign changes finds the bit edge, an event record reports it, and soft symbols summed
+    over whole bits follow as symbol records on the symbol ring."""
+    case = Case("track_sync")
+    bit_epochs, bit_win = 4, 3
+    channel_spec = Single(case, 1, 0, 991, 3, doppler=600.0, bit_epochs=bit_epochs)
+    channel_spec.loop_cfg["pll_type"] = 0
+    dumps = 56
+    settings = LoopSettings()
+    chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
+    case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
+                    channel_spec.start_chunk + chunks + 4)
+    begin(case, channel_spec, settings)
+    script = case.script
+    base = 0x12_3460_0000
+    script.note("symbol ring")
+    script.wr(reg_ring(RING_SYM, RING_BASE_LO), base & 0xFFFFF000)
+    script.wr(reg_ring(RING_SYM, RING_BASE_HI), base >> 32)
+    script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
+    script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
+    script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
+    sync_bit = bit_epochs | bit_win << 8 | 1 << 16
+    script.wr(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_BIT, sync_bit)
+    case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
+               channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
+
+    def sync_settings(model):
+        model.sync.bit_epochs, model.sync.bit_win, model.sync.symbols_on = bit_epochs, bit_win, 1
+
+    block, channel = follow(case, channel_spec, settings, chunks, dumps, {0: sync_settings})
+    mandatory_updates = dumps
+    records, flags = [], []
+    limit = channel.dumps[mandatory_updates - 1]
+    last_sample = limit["chunk"] * CHUNK + limit["offset"]
+    for beats in channel.symbols:
+        records.append(beats[0] | beats[1] << 128)
+        sample = (beats[0] >> 64) & ((1 << 42) - 1)
+        flags.append(0 if sample <= last_sample else 1)
+    events = [record for record in records if (record >> 56) & 1]
+    symbols = [record >> 128 & 0xFFFFFF for record in records if not (record >> 56) & 1]
+    symbols = [value - (1 << 24) if value >> 23 else value for value in symbols]
+    prompts = sorted(abs(disc["sym_p"]) for disc in channel.discs[:dumps])
+    typical = prompts[len(prompts) // 2]
+    if len(events) != 1 or len(symbols) < 4 or min(abs(value) for value in symbols) \
+            < 0.7 * bit_epochs * typical:
+        raise SystemExit("%s: %d events, soft symbols %s, typical prompt %d"
+                         % (case.name, len(events), symbols, typical))
+    print("%s: bit edge found, %d soft symbols %s" % (case.name, len(symbols), symbols))
+    case.symbols = list(zip(records, flags))
+    script.add("symbols", "%x" % 0x400000, "%x" % len(records))
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    case.stop(channel_spec.ch)
+    script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    script.add("symbols_final")
+    closing_checks(case)
+    return case
+
+
+def write_symbols(case, out, banner):
+    symbols = getattr(case, "symbols", [])
+    with open(os.path.join(out, "sym_records.txt"), "w") as handle:
+        handle.write("%d\n" % len(symbols))
+    with open(os.path.join(out, "sym_records.hex"), "w") as handle:
+        handle.write("// %s\n" % banner)
+        for record, _ in symbols:
+            handle.write("%064x\n" % record)
+    with open(os.path.join(out, "sym_record_flags.hex"), "w") as handle:
+        handle.write("// %s\n" % banner)
+        for _, flags in symbols:
+            handle.write("%02x\n" % flags)
+
+
 CASES = {
+    "sync": case_sync,
     "aid_collide": case_aid_collide,
     "outage": lambda: case_outage(False),
     "outage_aided": lambda: case_outage(True),
@@ -552,7 +636,9 @@ def main(argv=None):
     args = parser.parse_args(argv)
     out = args.out or str(ROOT / "dv" / "tests" / "cases" / "top" / ("track_" + args.case))
     case = CASES[args.case]()
-    case.write(out, "dv/tests/top/gen_track.py --case %s" % args.case)
+    command = "dv/tests/top/gen_track.py --case %s" % args.case
+    case.write(out, command)
+    write_symbols(case, out, "generated by " + command)
     mandatory = sum(1 for _, flags in case.records if not flags & 1)
     print("%s: %d expected dump records, %d mandatory" % (args.case, len(case.records), mandatory))
     return 0
