@@ -63,7 +63,7 @@ An epoch is one tick instant ``T``. Epochs are periodic or commanded.
   instant has too nearly passed) or when an epoch is still open, and NEXT
   advances all the same. After NEXT changes the comparison waits six cycles,
   so a NEXT far in the past is caught up one INTERVAL per six cycles, each
-  step a skipped epoch.
+  step a skipped epoch. INTERVAL must not be zero.
 * Commanded: a write of COMMAND takes ``T = K + 64``, with ``K`` as it was
   two cycles before, or is skipped when an epoch is still open or
   STATUS.TIME_VALID is 0.
@@ -86,14 +86,14 @@ at tick offset
 
    d_s = (T - O_s) mod 2^(9 + t_s),
 
-provided the stream is running and ``T >= O_s``. Otherwise the stream has no
-chunk at ``T``. A channel's reference stream is the stream of its lobe 0: L1
+provided the stream is running and ``T - O_s``, as a signed 64-bit number,
+is not negative. Otherwise the stream has no chunk at ``T``. A channel's reference stream is the stream of its lobe 0: L1
 for an L1 channel, E5 in full-band mode, and in sideband mode E5U for a
 single-lobe channel with ``sideband_sel`` = 1 and E5L otherwise. A channel is
 a member of the epoch when, in the cycle its reporting set is fixed (the
-fourth cycle after the cycle in which the epoch is taken), its ``chan_live`` flag is set, its
-reference stream has a chunk at ``T``, and its ``chan_next_chunk`` is at most
-``k_s``. A channel that ends in that cycle is a member and ends absent. A
+fourth cycle after the one in which the epoch is taken), its ``chan_live``
+flag is set, its reference stream has a chunk at ``T``, and its
+``chan_next_chunk`` is at most ``k_s``. A channel that ends in that cycle is a member and ends absent. A
 channel started later, or whose run begins after chunk ``k_s``, is outside
 the set and is ignored.
 
@@ -131,7 +131,7 @@ of the reference stream, the unit forms:
    unsigned offset, and ``>>`` is an arithmetic shift, which rounds toward
    minus infinity.
 3. Code phase ``Q = idx * 2^32 + frac + ((r * d) >> (t - 1))``, with the
-   unsigned product. If ``Q >= L * 2^32`` the code wrapped before ``T``:
+   unsigned product. If ``Q >= L * 2^32`` the code wrapped at or before ``T``:
    ``W = 1`` and ``P = Q - L * 2^32``. Otherwise ``W = 0`` and ``P = Q``.
 4. Epoch and secondary index at ``T``. With ``W = 1`` the epoch count
    advances by one and becomes 0 at ``int_len``, and the secondary index
@@ -156,8 +156,10 @@ header's ``flags`` bits 1:0 give the kind: 0 channel record, 1 epoch record,
 2 time-mark record. Bits of a beat not listed are zero.
 
 Channel record, one per reporting member and epoch. ``ch`` and ``gen`` are
-the job's, and ``seq`` counts the channel's channel records from 0 after
-each start of the channel.
+the job's. ``seq`` counts the channel's channel records, and restarts at 0
+with a record whose ``gen`` differs from that of the channel's previous
+channel record (after a core reset the previous ``gen`` counts as 0), so it
+runs from 0 after each start.
 
 ==========  ==========  ========================================================
 Beat        Bits        Field
@@ -191,7 +193,8 @@ Beat        Bits        Field
 0           127:64      ``T``
 1           127:0       members that reported
 2           127:0       members that ended without a report (absent)
-3           127:0       members still waiting at the bound (missing)
+3           127:0       members still waiting at the bound, or whose job
+                        found the capture queue full (missing)
 ==========  ==========  ========================================================
 
 Time-mark record, one per capture. ``ch`` is 127, ``gen`` 0 and ``seq`` the
@@ -207,9 +210,11 @@ Beat        Bits        Field
 1           63:32       marks lost so far (MARK_LOST)
 ==========  ==========  ========================================================
 
-The records of the unit are written in the order in which they are formed.
-A record that the host cannot take is dropped and counted by the host, so
-the unit never waits.
+Channel records leave in the order in which their jobs were taken, and an
+epoch record after every channel record of its epoch. A time-mark record
+goes ahead of channel records still waiting in the unit. A record that the
+host cannot take is dropped and counted by the host, so the unit never
+waits.
 
 Pulse per second
 ~~~~~~~~~~~~~~~~
