@@ -110,7 +110,7 @@ First review
        and one period, 10,230-chip lags on window edges on the full band
        and the sideband, and the windowed search against a direct
        correlation); unit cases ``ca_period_end`` and ``e5_window``;
-       ``top_acq_e5``
+       ``top_acq_ca_edges``, ``top_acq_e5`` and ``top_acq_sideband_lfsr``
    * - DR8
      - The sideband deadline was taken from the full ring, 150% of a
        sideband half ring, so an overwritten chunk would count as on time.

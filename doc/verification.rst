@@ -264,6 +264,9 @@ count, and the results of an aborted search.
        search
    * - ``top_acq_sideband_lfsr``
      - a 10,230-chip LFSR code on the E5U path, its peak on a window edge
+   * - ``top_acq_ca_edges``
+     - three C/A-length codes in one snapshot at lags near zero, half and
+       one period, the last two searched from the stored snapshot
    * - ``top_acq_secondary``
      - two periods folded under two hypotheses, the secondary epoch half a
        period into the snapshot

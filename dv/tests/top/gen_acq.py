@@ -217,6 +217,48 @@ def case_acq_secondary():
     return single_search("acq_secondary", scenario, STREAM_L1, s0=s0, hyp=hyp)
 
 
+def case_acq_ca_edges():
+    """Three C/A-length codes in one snapshot with true lags near zero, half and one period,
+    searched once from the ring and twice more from the stored snapshot with the other
+    codes' slots."""
+    case = AcqCase("acq_ca_edges")
+    s0 = 4096
+    scenario = acq.scenario_ca_edges(start=s0)
+    scenario.bins = 1
+    cfgs = []
+    for index, truth in enumerate(scenario.truths):
+        cfg = scenario.cfg(truth, ch=index, slot=10 + index)
+        case.load_code(cfg.slot, truth.code_bits)
+        cfgs.append(cfg)
+    count = s0 + 32 * cfgs[0].words * cfgs[0].decim
+    case.add_stream(STREAM_L1, scenario.stream, scenario.signals, stream_chunks(count))
+    status = reg_acq(acq.REG_STATUS)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("limit", "l1", "0")
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    case.acq_ring()
+    for index, (truth, cfg) in enumerate(zip(scenario.truths, cfgs)):
+        script.note("code with a true lag of %.1f chips" % truth.lag)
+        case.configure(cfg)
+        if index == 0:
+            case.hold(STREAM_L1, s0)
+            script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+            case.release(STREAM_L1)
+        else:
+            script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START | acq.CTRL_REUSE)
+        result = case.expect(cfg, truth.code_bits, STREAM_L1, s0)
+        require_found(case, scenario, truth, result)
+        case.await_acq()
+        case.check_cycles(cfg, fresh=index == 0)
+        script.rd(status, (index + 1) << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+    closing_checks(case)
+    return case
+
+
 def case_acq_tracking():
     """A search of the L1 stream while an L1 channel tracks on it. The channel's dump records
     match the model as they do without a search, and the search finds its own signal."""
@@ -498,6 +540,7 @@ CASES = {
     "acq_l1": case_acq_l1,
     "acq_e5": case_acq_e5,
     "acq_secondary": case_acq_secondary,
+    "acq_ca_edges": case_acq_ca_edges,
     "acq_tracking": case_acq_tracking,
     "acq_abort": case_acq_abort,
     "acq_resets": case_acq_resets,
