@@ -2,6 +2,7 @@
 """Operation lists with expected answers for the loop unit testbench, from the reference model."""
 
 import argparse
+import copy
 import random
 import sys
 from pathlib import Path
@@ -18,12 +19,9 @@ SETTLE, FLOCK, COAST, SIDEPEAK, AID_LIMIT, EVENTS = range(6)
 
 
 class SpecLoop(Loop):
-    """The loop unit's closed update as doc/interface/loop.rst gives it, on the model's state,
-    registers and start initialization, with the PLL grace count of the tracking mode."""
-
-    def __init__(self, channels=128):
-        super().__init__(channels)
-        self.pll_grace = 20
+    """The loop unit's closed update as doc/interface/loop.rst gives it, written apart from the
+    reference model and run beside it, on the model's state, registers and start
+    initialization."""
 
     def update(self, disc):
         state = self.state[disc["ch"]]
@@ -62,7 +60,7 @@ class SpecLoop(Loop):
         elif mode == MODE_CODE_ONLY:
             run = MODE_CODE_ONLY
         elif mode in (MODE_PLL, MODE_SUBCARRIER):
-            if state.count < self.pll_grace:
+            if state.count < regs.pll_grace:
                 run = track
             elif not disc["code_lock"]:
                 run = MODE_COAST
@@ -175,6 +173,7 @@ class Bench:
 
     def reset(self):
         self.loop = SpecLoop(128)
+        self.model = Loop(128)
         self.rate_written = [False] * 128
         self.ctl = {}
         self.gen = {}
@@ -193,7 +192,6 @@ class Bench:
 
     def global_word(self, word):
         words = self.loop.regs.words()
-        words[COAST] |= self.loop.pll_grace << 16
         return words[word] if word < len(words) else None
 
     def reg_read_value(self, addr):
@@ -234,7 +232,7 @@ class Bench:
             elif addr == FLOCK:
                 regs.flock_threshold, regs.flock_dumps = value & 0xFFFF, value >> 16
             elif addr == COAST:
-                regs.coast_timeout, self.loop.pll_grace = value & 0xFFFF, value >> 16
+                regs.coast_timeout, regs.pll_grace = value & 0xFFFF, value >> 16
             elif addr == SIDEPEAK:
                 regs.sp_limit, regs.sp_threshold = value & 0xF, (value >> 16) & 0x7FFF
             elif addr == AID_LIMIT:
@@ -252,6 +250,7 @@ class Bench:
 
     def init(self, ch, gen, carr, code):
         out = self.loop.start(ch, gen, carr & MASK32, code & MASK32)
+        self.model.start(ch, gen, carr & MASK32, code & MASK32)
         self.ctl[ch] = dict(out["ctl"])
         self.gen[ch] = gen
         self.lines.append("I %x %x %x %x %s" % (ch, gen, carr & MASK32, code & MASK32,
@@ -293,8 +292,17 @@ class Bench:
         return disc
 
     def dump(self, disc, meet=None):
+        # the reference model answers the same set with the same registers
+        self.model.regs = copy.deepcopy(self.loop.regs)
+        self.model.aid[disc["ch"]] = copy.deepcopy(self.loop.aid[disc["ch"]])
+        expected = self.model.update(copy.deepcopy(disc))
         # the scheduler writes the update's ctl, and the next dump carries it back
         out = self.loop.update(disc)
+        if self.expect(out) != self.expect(expected) \
+                or self.loop.status(disc["ch"]) != self.model.status(disc["ch"]):
+            raise SystemExit("loop cases: the closed update and the reference model differ on "
+                             "channel %d: %s against %s" % (disc["ch"], self.expect(out),
+                                                            self.expect(expected)))
         if out["gen"] == self.gen.get(disc["ch"]):
             self.ctl[disc["ch"]] = dict(out["ctl"])
         if meet is None:
