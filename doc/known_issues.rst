@@ -75,11 +75,12 @@ Weaknesses
        convergence time scales with the square of the input level; the AGC
        holds that level, but ``notch_mu`` is set for the level the AGC
        target gives
-   * - acquisition engine timing only by parts
-     - the transform, sequencer, spectrum side and peak list meet the core
-       clock when synthesized alone, with 1 to 2 ps to spare on the first
-       three by the estimate; ``make synth`` of the full build has not been
-       run since the engine landed, so its timing and area there are unknown
+   * - acquisition engine timing margin
+     - the full build with the engine meets the core clock by the synthesis
+       estimate (``make synth`` recipe) with 7 ps to spare, the worst path
+       in a lane; the engine's own transform, sequencer and spectrum side
+       meet it alone with 1 to 2 ps. No shortest-period run and no layout
+       have been made with the engine
    * - acquisition storage
      - the engine holds 21 macros of 256x256 bits and six smaller ones
        (``doc/arch/acq.rst``), more than the rings, scheduler and code

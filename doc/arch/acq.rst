@@ -87,9 +87,10 @@ synthesized alone at the slow corner with every port given 30% of the core
 cycle. Each meets 2,444 ps by the synthesis estimate; the longest paths are
 the twiddle products, the next-bin frequency add, and the power sum with its
 saturation ahead of the peak offer. The transform alone has 72,240 cells, of
-which 16,191 are registers. The registers, snapshot capture, code load and
-the engine as a whole, and the full build with the engine, have not been
-synthesized.
+which 16,191 are registers. The full build with the engine, synthesized by
+the ``make synth`` recipe, meets the clock with 7 ps to spare by the
+estimate, and its worst path lies in a lane. It has 1,031,088 cells, 252,855
+registers and 49 macros of 256x256, of which the engine holds 21.
 
 Storage
 ~~~~~~~
