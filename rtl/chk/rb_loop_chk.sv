@@ -27,7 +27,9 @@ module rb_loop_chk
     input logic                    rmw_busy,
     input logic                    status_read,
     input logic                    init_write,
-    input logic                    closed_write
+    input logic                    closed_write,
+    input logic                    irq_lock,
+    input logic                    irq_coast_timeout
 );
 
   localparam int InitCycles = 2;
@@ -125,5 +127,9 @@ module rb_loop_chk
   assert property (rmw_busy |-> !take_disc && !reg_req_ready);
   a_rmw_one_cycle :
   assert property (rmw_busy |=> !rmw_busy);
+
+  // interrupt events leave with a taken update
+  a_irq_with_update :
+  assert property (irq_lock || irq_coast_timeout |-> update_valid && update_ready);
 
 endmodule
