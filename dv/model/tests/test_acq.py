@@ -243,6 +243,29 @@ class PlantedSignals(unittest.TestCase):
             other = (result.hyps == 1 - hyp) & (result.bins == bin_index) & (result.taus == tau)
             self.assertLess(result.powers[other][0], 0.1 * result.peaks[0][0])
 
+    def test_periodic_extension_would_lose_the_secondary_peak(self):
+        """The scenario is the failing case of the review: a fold of the first two periods,
+        extended periodically, leaves no peak at the true lag under either hypothesis."""
+        scenario = acq.SCENARIOS["secondary"]()
+        truth = scenario.truths[0]
+        cfg = scenario.cfg(truth)
+        codes_i, codes_q = scenario.codes()
+        snap_i, snap_q = acq.snapshot(cfg, codes_i, codes_q)
+        period = cfg.period
+        xr, xi = acq.bin_samples(cfg, snap_i, snap_q, 1, 3 * period)
+        x = xr + 1j * xi
+        code = acq.replica(truth.code_bits, period, cfg.code_len)
+        tau = int(round(scenario.expected_tau(truth)))
+        real = []
+        extended = []
+        for signs in ([1, -1], [1, 1]):
+            y = sum(sign * np.dot(x[k * period + tau:(k + 1) * period + tau], code)
+                    for k, sign in enumerate(signs))
+            real.append(abs(y))
+            folded = signs[0] * x[:period] + signs[1] * x[period:2 * period]
+            extended.append(abs(np.dot(np.roll(folded, -tau), code)))
+        self.assertLess(max(extended), 0.3 * max(real))
+
 
 class ReferenceSearch(unittest.TestCase):
     def test_linear_correlation(self):
