@@ -45,11 +45,6 @@ Weaknesses
        CORDICs and four dividers for every dump, single-lobe or split; the
        side-peak and subcarrier groups could share the code group's
        multipliers at the cost of a longer take interval
-   * - measurement records at the top level
-     - ``top_meas`` takes an epoch and a time mark through the whole block
-       and counts their records at the host, but only the unit tests
-       compare the records' fields with a reference; the reference model
-       has no measurement part yet
    * - measurement unit timing and area not synthesized
      - ``make synth`` has not been run since the unit landed. Its longest
        core paths are expected in the member flags (a 4-to-1 chunk select

@@ -529,8 +529,9 @@ reporting set, the chunk and offset of each stream and every channel and
 epoch record from the measurement section of the specification in plain
 integers, and writes them with the jobs into a script for the testbench.
 The PPS, time-mark, register and reset tests compute their expectations in
-the testbench from the same section. The reference model has no measurement
-part yet.
+the testbench from the same section. The top-level measurement tests
+(``top_meas_l1``, ``top_meas_e5``, ``top_meas_dr3``) take their expected
+records from the model's measurement part (``dv/model/meas.py``).
 
 .. list-table::
    :header-rows: 1
