@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -93,6 +93,9 @@ dumplevel-jitter:
 
 dumplevel-pullin:
 	$(DUMPLEVEL) altboc_pullin --trials 100 --ms 1000 --budget 180
+
+dumplevel-outage:
+	$(DUMPLEVEL) dr4 --trials 12 --budget 180
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

@@ -301,6 +301,7 @@ def aid_ctl_address(channel):
     return 0x8000 + 16 * channel + 1
 
 
+LOOP_FLOCK = 0x04 // 4
 LOOP_COAST = 0x08 // 4
 LOOP_EVENTS = 0x14 // 4
 
@@ -308,7 +309,7 @@ LOOP_EVENTS = 0x14 // 4
 def altboc_setup(cn0_dbhz, sdll_loop, narrow_loop, wide_loop=0.02):
     """AltBOC(15,10) full band: E-L 0.3 chip, very early and late at half a subcarrier period."""
     setup = Setup("split", el_offset=154 / 1024, vel_offset=341 / 1024)
-    setup.set_carrier_loop(10.0, 0.05)
+    setup.set_carrier_loop(10.0, 0.005)
     setup.cfg["dll_k1"] = setup.dll_gain_field(wide_loop)
     setup.cfg["dll_k2"] = setup.dll_gain_field(narrow_loop)
     setup.cfg["sdll_k1"] = setup.sdll_gain_field(sdll_loop, cn0_dbhz)
@@ -485,6 +486,139 @@ def altboc_pullin(binary, arguments):
     return np.count_nonzero(on_peak) >= math.ceil(0.98 * arguments.trials)
 
 
+def monitored_run(binary, arguments, aided, script, total_ms, coast_timeout, doppler_rate=2.0):
+    """Split channels with the lock monitor on; script(index, run, trials) acts before each integration."""
+    setup = altboc_setup(arguments.cn0, 0.02, 0.001)
+    setup.set_carrier_loop(15.0, 0.005)
+    setup.cfg["cn0_threshold"] = arguments.cn0_threshold
+    rng = np.random.Generator(np.random.PCG64(arguments.seed + 23))
+    trials, carr, code = start_trials(setup, arguments.trials, rng.uniform(-0.05, 0.05, arguments.trials),
+                                      arguments.cn0, arguments.seed, doppler_rate=doppler_rate)
+    harness = Harness(binary, package())
+    run = Run(harness, setup, trials)
+    run.write_loop(LOOP_COAST, (arguments.pll_grace << 16) | coast_timeout)
+    run.write_loop(LOOP_FLOCK, (arguments.flock_dumps << 16) | arguments.flock_threshold)
+    for channel in range(trials.count):
+        run.write_loop(aid_rate_address(channel), aid_word(trials.truth.doppler[channel], setup))
+        run.write_loop(aid_ctl_address(channel), 2 | int(aided))
+    run.start(carr, code)
+
+    history = {"mode": [], "fine": [], "cn0": [], "carr": [], "doppler": [], "locks": []}
+    for index in range(total_ms):
+        script(index, run, trials, setup)
+        records = run.step()
+        cn0 = np.zeros(trials.count)
+        for record in records:
+            cn0[record["ch"]] = record["cn0"]
+        history["mode"].append(run.modes())
+        history["fine"].append(trials.fine_error().copy())
+        history["cn0"].append(cn0)
+        history["carr"].append(np.array([signed(ctl["carr_rate"], 32) for ctl in run.ctl]))
+        history["doppler"].append(trials.truth.doppler + trials.truth.doppler_rate * trials.time)
+        history["locks"].append(harness.lock_events)
+    events = harness.read("l", LOOP_EVENTS)
+    history = {key: np.array(value) for key, value in history.items()}
+    history["coast_events"] = harness.coast_events
+    history["coast_total"] = events >> 16
+    history["quarter"] = 0.25 / setup.spec.ratio
+    history["rate_hz"] = setup.spec.sample_rate / 2 ** 32
+    harness.close()
+    return history
+
+
+def update_aiding(run, trials, setup):
+    doppler = trials.truth.doppler + trials.truth.doppler_rate * trials.time
+    for channel in range(trials.count):
+        run.write_loop(aid_rate_address(channel), aid_word(doppler[channel], setup))
+
+
+def first_index(condition, start):
+    """Per trial, the first index at or after `start` where condition (time, trials) holds, else -1."""
+    hits = condition[start:]
+    found = hits.any(axis=0)
+    return np.where(found, np.argmax(hits, axis=0) + start, -1)
+
+
+def altboc_outage(binary, arguments):
+    """One-second outages with and without valid aiding, and one that ends in the coast timeout."""
+    track, outage = 600, 1000
+    passed = True
+    for name, aided, timeout, recover in (("aided", True, 2000, 600), ("unaided", False, 2000, 600),
+                                          ("timeout", False, 400, 1500)):
+        def script(index, run, trials, setup):
+            if index == track:
+                trials.cn0[:] = -np.inf
+            if index == track + outage:
+                trials.cn0[:] = arguments.cn0
+            if aided and index % 10 == 0:
+                update_aiding(run, trials, setup)
+
+        history = monitored_run(binary, arguments, aided, script, track + outage + recover, timeout)
+        mode, fine = history["mode"], history["fine"]
+        back = track + outage
+        locked = np.all(mode[track - 1] == MODE_SUBCARRIER)
+        coast_at = first_index(mode == MODE_COAST, track) - track
+        recovered_at = first_index(mode == MODE_SUBCARRIER, back) - back
+        final_peak = np.all(np.abs(fine[-100:]) < history["quarter"], axis=0) & (mode[-1] == MODE_SUBCARRIER)
+        drift = np.abs(fine[back - 1] - fine[track - 1])
+        noise_cn0 = np.quantile(history["cn0"][track + 100:back], [0.5, 0.999])
+        print(f"outage {name}: {fine.shape[1]} trials, {outage} ms without signal, coast limit {timeout} dumps")
+        print(f"  in subcarrier mode before: {locked}; coast after {coast_at.min()} to {coast_at.max()} dumps; "
+              f"C/N0 on noise reads {noise_cn0[0]:.1f} dB-Hz (99.9% below {noise_cn0[1]:.1f})")
+        print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
+              f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
+        print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}; "
+              f"coast timeouts: {history['coast_events']} interrupts, counter {history['coast_total']}")
+        ok = locked and np.all(coast_at >= 0) and np.all(recovered_at >= 0) and np.all(final_peak)
+        if name == "timeout":
+            code_only = first_index(mode == MODE_CODE_ONLY, track) - track
+            print(f"  code-only mode after {code_only.min()} to {code_only.max()} dumps of the outage")
+            ok = ok and history["coast_events"] >= fine.shape[1] and history["coast_total"] == history["coast_events"]
+            ok = ok and np.all(np.abs(code_only - coast_at - timeout) <= 1)
+        else:
+            ok = ok and history["coast_events"] == 0 and np.all(coast_at < 100) and drift.max() < 0.05
+        passed = passed and ok
+    return passed
+
+
+def altboc_aiding(binary, arguments):
+    """Aiding switched on and later off while the channels are locked: the carrier rate must not jump."""
+    on, off, total = 800, 1300, 1800
+
+    def script(index, run, trials, setup):
+        if index == on:
+            update_aiding(run, trials, setup)
+            for channel in range(trials.count):
+                run.write_loop(aid_ctl_address(channel), 3)
+        elif on < index < off and index % 10 == 0:
+            update_aiding(run, trials, setup)
+        elif index == off:
+            for channel in range(trials.count):
+                run.write_loop(aid_ctl_address(channel), 2)
+
+    history = monitored_run(binary, arguments, False, script, total, 2000)
+    mode, fine = history["mode"], history["fine"]
+    offset_hz = (history["carr"] - history["doppler"] / history["rate_hz"]) * history["rate_hz"]
+    before = np.max(np.abs(offset_hz[on - 100:on]))
+    during = np.max(np.abs(offset_hz[on:off]))
+    after = np.max(np.abs(offset_hz[off:]))
+    locked = np.all(mode[on - 1:] == MODE_SUBCARRIER)
+    lost = history["locks"][-1] - history["locks"][on - 1]
+    final_peak = np.all(np.abs(fine[on:]) < history["quarter"])
+    print(f"aiding switched on at {on} ms and off at {off} ms: {fine.shape[1]} trials, Doppler up to "
+          f"{np.max(np.abs(history['doppler'])):.0f} Hz")
+    print(f"  carrier rate minus Doppler: up to {before:.2f} Hz before, {during:.2f} Hz with aiding, "
+          f"{after:.2f} Hz after")
+    print(f"  subcarrier mode throughout: {locked}; lock-loss interrupts {lost}; main peak throughout: {final_peak}")
+    return locked and lost == 0 and final_peak and during < 20.0 and after < 20.0
+
+
+def dr4(binary, arguments):
+    """The aiding and lock-monitor runs of the design review: outages, the coast timeout and aiding on."""
+    outages = altboc_outage(binary, arguments)
+    return altboc_aiding(binary, arguments) and outages
+
+
 def report_jitter(name, errors, theory, arguments):
     bias = np.mean(errors)
     measured = float(np.sqrt(np.mean((errors - bias) ** 2)))
@@ -497,7 +631,12 @@ def report_jitter(name, errors, theory, arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin"])
+    parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "altboc_outage",
+                                                 "altboc_aiding", "dr4"])
+    parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock threshold, dB-Hz")
+    parser.add_argument("--flock-threshold", type=int, default=4000, help="frequency lock bound, 2^-16 cycle")
+    parser.add_argument("--flock-dumps", type=int, default=8)
+    parser.add_argument("--pll-grace", type=int, default=200, help="dumps before a low phase lock opens the PLL")
     parser.add_argument("--trials", type=int, default=64)
     parser.add_argument("--ms", type=int, default=3000)
     parser.add_argument("--settle", type=int, default=1000)
