@@ -625,8 +625,40 @@ def scenario_random(bench):
     bench.read(EVENTS)
 
 
+def scenario_extremes(bench):
+    """Rates, offsets and aiding at their limits, so every clamp of the closed update acts."""
+    rng = bench.rng
+    cfg = random_cfg(rng)
+    cfg.update(pll_k1=(4 << 11) | 2047, pll_k2=(4 << 11) | 2047, pll_k3=(8 << 11) | 2047,
+               fll_k1=(4 << 11) | 2047, fll_k2=(8 << 11) | 2047, dll_k1=(0 << 11) | 2047,
+               dll_k2=(0 << 11) | 2047, sdll_k1=(0 << 11) | 2047, sc_half_period=0)
+    edges = [(1 << 31) - 1, -(1 << 31), (1 << 30), -(1 << 30), 0]
+    for index, carr in enumerate(edges):
+        ch = 20 + index
+        bench.init(ch, index & 3, carr, rng.getrandbits(30))
+        for aid in ((1 << 31) - 1, -(1 << 31), 0):
+            bench.write(chan_addr(ch, AID_RATE), aid & MASK32)
+            bench.write(chan_addr(ch, AID_CTL), rng.choice([0, 1, 1]))
+            for sign in (1, -1, 1, 1, -1, -1):
+                bench.dump(bench.make_disc(ch, cfg, rng.getrandbits(1), pll_disc=sign * 32767,
+                                           fll_disc=sign * 32767, code_disc=sign * 32767,
+                                           sc_disc=sign * 32767, sp_disc=0))
+    # subcarrier offsets driven into both limits, then stepped by the widest half period
+    bench.init(30, 1, 0, 536870912)
+    cfg_sc = dict(cfg, sc_half_period=65535)
+    settle_cfg = dict(cfg_sc)
+    bench.write(SETTLE, 0x0000_7FFF)
+    bench.dump(bench.make_disc(30, settle_cfg, 1))
+    for sign in [1] * 12 + [-1] * 24 + [1] * 6:
+        bench.dump(bench.make_disc(30, cfg, 1, sc_disc=sign * 32767))
+    for sign in [1] * 6 + [-1] * 6:
+        bench.dump(bench.make_disc(30, cfg_sc, 1, sc_disc=sign * 32767))
+    for ch in (20, 21, 30):
+        bench.read(chan_addr(ch, LOOP_STATUS))
+
+
 SCENARIOS = dict(single=scenario_single, split=scenario_split, aiding=scenario_aiding,
-                 regs=scenario_regs, random=scenario_random)
+                 regs=scenario_regs, random=scenario_random, extremes=scenario_extremes)
 
 
 def main():
