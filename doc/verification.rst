@@ -448,9 +448,10 @@ then stopped and started again.
 The loop unit has a testbench of its own (``dv/unit/loop``), which drives
 the discriminator, start and register ports directly. Its case generator
 writes one line per operation (start, discriminator set, register read or
-write, a set and a register write offered in the same cycle, core reset)
-with the expected update or answer from a closed update written from the
-loop section. The testbench fills every discriminator field that the loop
+write, a set and a register write offered in the same cycle, core reset,
+core reset during a closed update) with the expected update or answer from a
+closed update written from the loop section, and stops where the reference
+model gives another result. The testbench fills every discriminator field that the loop
 must not use with random bits and checks each update, its latency, each
 register answer and its latency, and the interrupt events.
 
@@ -474,6 +475,9 @@ register answer and its latency, and the interrupt events.
        core reset
    * - ``loop_random``
      - eight channels, every operation mixed, update stalls
+   * - ``loop_extremes``
+     - start rates, aiding rates, discriminators and subcarrier offsets at
+       their limits with the largest gains
    * - ``loop_trials_sidepeak``
      - 24 closed-loop AltBOC starts within half a chip and forced
        subcarrier slips; each must end on the main peak
