@@ -49,10 +49,12 @@ the error, shifts it and clamps the gain in one cycle.
 The conditioning registers of the three paths (163 bits each) travel with
 the tag and mode in the forward crossing, and the status of the three paths
 (272 bits each) with the open flag and drop counts in the status crossing.
-Each crossing's word is held in a source register, the crossing's own hold
-register and the destination register, about 1,500 flops forward and 2,650
-back. The front end also keeps its settings in force (489 bits), and the core
-side keeps the status copy (816 bits), which ``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
+Unlike the tag, mode and counts, these parts have no source register. The
+crossing's own hold register samples them from the register file or the
+chain in the cycle it takes the word, which is already a one-cycle snapshot.
+Beyond that hold register and the destination register, the front end keeps
+its settings in force (489 bits) and the core side the status copy (816
+bits), which ``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
 filter, and the front end loads the preset when a word brings a count that
 differs from the last one it received. In ``intake_regs`` a write reaches the
 gain port 10 fe_clk cycles after it is answered, and the new gain reaches the

@@ -1,6 +1,6 @@
 bind rb_intake rb_intake_chk #(
-    .SEND_W  (SendWidth),
-    .STATUS_W(StatusWidth)
+    .SEND_W  (SendWidth - PathsCfgWidth),
+    .STATUS_W(StatusWidth - PathsStatusWidth)
 ) u_intake_chk (
     .fe_clk(fe_clk),
     .fe_rst_n(fe_rst_n),
@@ -15,12 +15,10 @@ bind rb_intake rb_intake_chk #(
     .e5_w_group(e5_w_group),
     .send_valid(send_valid),
     .send_ready(send_ready),
-    .send_word({send_paths, send_tag, send_mode}),
+    .send_word({send_tag, send_mode}),
     .status_valid(status_valid),
     .status_ready(status_ready),
-    .status_word({
-      status_paths, status_open, status_tag, status_mode, status_l1_drops, status_e5_drops
-    }),
+    .status_word({status_open, status_tag, status_mode, status_l1_drops, status_e5_drops}),
     .l1_out_valid(l1_group.valid),
     .l1_out_ready(l1_group.ready),
     .l1_out_group(l1_group.group),

@@ -45,7 +45,6 @@ module rb_intake
   logic send_ready;
   logic [TagWidth-1:0] send_tag;
   e5_mode_t send_mode;
-  path_cfg_t [N_PATHS-1:0] send_paths;
   path_cfg_t [N_PATHS-1:0] core_paths;
   logic cfg_valid;
   logic [SendWidth-1:0] cfg_word;
@@ -120,7 +119,7 @@ module rb_intake
       .srst_n (core_rst_n),
       .s_valid(send_valid),
       .s_ready(send_ready),
-      .s_data ({send_paths, send_tag, send_mode}),
+      .s_data ({core_paths, send_tag, send_mode}),
       .dclk   (fe_clk),
       .drst_n (fe_rst_n),
       .d_valid(cfg_valid),
@@ -184,12 +183,10 @@ module rb_intake
       .rst_n          (core_rst_n),
       .cfg_e5_mode    (cfg_e5_mode),
       .cfg_req        (cfg_req),
-      .cfg_paths      (core_paths),
       .send_valid     (send_valid),
       .send_ready     (send_ready),
       .send_tag       (send_tag),
       .send_mode      (send_mode),
-      .send_paths     (send_paths),
       .status_valid   (status_arrived),
       .status_open    (status_word[2*CountWidth+1+TagWidth]),
       .status_tag     (status_word[2*CountWidth+1+:TagWidth]),

@@ -1,21 +1,18 @@
 module rb_intake_core
   import rb_pkg::*;
-  import rb_intake_pkg::*;
 #(
     parameter int unsigned TAG_W   = 4,
     parameter int unsigned COUNT_W = 32
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input e5_mode_t                cfg_e5_mode,
-    input logic                    cfg_req,
-    input path_cfg_t [N_PATHS-1:0] cfg_paths,
+    input logic     clk,
+    input logic     rst_n,
+    input e5_mode_t cfg_e5_mode,
+    input logic     cfg_req,
 
-    output logic                    send_valid,
-    input  logic                    send_ready,
-    output logic      [  TAG_W-1:0] send_tag,
-    output e5_mode_t                send_mode,
-    output path_cfg_t [N_PATHS-1:0] send_paths,
+    output logic                 send_valid,
+    input  logic                 send_ready,
+    output logic     [TAG_W-1:0] send_tag,
+    output e5_mode_t             send_mode,
 
     input logic                   status_valid,
     input logic                   status_open,
@@ -61,13 +58,11 @@ module rb_intake_core
   // settings resent whenever the crossing takes the previous word
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_tag   <= '0;
-      send_mode  <= E5_FULL_BAND;
-      send_paths <= {N_PATHS{PATH_CFG_RESET}};
+      send_tag  <= '0;
+      send_mode <= E5_FULL_BAND;
     end else if (send_ready) begin
-      send_tag   <= tag_q;
-      send_mode  <= mode_q;
-      send_paths <= cfg_paths;
+      send_tag  <= tag_q;
+      send_mode <= mode_q;
     end
   end
 

@@ -339,17 +339,19 @@ module rb_intake_fe
       status_mode     <= E5_FULL_BAND;
       status_l1_drops <= '0;
       status_e5_drops <= '0;
-      status_paths    <= '0;
     end else if (status_ready) begin
       status_open     <= open_q;
       status_tag      <= tag_q;
       status_mode     <= mode_q;
       status_l1_drops <= l1_drops_q;
       status_e5_drops <= e5_drops_q;
-      status_paths    <= chain_status;
     end
   end
 
   assign status_valid = rst_n;
+
+  // The crossing samples the conditioning status in the cycle it takes the
+  // word, which is a snapshot of one cycle, so it needs no register here.
+  assign status_paths = chain_status;
 
 endmodule
