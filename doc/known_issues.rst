@@ -45,12 +45,6 @@ Weaknesses
        CORDICs and four dividers for every dump, single-lobe or split; the
        side-peak and subcarrier groups could share the code group's
        multipliers at the cost of a longer take interval
-   * - measurement unit timing and area not synthesized
-     - ``make synth`` has not been run since the unit landed. Its longest
-       core paths are expected in the member flags (a 4-to-1 chunk select
-       and a 32-bit compare per channel in one cycle) and the epoch
-       record's mask selection, and on fe_clk in the PPS generator's 64-bit
-       compare and add
    * - code rate limit of E5 sideband channels
      - the lane supports at most one chip per four samples, and the loop
        clamps the code rate there (2^30). A sideband stream carries exactly
