@@ -57,8 +57,8 @@ its settings in force (489 bits) and the core side the status copy (816
 bits), which ``STATUS_HOLD`` freezes. A preset write increments an 8-bit count per
 filter, and the front end loads the preset when a word brings a count that
 differs from the last one it received. In ``intake_regs`` a write reaches the
-gain port 10 fe_clk cycles after it is answered, and the new gain reaches the
-status copy 7 fe_clk cycles later, against the 32 that the specification
+gain port 7 fe_clk cycles after it is answered, and the new gain reaches the
+status copy 4 fe_clk cycles later, against the 32 that the specification
 allows each way.
 
 The tick counter and the drop counters are plain 64-bit and 32-bit
