@@ -68,7 +68,7 @@ rb_sched        80,660    15,918     3 x 256x256, 3 x 128x64              +18   
 rb_code         146,255   24,863     19 x 256x256, 1 x 64x256             +11          1,351 ps
 rb_lane         64,054    17,333     none                                 +3           1,932 ps
 rb_comb         48,361    14,396     2 x 128x64                           +3           1,780 ps
-rb_loop         6,123     1,509      2 x 128x64                           +26          1,277 ps
+rb_loop         12,975    3,122      2 x 64x256, 1 x 256x32               +11          1,426 ps
 rb_host         15,276    3,552      2 x 256x256, 4 x 128x64              +34          966 ps
 rb_top (full)   766,920   195,659    28 x 256x256, 11 x 128x64,           +34          not run
                                      1 x 64x256
@@ -79,7 +79,10 @@ rb_top_layout   246,538   67,760     20 x 256x256, 6 x 64x256,            +14   
 Every unit meets 2,444 ps alone, and so do the full build and the layout
 build. The rows of ``rb_sched``, ``rb_lane``, ``rb_comb``, ``rb_host`` and
 the full build come from runs after the changes described under worst paths.
-The other rows, and the layout build, were measured before them.
+The other rows, and the layout build, were measured before them. The
+``rb_loop`` row was measured after the subcarrier-delay loop, aiding and the
+loop registers were added, and the full and layout builds have not been
+synthesized since.
 
 Worst paths
 -----------
@@ -182,20 +185,20 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``u_calc.u_pli_div.remainder_q``
      - the same step, other bits
    * - rb_loop
-     - +26
-     - ``mul_b_q``
-     - ``product_q``
+     - +11
+     - ``step_q``
+     - ``u_calc.cross_q``
+     - step select and the aiding cross sum
+   * - rb_loop
+     - +12
+     - ``u_calc.mul_b_q``
+     - ``u_calc.product_q``
      - shared multiplier
    * - rb_loop
-     - +34
+     - +35
      - ``step_q``
-     - ``vel_low_q``
-     - step select and the velocity add
-   * - rb_loop
-     - +34
-     - ``vel_over_q``
-     - ``rate_new_q``
-     - rate saturation and add
+     - ``regs.req_ready``
+     - take decision into the register port
    * - rb_host
      - +34
      - ``rst_n``
