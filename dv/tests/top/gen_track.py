@@ -617,7 +617,46 @@ def write_symbols(case, out, banner):
             handle.write("%02x\n" % flags)
 
 
+def case_side_step():
+    """An AltBOC channel switched to subcarrier mode at its first dump while still a quarter of
+    a chip off: the SDLL locks half a subcarrier period away, the side-peak check steps the
+    offset back by half a period once the code has moved in, and the channel ends on the main
+    peak."""
+    case = Case("track_side_step")
+    split = Split(case, 5, "altboc", 0, 951, 3, code_error=0.25)
+    dumps = 22
+    settings = LoopSettings(settle_dumps=1, settle_threshold=0x7FFF, sp_limit=0)
+    chunks = chunks_for_dumps(split, dumps + 3)
+    add_streams(case, split, chunks)
+    begin(case, split, settings)
+    script = case.script
+    script.wr(LOOP_BASE + LOOP_EVENTS, 1)
+    case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
+               split.state["code_rate"])
+    block, channel = follow(case, split, settings, chunks, dumps)
+    offsets = [tlm_signed(update["ctl"]["sc_offset"]) for update in channel.updates[1:]]
+    quarter = ALTBOC_HALF << 15
+    steps = [index for index in range(1, len(offsets))
+             if abs(offsets[index] - offsets[index - 1]) > quarter]
+    envelope, fine = split.code_phase_error(channel)
+    if len(steps) != 1 or steps[0] >= dumps - 2 or abs(fine) > 0.05 \
+            or modes_of(channel)[1] != MODE_SUBCARRIER:
+        raise SystemExit("%s: steps at updates %s, fine delay offset %.3f chip"
+                         % (case.name, steps, fine))
+    print("%s: side-peak step at update %d, final code offset %.3f chip, fine delay offset "
+          "%.4f chip" % (case.name, steps[0] + 1, envelope, fine))
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    script.rd(LOOP_BASE + LOOP_EVENTS, 1, 0xFFFF)
+    script.rd(reg_chan(split.ch, LOOP_STATUS), MODE_SUBCARRIER | 1 << 8, 0xFF07)
+    case.stop(split.ch)
+    script.poll(reg_chan(split.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    closing_checks(case)
+    return case
+
+
 CASES = {
+    "side_step": case_side_step,
     "sync": case_sync,
     "aid_collide": case_aid_collide,
     "outage": lambda: case_outage(False),
