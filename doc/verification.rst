@@ -566,6 +566,71 @@ records from the model's measurement part (``dv/model/meas.py``).
      - the unit's registers through the AXI4-Lite port, a commanded epoch
        with a running member and a time mark, records counted at the host
 
+Intake conditioning at the top level
+------------------------------------
+
+``dv/model/intake.py`` models one conditioning path bit for bit from the
+intake section. The top-level intake cases (``dv/tests/top/gen_intake.py``)
+add tones, pulses, a DC offset or a level step to the analog values before
+the front end's quantizer, condition the port codes with the model, and take
+the expected dump records from the lane model over the conditioned samples.
+The registers are written with CTRL last before the first sample, so each
+notch starts from its preset and the gain word from the AGC preset. After
+the samples stop, one held status read set (histogram, AGC status, blank
+count, notch zeros and DC estimates) is compared with the model's state.
+The figures (tone suppression and the change of the channel's C/N0 reading
+against the same channel with no tone and the chain at rest) come from the
+model, whose samples the records prove bit for bit, and ``make intake``
+prints them. The AGC cases run open loop, because the testbench feeds no
+gain back to the RF path, so they check the control law window by window
+rather than a settled level.
+
+Measurement at the top level
+----------------------------
+
+``dv/model/meas.py`` forms the channel and epoch records of the
+measurement section from the job that the lane model runs for the chunk
+holding the epoch instant. A test places its periodic epochs at known tick
+offsets from a stream's origin: the testbench reads the origin registers
+and writes NEXT as origin plus offset, so the instants are exact in stream
+time. Channel records are compared bit for bit, epoch records with their
+absolute instant masked, and each record is matched to the first open
+expected record of its channel and kind, because the order between
+channels follows the lanes.
+
+Full load
+---------
+
+``top_full_load`` runs the full build (8 lanes, 48 L1 and 32 E5 channels)
+with every channel split into two lobe streams for 10 ms of samples, 4.1
+million core cycles, with an L1 acquisition snapshot and search started
+beside it. The L1 channels track sine-phased BOC(1,1) on 32 RAM codes and
+the E5 channels AltBOC on 32 LFSR codes, channels that share a code sitting
+at least 16 chips apart, and every band's first integration boundaries fall
+in one chunk, the worst burst of updates. A monitor bound to the lanes and
+the scheduler records the least ring slack at every lane read, the time from
+the start of the job that passed a boundary to the written update (an upper
+bound of the boundary-to-update time), and any chunk skipped or repeated.
+Two channels are compared with the model bit for bit, and every other record
+must keep its channel's sequence and show a prompt above a quarter of the
+model's weakest, which a lane reading another channel's code or phase
+cannot reach. ``make fullload`` prints the figures.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on ``dv/formal``. The scheduler proof takes
+two lanes and four channels, free host commands, loop answers and ring
+counts that only grow, and lanes that hold one job from its handshake to
+its writeback. It proves to a depth of 28 cycles from reset that no job goes
+to a lane while another lane holds its channel, and its cover task reaches a
+first dispatch at cycle 16 and a second lane's job while the first is held
+at cycle 25. The same property is a concurrent assertion in
+``rb_sched_chk``, so every simulation checks it. The bound is short of the
+staleness window that a full-size comparison tree has, because at four
+channels the tree is too shallow for a stale pick to reach a free lane
+before the job register frees.
+
 Test plan for later units
 -------------------------
 
