@@ -98,8 +98,9 @@ First review
        band, and on two sideband paths 0.2 cycle apart with ``SB_CAL``)
        track from samples through the mode switch, every record checked
        bit for bit; the model's ``test_comb_split`` shows sine-phased lobes
-       cancelling without the lobe phase. No top-level test makes the
-       side-peak check step
+       cancelling without the lobe phase; ``top_track_side_step`` has the
+       subcarrier loop lock half a period away and the side-peak check
+       step it back to the main peak
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.
