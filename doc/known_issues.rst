@@ -56,11 +56,6 @@ Weaknesses
        clamps the code rate there (2^30). A sideband stream carries exactly
        four samples a chip at zero Doppler, so an E5 sideband channel cannot
        follow positive code Doppler
-   * - side-peak steps at the top level
-     - the top-level tests start AltBOC channels on the side peak and half a
-       chip off, and code-only mode brings both to the main peak before the
-       subcarrier loop closes, so no top-level test makes the side-peak
-       check step; the loop unit's trials do
    * - blanked samples in the ring format
      - a blanked sample leaves the requantizer as code 0 (level +1),
        because the ring format has no zero level, so a long run of blanked

@@ -210,6 +210,13 @@ structure at five times its rates, so that a dump takes 0.2 ms.
    * - ``top_track_side_peak``
      - AltBOC channels started on the side peak two thirds of a chip off and
        half a chip off; per-lobe C/N0 in code-only mode
+   * - ``top_track_side_step``
+     - AltBOC switched to subcarrier mode a quarter of a chip off, so that
+       the subcarrier loop locks half a period away and the side-peak check
+       steps it back once
+   * - ``top_track_sync``
+     - bit synchronization of an L1 channel with four-epoch data bits, its
+       event record and soft-symbol records on the symbol ring
    * - ``top_track_outage``, ``top_track_outage_aided``
      - a monitored L1 channel through a 36-dump outage, with aiding
        switched on while locked or without aiding, the coast limit and
