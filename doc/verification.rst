@@ -255,7 +255,10 @@ the unit testbench, and ``dv/tests/top/gen_acq.py`` the top-level cases. A
 top-level case holds the stream at a chosen sample count before START, so
 the snapshot's first sample is known. The testbench compares every
 acquisition record with the model under a mask that leaves out the cycle
-count, and the results of an aborted search.
+count, and the results of an aborted search. The cycle count is checked
+against the CYCLES register instead, and a search that captured its own
+snapshot must have taken at least as long as the snapshot's samples took to
+arrive.
 
 .. list-table::
    :header-rows: 1
