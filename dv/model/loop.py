@@ -13,7 +13,7 @@ API for other models (the dump-level generator among them):
 * ``Loop.status(ch)`` is the LOOP_STATUS register.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 MODE_OPEN, MODE_CODE_ONLY, MODE_FLL, MODE_PLL, MODE_SUBCARRIER, MODE_COAST = range(6)
 
