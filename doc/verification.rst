@@ -232,6 +232,11 @@ its request at the loop, the channel's previous dump gives the delay from a
 dump to its set, and the testbench fails the test when the request and the
 set do not meet in one cycle.
 
+When a case lists symbol records (``sym_records.hex``), the testbench reads
+the symbol ring as it reads the dump ring and compares every record bit for
+bit, in its channel's order, and at the end requires every required record,
+the ring's record count and no drop.
+
 Acquisition
 -----------
 
