@@ -93,11 +93,6 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - at full load no chunk lost or late over 10 ms, ring slack above 25%,
-       boundary to applied update within 20 us
-     - met without an acquisition search beside the tracking load
-       (``make fullload``), which the requirement includes; the search
-       joins the run once the acquisition engine is at the top level
    * - AltBOC code jitter within 15% of theory; settling on the main peak
        in 98 of 100 trials
      - not measured: the split-lobe combination is not built. The loop's

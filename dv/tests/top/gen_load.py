@@ -9,11 +9,12 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 
-from dv.model import signals  # noqa: E402
+from dv.model import acq, signals  # noqa: E402
 from dv.model.codes import CodeSlot, random_code, team_lfsr_slot  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, LaneCfg  # noqa: E402
 from dv.model.stimulus import STREAM_E5, STREAM_L1  # noqa: E402
-from gen_top import (REG_LATE, REG_OVERRUN, REG_REFUSED, Case, default_loop_cfg,  # noqa: E402
+from gen_acq import AcqCase, reg_acq  # noqa: E402
+from gen_top import (REG_LATE, REG_OVERRUN, REG_REFUSED, default_loop_cfg,  # noqa: E402
                      reg_ring, RING_STATUS, start_state)
 
 L1_CHANNELS = 48
@@ -132,8 +133,32 @@ def prompt_floor(records):
     return weakest // 4
 
 
+def search_cfg(channel):
+    """An L1 search for channel 0's own BOC(1,1) code, three Doppler bins around it."""
+    decimation = 10
+    rate = signals.FS_HALF / decimation
+    period = 1023 * 4
+    first = channel.signal.doppler - 500.0
+    cfg = acq.AcqCfg(stream=STREAM_L1, decim=decimation, shift=8,
+                     freq=signals.rate_word(4.092e6, signals.FS_HALF), slot=0, sym=2,
+                     ch=channel.ch, code_len=1023, period=period,
+                     code_rate=(1023 << 32) // period, bin_first=signals.rate_word(first, rate),
+                     bin_step=signals.rate_word(500.0, rate), bins=3, mask_d=0x1F,
+                     mask_c=0x1FFF, mask_i=0x1FFF, psh=5)
+    cfg.words = -(-cfg.needed_samples() // 32)
+    return cfg
+
+
+def search_record(cfg):
+    """The header and snapshot stream of a whole search; its start sample, sums and peaks
+    depend on when the search starts and are left unchecked."""
+    header = 4 | cfg.ch << 8 | 4 << 18 | acq.FLAG_DONE << 56
+    mask = (1 << 64) - 1 | 3 << 106
+    return header | STREAM_L1 << 106, mask
+
+
 def case_full_load():
-    case = Case("full_load", lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+    case = AcqCase("full_load", lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
     l1 = signals.l1_stream(seed=81)
     e5 = signals.e5_stream(seed=82)
     l1_start = 8
@@ -162,6 +187,13 @@ def case_full_load():
     for channel in channels:
         case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
                    channel.state["code_rate"], lfsr=channel.lfsr)
+    cfg = search_cfg(l1_members[0])
+    case.acq_ring()
+    case.configure(cfg)
+    script.note("an acquisition snapshot and search beside the tracking load")
+    script.add("wait_samples", "l1", "%x" % ((l1_start + 40) * CHUNK), "%x" % 0x800000)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.acq_records.append(search_record(cfg))
 
     for channel in channels:
         if channel.ch in CHECKED:
@@ -180,10 +212,12 @@ def case_full_load():
     script.add("wait_samples", "l1", "%x" % (l1_end * CHUNK), "%x" % 0x800000)
     script.add("wait_samples", "e5", "%x" % (e5_end * CHUNK), "%x" % 0x100000)
     script.add("dumps", "%x" % (8 * (L1_CHANNELS + E5_CHANNELS)), "%x" % 0x100000)
+    script.add("acq_records", "1", "%x" % 0x800000)
     script.add("load_check", "%x" % SLACK_LIMIT_PERCENT, "%x" % LATENCY_LIMIT)
     for channel in channels:
         case.stop(channel.ch)
     script.add("allow_drops", "0")
+    script.add("acq_final")
     script.add("final", "%x" % 0x8000)
     script.rd(REG_LATE, 0)
     script.rd(REG_OVERRUN, 0)
