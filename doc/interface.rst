@@ -728,6 +728,7 @@ rule already binds it.
 .. include:: interface/code.rst
 .. include:: interface/comb.rst
 .. include:: interface/loop.rst
+.. include:: interface/sync.rst
 .. include:: interface/acq.rst
 .. include:: interface/meas.rst
 .. include:: interface/host.rst

@@ -16,9 +16,14 @@ Features not yet built
      - the chain is built and checked in its unit tests; the suppression
        in dB and the C/N0 held with interference are not yet measured at
        top level
-   * - bit and secondary-code synchronization, symbol records
-     - not built yet; the combiner delivers ``sym_p`` and ``sym_dp`` in
-       every discriminator set
+   * - secondary-code synchronization
+     - not built; ``rb_sync`` has bit synchronization and symbol records
+       only, because the discriminator set carries neither the channel's
+       secondary-code base and length nor the lane's secondary index, and
+       the secondary memory has no read port for it (``rb_sec_rd_if``)
+   * - bit synchronization at the top level
+     - ``rb_sync`` is checked in its unit tests; no top-level test turns
+       ``SYNC_BIT`` on yet
    * - symbol host ring
      - registers exist, no producer writes it yet
 

@@ -8,6 +8,7 @@
 -F lane/lane.f
 -F comb/comb.f
 -F loop/loop.f
+-F sync/sync.f
 -F acq/acq.f
 -F meas/meas.f
 -F host/host.f

@@ -62,8 +62,10 @@ Registers
      - inter-path calibration angle ``c`` of the E5 sideband paths, unit
        2^-16 cycle: the phase of the E5L path minus that of the E5U path
 
-Bits 31:16 of ``SB_CAL`` read as zero and ignore writes. Every other offset
-of the range is answered with an error. A register access is answered one
+The range also holds ``SYNC_BIT`` at ``0x04004``, the settings of the
+synchronization unit, listed in its section. Bits 31:16 of ``SB_CAL`` read as
+zero and ignore writes. Every other offset of the range is answered with an
+error. A register access is answered one
 cycle after it is taken, and a write takes effect for dumps taken from the
 next cycle on.
 

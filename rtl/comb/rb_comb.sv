@@ -10,7 +10,10 @@ module rb_comb
     rb_disc_if.comb disc,
     rb_record_if.source record,
     rb_reg_if.unit regs,
-    input e5_mode_t e5_mode
+    input e5_mode_t e5_mode,
+    output logic [5:0] sync_bit_epochs,
+    output logic [4:0] sync_bit_win,
+    output logic sync_symbols_on
 );
 
   localparam int Slots = 4;
@@ -21,38 +24,62 @@ module rb_comb
   localparam int TakeGap = 4;
 
   // combiner registers
-  localparam logic [REG_ADDR_W-1:0] RegSidebandCal = '0;
+  localparam logic [REG_ADDR_W-1:0] RegSidebandCal = 16'd0;
+  localparam logic [REG_ADDR_W-1:0] RegSyncBit = 16'd1;
+  localparam logic [4:0] BitWinReset = 5'd8;
 
   logic [ANGLE_W-1:0] sideband_cal_q;
+  logic [5:0] bit_epochs_q;
+  logic [4:0] bit_win_q;
+  logic symbols_on_q;
   logic reg_answer_q;
   logic reg_error_q;
   logic [31:0] reg_rdata_q;
-  logic reg_hit;
+  logic cal_hit;
+  logic sync_hit;
+  logic [31:0] sync_word;
 
-  assign reg_hit = regs.req_addr == RegSidebandCal;
+  assign cal_hit = regs.req_addr == RegSidebandCal;
+  assign sync_hit = regs.req_addr == RegSyncBit;
+  assign sync_word = {15'd0, symbols_on_q, 3'd0, bit_win_q, 2'd0, bit_epochs_q};
   assign regs.req_ready = rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sideband_cal_q <= '0;
+      bit_epochs_q <= '0;
+      bit_win_q <= BitWinReset;
+      symbols_on_q <= 1'b0;
       reg_answer_q <= 1'b0;
       reg_error_q <= 1'b0;
       reg_rdata_q <= '0;
     end else begin
       reg_answer_q <= regs.req_valid;
       if (regs.req_valid) begin
-        reg_error_q <= !reg_hit;
-        reg_rdata_q <= reg_hit && !regs.req_write ? 32'(sideband_cal_q) : '0;
-        if (reg_hit && regs.req_write) begin
+        reg_error_q <= !cal_hit && !sync_hit;
+        if (regs.req_write) reg_rdata_q <= '0;
+        else if (cal_hit) reg_rdata_q <= 32'(sideband_cal_q);
+        else if (sync_hit) reg_rdata_q <= sync_word;
+        else reg_rdata_q <= '0;
+        if (cal_hit && regs.req_write) begin
           if (regs.req_wstrb[0]) sideband_cal_q[7:0] <= regs.req_wdata[7:0];
           if (regs.req_wstrb[1]) sideband_cal_q[15:8] <= regs.req_wdata[15:8];
+        end
+        if (sync_hit && regs.req_write) begin
+          if (regs.req_wstrb[0]) bit_epochs_q <= regs.req_wdata[5:0];
+          if (regs.req_wstrb[1]) bit_win_q <= regs.req_wdata[12:8];
+          if (regs.req_wstrb[2]) symbols_on_q <= regs.req_wdata[16];
         end
       end
     end
   end
 
+  assign sync_bit_epochs = bit_epochs_q;
+  assign sync_bit_win = bit_win_q;
+  assign sync_symbols_on = symbols_on_q;
+
   assign regs.resp_valid = reg_answer_q;
-  assign regs.resp_err   = reg_error_q;
+  assign regs.resp_err = reg_error_q;
   assign regs.resp_rdata = reg_rdata_q;
 
   typedef struct packed {

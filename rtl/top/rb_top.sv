@@ -98,6 +98,10 @@ module rb_top
   rb_chip_if chip[LANES+1] ();
   rb_disc_if comb_disc ();
   rb_nco_update_if nco_update ();
+  rb_nco_update_if loop_update ();
+  logic [5:0] sync_bit_epochs;
+  logic [4:0] sync_bit_win;
+  logic sync_symbols_on;
   rb_init_if loop_init ();
   rb_record_if records[N_HOST_RINGS] ();
   rb_reg_if unit_reg[N_REG_UNITS] ();
@@ -255,20 +259,23 @@ module rb_top
       .LANES      (LANES),
       .L1_CHANNELS(L1_CHANNELS)
   ) u_comb (
-      .clk    (core_clk),
-      .rst_n  (core_rst_sync_n),
-      .dump   (lane_dump),
-      .disc   (comb_disc),
-      .record (records[RING_DUMP]),
-      .regs   (unit_reg[REG_UNIT_COMB]),
-      .e5_mode(e5_mode)
+      .clk            (core_clk),
+      .rst_n          (core_rst_sync_n),
+      .dump           (lane_dump),
+      .disc           (comb_disc),
+      .record         (records[RING_DUMP]),
+      .regs           (unit_reg[REG_UNIT_COMB]),
+      .e5_mode        (e5_mode),
+      .sync_bit_epochs(sync_bit_epochs),
+      .sync_bit_win   (sync_bit_win),
+      .sync_symbols_on(sync_symbols_on)
   );
 
   rb_loop u_loop (
       .clk              (core_clk),
       .rst_n            (core_rst_sync_n),
       .disc             (comb_disc),
-      .update           (nco_update),
+      .update           (loop_update),
       .init             (loop_init),
       .regs             (unit_reg[REG_UNIT_LOOP]),
       .irq_lock         (irq_loop_lock),
@@ -299,11 +306,18 @@ module rb_top
       .irq_time_mark  (irq_time_mark)
   );
 
-  // symbol records: idle until the loop's synchronization lands
-  assign records[RING_SYM].valid  = 1'b0;
-  assign records[RING_SYM].last   = 1'b0;
-  assign records[RING_SYM].ring   = RING_SYM;
-  assign records[RING_SYM].data   = '0;
+  // bit synchronization and symbol records, on the update path
+  rb_sync u_sync (
+      .clk        (core_clk),
+      .rst_n      (core_rst_sync_n),
+      .disc       (comb_disc),
+      .loop_update(loop_update),
+      .update     (nco_update),
+      .record     (records[RING_SYM]),
+      .bit_epochs (sync_bit_epochs),
+      .bit_win    (sync_bit_win),
+      .symbols_on (sync_symbols_on)
+  );
 
   // Each unit register port below answers every access with an error one cycle after taking it,
   // until the unit that owns the range lands and replaces its own block.

@@ -34,18 +34,24 @@ module tb_combloop;
   e5_mode_t e5_mode;
   logic irq_lock;
   logic irq_coast_timeout;
+  logic [5:0] sync_bit_epochs;
+  logic [4:0] sync_bit_win;
+  logic sync_symbols_on;
 
   rb_comb #(
       .LANES      (Lanes),
       .L1_CHANNELS(L1Channels)
   ) u_comb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .dump   (dump_port),
-      .disc   (disc_link),
-      .record (record_port),
-      .regs   (comb_regs),
-      .e5_mode(e5_mode)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dump           (dump_port),
+      .disc           (disc_link),
+      .record         (record_port),
+      .regs           (comb_regs),
+      .e5_mode        (e5_mode),
+      .sync_bit_epochs(sync_bit_epochs),
+      .sync_bit_win   (sync_bit_win),
+      .sync_symbols_on(sync_symbols_on)
   );
 
   rb_loop u_loop (
@@ -313,10 +319,19 @@ module tb_combloop;
     if (error || rdata != 32'(case_sideband_cal)) begin
       fail($sformatf("SB_CAL read %h, expected %h", rdata, case_sideband_cal));
     end
-    reg_access(1'b1, 16'h0001, 32'h1234, rdata, error);
+    reg_access(1'b1, 16'h0002, 32'h1234, rdata, error);
     if (!error) fail("unmapped combiner register write answered without error");
     reg_access(1'b0, 16'h0040, '0, rdata, error);
     if (!error) fail("unmapped combiner register read answered without error");
+    reg_access(1'b0, 16'h0001, '0, rdata, error);
+    if (error || rdata != 32'h0000_0800) fail($sformatf("SYNC_BIT after reset %h", rdata));
+    reg_access(1'b1, 16'h0001, 32'hffff_ffff, rdata, error);
+    reg_access(1'b0, 16'h0001, '0, rdata, error);
+    if (error || rdata != 32'h0001_1f3f) fail($sformatf("SYNC_BIT read %h", rdata));
+    if (sync_bit_epochs != 6'h3f || sync_bit_win != 5'h1f || !sync_symbols_on) begin
+      fail("SYNC_BIT fields not at the outputs");
+    end
+    reg_access(1'b1, 16'h0001, 32'h0000_0800, rdata, error);
   endtask
 
   // nothing leaves the design while it is in reset

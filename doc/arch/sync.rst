@@ -1,0 +1,41 @@
+Synchronization unit microarchitecture
+--------------------------------------
+
+``rb_sync`` holds one update at a time. A register keeps the last
+discriminator set that the loop took, with the channel, generation, boundary
+index and the two symbol values. When the loop offers its next update the
+unit takes it, marks it as the answer to that set (or to a start
+initialization when no set was taken since the previous update) and reads
+the channel's state word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the take
+     - Work
+   * - 0
+     - update, paired set and the ``SYNC_BIT`` settings registered, state
+       read issued
+   * - 1
+     - state word registered, generation compared
+   * - 2
+     - histogram bin, total, win test, position and symbol sums; record
+       beats and the new state word registered
+   * - 3 on
+     - update and record offered; the state is written when both have been
+       accepted
+
+The histogram is a 160-bit field of the state word. The step reads and
+writes one 5-bit bin selected by the position, so the work per update is
+bounded and no bin is ever searched. The state word (248 bits used) lives in
+an ``rb_ram_sp`` of 128 words of 256 bits, four 128x64 macros, and a reset
+flop per channel marks state written by a start initialization since reset.
+
+The loop answers one set per 20 cycles and the unit needs four cycles per
+update when the scheduler and the record port accept at once, so it never
+limits the update rate. The scheduler sees each update three cycles later
+than it did without the unit.
+
+Secondary-code synchronization is not built. The unit would need each
+channel's secondary-code base and length and the lane's secondary index at
+the dump, none of which reach the discriminator set today.

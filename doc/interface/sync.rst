@@ -1,0 +1,167 @@
+Synchronization unit
+--------------------
+
+The synchronization unit (``rb_sync``) is placed on the update path between
+the loop unit and the scheduler. It watches every discriminator set that the
+loop takes, pairs it with the loop's update for that set, finds the data bit
+edges of each channel from the signs of its prompt, and writes the channel's
+bit-aligned soft symbols and its synchronization events as symbol records.
+Updates pass through it in order, one for one.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - core clock and its synchronous reset
+   * - ``disc``
+     - in
+     - the combiner-to-loop link, watched only (``rb_disc_if``, modport
+       ``monitor``)
+   * - ``loop_update``
+     - in
+     - NCO updates from the loop (``rb_nco_update_if``)
+   * - ``update``
+     - out
+     - NCO updates to the scheduler (``rb_nco_update_if``)
+   * - ``record``
+     - out
+     - symbol records to the host DMA (``rb_record_if``), ring ``RING_SYM``
+   * - ``bit_epochs``, ``bit_win``, ``symbols_on``
+     - in
+     - settings from the combiner register ``SYNC_BIT``
+
+Registers
+~~~~~~~~~
+
+The settings lie in the combiner's register range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``0x04004``
+     - 5:0
+     - ``bit_epochs``
+     - 0
+     - dumps per data bit ``N``; bit synchronization is off below 2, and
+       values above 32 are taken as 32
+   * - ``0x04004``
+     - 12:8
+     - ``bit_win``
+     - 8
+     - sign changes ``W`` that a bin needs to win, 1 to 31 (0 is taken as 1)
+   * - ``0x04004``
+     - 16
+     - ``symbols_on``
+     - 0
+     - write symbol records
+
+Other bits of ``SYNC_BIT`` read as zero. The settings are sampled for each
+update when the unit takes it.
+
+Pairing
+~~~~~~~
+
+The loop takes one request at a time and answers it before it takes the
+next, so the unit pairs updates with requests as follows. A discriminator set
+is taken when ``disc.valid`` and ``disc.ready`` are both high. An update from
+the loop answers the set taken since the previous update, if there is one,
+and otherwise a start initialization. An update that answers a start
+initialization clears the channel's state and stores the update's generation.
+A set whose generation differs from the stored one, or of a channel that has
+had no start initialization since reset, changes nothing. Every update leaves
+towards the scheduler unchanged.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+Bit synchronization assumes one primary epoch per integration
+(``int_len`` = 1), so each dump is one epoch of the data bit. Per channel the
+unit keeps a position ``pos`` in the bit (0 to ``N - 1``), the previous
+prompt sign, and a histogram of 32 bins of 5 bits with their total ``T``
+(8 bits). The sign of a dump is 1 when ``sym_p`` is negative.
+
+For every paired set of the channel's generation, while the channel is not
+locked and ``N`` is at least 2:
+
+1. If a previous sign exists and differs from this one, ``h[pos]`` rises by
+   one, saturating at 31, and ``T`` rises by one, saturating at 255.
+2. The bin wins when, after step 1, ``h[pos] >= W`` and ``2 * h[pos] > T``.
+   The channel is then locked, this dump is the first of a bit, and an event
+   record is written.
+3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` (and from any
+   value of ``N`` or more) to 0, and the sign is stored as the previous sign.
+
+Once locked, the histogram is no longer updated. The unit sums ``sym_p`` and
+``sym_dp`` over the dumps of each bit, starting with the dump that won. When
+``N`` dumps have been summed, a symbol record is written (when
+``symbols_on`` is 1) and the sums restart. The lock holds until the next
+start initialization. The bit edge lies on a dump boundary, so the lane's
+epoch count needs no correction and the unit leaves ``sync_toggle``,
+``epoch_delta`` and ``sec_delta`` as the loop wrote them.
+
+Symbol records
+~~~~~~~~~~~~~~
+
+A symbol record is two beats on ring ``RING_SYM``. The header carries
+``rec_type`` 3, ``length_beats`` 2, the channel, the generation and the
+channel's ``seq``, which counts the channel's symbol records of both kinds
+from 0 after each start initialization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Symbol record (flags bit 0 = 0)
+     - Event record (flags bit 0 = 1)
+   * - 0
+     - 63:0
+     - header
+     - header
+   * - 0
+     - 105:64
+     - stream sample index of the last dump's boundary, ``chunk * 1024 +
+       offset``
+     - the same, of the winning dump
+   * - 1
+     - 23:0
+     - pilot soft symbol, the sum of ``sym_p``
+     - ``pos`` of the winning bin (bits 4:0)
+   * - 1
+     - 47:24
+     - data soft symbol, the sum of ``sym_dp``
+     - ``h[pos]`` (bits 28:24)
+   * - 1
+     - 55:48
+     - ``N``
+     - ``T``
+
+Flags bit 1 is 1 in every record of a locked channel. All other bits are
+zero. An event record is always written, whatever ``symbols_on`` says.
+
+Order and timing
+~~~~~~~~~~~~~~~~
+
+The unit takes an update from the loop when it holds none, and offers it to
+the scheduler three cycles later, together with its record if it has one.
+It takes the next update only after the scheduler, and the record port when
+there is a record, have accepted. The loop answers one set per 20 cycles, so
+the unit adds three cycles to each update and never limits the rate.
+
+Reset
+~~~~~
+
+A core reset clears every channel's state and drops the update in progress.
+No update is taken and no update or record is offered while ``rst_n`` is low.

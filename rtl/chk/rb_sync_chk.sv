@@ -1,0 +1,66 @@
+module rb_sync_chk
+  import rb_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     set_taken,
+    input logic                     pending,
+    input logic        [  CH_W-1:0] pending_ch,
+    input logic                     loop_valid,
+    input logic                     loop_ready,
+    input nco_update_t              loop_update,
+    input logic                     update_valid,
+    input logic                     update_ready,
+    input nco_update_t              update_data,
+    input logic                     record_valid,
+    input logic                     record_ready,
+    input logic                     record_last,
+    input ring_id_t                 record_ring,
+    input logic        [BEAT_W-1:0] record_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // the loop answers a set before it takes the next request
+  a_one_set_per_update :
+  assert property (set_taken && pending |-> loop_valid && loop_ready);
+  a_set_answered_in_kind :
+  assert property (loop_valid && loop_ready && pending |-> loop_update.ch == pending_ch);
+
+  // updates pass unchanged and in order
+  nco_update_t taken_q;
+  logic holding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) holding_q <= 1'b0;
+    else if (loop_valid && loop_ready) holding_q <= 1'b1;
+    else if (update_valid && update_ready) holding_q <= 1'b0;
+    if (loop_valid && loop_ready) taken_q <= loop_update;
+  end
+
+  a_update_unchanged :
+  assert property (update_valid |-> holding_q && update_data == taken_q);
+  a_take_when_empty :
+  assert property (loop_valid && loop_ready |-> !holding_q);
+  a_update_hold :
+  assert property (update_valid && !update_ready |=> update_valid && $stable(update_data));
+
+  // symbol records
+  logic beat_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) beat_q <= 1'b0;
+    else if (record_valid && record_ready) beat_q <= !record_last;
+  end
+
+  a_record_hold :
+  assert property (record_valid && !record_ready |=> record_valid && $stable(record_data));
+  a_record_length :
+  assert property (record_valid |-> record_last == beat_q);
+  a_record_ring :
+  assert property (record_valid |-> record_ring == RING_SYM);
+
+endmodule

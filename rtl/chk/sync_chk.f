@@ -1,0 +1,2 @@
+rb_sync_chk.sv
+rb_sync_bind.sv

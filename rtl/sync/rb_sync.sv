@@ -1,0 +1,299 @@
+module rb_sync
+  import rb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    rb_disc_if.monitor disc,
+    rb_nco_update_if.sched loop_update,
+    rb_nco_update_if.loop update,
+    rb_record_if.source record,
+    input logic [5:0] bit_epochs,
+    input logic [4:0] bit_win,
+    input logic symbols_on
+);
+
+  localparam int Bins = 32;
+  localparam int BinW = 5;
+  localparam int SumW = 24;
+  localparam int StateWidth = 256;
+  localparam int StateDepth = MAX_CHANNELS;
+  localparam int IndexW = 42;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]          seq;
+    logic [5:0]                count;
+    logic signed [SumW-1:0]    sum_data;
+    logic signed [SumW-1:0]    sum_pilot;
+    logic                      locked;
+    logic                      prev_valid;
+    logic                      prev_sign;
+    logic [4:0]                pos;
+    logic [7:0]                total;
+    logic [Bins-1:0][BinW-1:0] histogram;
+    logic [GEN_W-1:0]          gen;
+  } sync_state_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]          ch;
+    logic [GEN_W-1:0]         gen;
+    logic [IndexW-1:0]        index;
+    logic signed [DISC_W-1:0] sym_p;
+    logic signed [DISC_W-1:0] sym_dp;
+  } set_t;
+
+  // sets taken by the loop
+  logic pending_q;
+  set_t pending_set_q;
+  logic set_taken;
+  logic update_taken;
+
+  assign set_taken = disc.valid && disc.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (set_taken) begin
+      pending_q <= 1'b1;
+    end else if (update_taken) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (set_taken) begin
+      pending_set_q <= '{
+          ch: disc.disc.ch,
+          gen: disc.disc.gen,
+          index: {disc.disc.chunk, disc.disc.offset},
+          sym_p: disc.disc.sym_p,
+          sym_dp: disc.disc.sym_dp
+      };
+    end
+  end
+
+  // take one update at a time
+  typedef enum logic [1:0] {
+    SYNC_IDLE  = 2'd0,
+    SYNC_READ  = 2'd1,
+    SYNC_STEP  = 2'd2,
+    SYNC_OFFER = 2'd3
+  } sync_phase_t;
+
+  sync_phase_t phase_q;
+  nco_update_t held_update_q;
+  logic from_set_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the set's channel is kept for the pairing check
+  set_t set_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic update_done;
+  logic record_done;
+  logic release_update;
+
+  assign loop_update.ready = rst_n && phase_q == SYNC_IDLE;
+  assign update_taken = loop_update.valid && loop_update.ready;
+
+  logic [5:0] bit_epochs_q;
+  logic [4:0] bit_win_q;
+  logic symbols_on_q;
+
+  always_ff @(posedge clk) begin
+    if (update_taken) begin
+      held_update_q <= loop_update.update;
+      from_set_q <= pending_q;
+      set_q <= pending_set_q;
+      bit_epochs_q <= bit_epochs;
+      bit_win_q <= bit_win;
+      symbols_on_q <= symbols_on;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q <= SYNC_IDLE;
+    end else begin
+      unique case (phase_q)
+        SYNC_IDLE: if (update_taken) phase_q <= SYNC_READ;
+        SYNC_READ: phase_q <= SYNC_STEP;
+        SYNC_STEP: phase_q <= SYNC_OFFER;
+        default:   if (release_update) phase_q <= SYNC_IDLE;
+      endcase
+    end
+  end
+
+  // per-channel state
+  logic [MAX_CHANNELS-1:0] seen_q;
+  logic ram_en;
+  logic ram_we;
+  // verilator lint_off UNUSEDSIGNAL
+  // spare bits of the state word
+  logic [StateWidth-1:0] ram_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+  sync_state_t state_next_q;
+
+  rb_ram_sp #(
+      .DEPTH(StateDepth),
+      .WIDTH(StateWidth)
+  ) u_state (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_we ? held_update_q.ch : loop_update.update.ch),
+      .wdata(StateWidth'(state_next_q)),
+      .rdata(ram_rdata)
+  );
+
+  assign ram_en = update_taken || ram_we;
+  assign ram_we = phase_q == SYNC_OFFER && release_update;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (phase_q == SYNC_STEP && !from_set_q) begin
+      seen_q[held_update_q.ch] <= 1'b1;
+    end
+  end
+
+  // read stage
+  sync_state_t state_q;
+  logic current_q;
+
+  always_ff @(posedge clk) begin
+    if (phase_q == SYNC_READ) begin
+      state_q   <= sync_state_t'(ram_rdata[$bits(sync_state_t)-1:0]);
+      current_q <= seen_q[held_update_q.ch] && ram_rdata[GEN_W-1:0] == set_q.gen;
+    end
+  end
+
+  // bit synchronization step
+  logic [5:0] epochs;
+  logic [BinW-1:0] win_count;
+  logic enabled;
+  logic [4:0] position;
+  logic sign;
+  logic change;
+  logic [BinW-1:0] bin_next;
+  logic [7:0] total_next;
+  logic win;
+  logic [5:0] count_next;
+  sync_state_t state_step;
+  logic event_step;
+  logic symbol_step;
+
+  always_comb begin
+    epochs = bit_epochs_q > 6'd32 ? 6'd32 : bit_epochs_q;
+    win_count = bit_win_q == '0 ? BinW'(1) : bit_win_q;
+    enabled = epochs >= 6'd2;
+    position = 6'(state_q.pos) >= epochs ? '0 : state_q.pos;
+    sign = set_q.sym_p < 0;
+    change = state_q.prev_valid && sign != state_q.prev_sign;
+    bin_next = change && state_q.histogram[position] != '1 ? state_q.histogram[position] + 1'b1 :
+        state_q.histogram[position];
+    total_next = change && state_q.total != '1 ? state_q.total + 1'b1 : state_q.total;
+    win = 8'(bin_next) >= 8'(win_count) && {3'b0, bin_next, 1'b0} > {1'b0, total_next};
+    count_next = state_q.count + 1'b1;
+
+    state_step = state_q;
+    event_step = 1'b0;
+    symbol_step = 1'b0;
+    if (!from_set_q) begin
+      state_step = '0;
+      state_step.gen = held_update_q.gen;
+    end else if (current_q && enabled && !state_q.locked) begin
+      state_step.histogram[position] = bin_next;
+      state_step.total = total_next;
+      if (win) begin
+        event_step = 1'b1;
+        state_step.locked = 1'b1;
+        state_step.sum_pilot = SumW'(set_q.sym_p);
+        state_step.sum_data = SumW'(set_q.sym_dp);
+        state_step.count = 6'd1;
+        state_step.seq = state_q.seq + 1'b1;
+      end else begin
+        state_step.pos = position == 5'(epochs - 6'd1) ? '0 : position + 1'b1;
+        state_step.prev_sign = sign;
+        state_step.prev_valid = 1'b1;
+      end
+    end else if (current_q && enabled) begin
+      state_step.sum_pilot = state_q.sum_pilot + SumW'(set_q.sym_p);
+      state_step.sum_data = state_q.sum_data + SumW'(set_q.sym_dp);
+      state_step.count = count_next;
+      if (count_next >= epochs) begin
+        symbol_step = symbols_on_q;
+        state_step.sum_pilot = '0;
+        state_step.sum_data = '0;
+        state_step.count = '0;
+        if (symbols_on_q) state_step.seq = state_q.seq + 1'b1;
+      end
+    end
+  end
+
+  // record of the step
+  logic record_pending_q;
+  logic [1:0][BEAT_W-1:0] record_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (phase_q == SYNC_STEP) begin
+      rec_header_t header;
+      logic [BEAT_W-1:0] detail;
+      header = '0;
+      header.rec_type = REC_SYM;
+      header.ch = held_update_q.ch;
+      header.gen = held_update_q.gen;
+      header.length_beats = 4'(SYM_BEATS);
+      header.seq = state_q.seq;
+      header.flags = {6'd0, state_step.locked, event_step};
+      detail = '0;
+      if (event_step) begin
+        detail[4:0]   = position;
+        detail[28:24] = bin_next;
+        detail[55:48] = total_next;
+      end else begin
+        detail[23:0]  = state_q.sum_pilot + SumW'(set_q.sym_p);
+        detail[47:24] = state_q.sum_data + SumW'(set_q.sym_dp);
+        detail[55:48] = 8'(epochs);
+      end
+      record_beats_q[0] <= {22'd0, set_q.index, header};
+      record_beats_q[1] <= detail;
+      state_next_q <= state_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_pending_q <= 1'b0;
+    end else if (phase_q == SYNC_STEP) begin
+      record_pending_q <= event_step || symbol_step;
+    end else if (record.valid && record.ready && record.last) begin
+      record_pending_q <= 1'b0;
+    end
+  end
+
+  // offer the update and the record
+  logic beat_q;
+  logic update_sent_q;
+
+  assign update.valid = rst_n && phase_q == SYNC_OFFER && !update_sent_q;
+  assign update.update = held_update_q;
+
+  assign record.valid = rst_n && phase_q == SYNC_OFFER && record_pending_q;
+  assign record.last = beat_q;
+  assign record.ring = RING_SYM;
+  assign record.data = record_beats_q[beat_q];
+
+  assign update_done = update_sent_q || (update.valid && update.ready);
+  assign record_done = !record_pending_q || (record.valid && record.ready && record.last);
+  assign release_update = phase_q == SYNC_OFFER && update_done && record_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= 1'b0;
+      update_sent_q <= 1'b0;
+    end else begin
+      if (record.valid && record.ready) beat_q <= !beat_q;
+      if (release_update) update_sent_q <= 1'b0;
+      else if (update.valid && update.ready) update_sent_q <= 1'b1;
+    end
+  end
+
+endmodule
