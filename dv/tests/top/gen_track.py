@@ -260,7 +260,9 @@ def finish(case, split, dumps, status=None):
 
 def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, **options):
     """A split-lobe channel started off the signal that settles in code-only mode, switches
-    to subcarrier mode and tracks to the end of the run."""
+    to subcarrier mode and tracks to the end of the run, with the lock monitor on. The
+    combiner's lock indicators restart at the change of form, and the monitor must not act on
+    them while the channel is in its grace."""
     case = Case(name)
     ch = 5 if kind != "boc" else 1
     split = Split(case, ch, kind, 0, 900 + len(name), 3, **options)
@@ -269,9 +271,16 @@ def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, **o
     chunks = chunks_for_dumps(split, dumps + 3)
     add_streams(case, split, chunks)
     begin(case, split, settings)
+    case.script.wr(reg_chan(split.ch, AID_CTL), 2)
     case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
                split.state["code_rate"])
-    block, channel = follow(case, split, settings, chunks, dumps)
+
+    def monitor(model):
+        model.loop.aid[split.ch].monitor = 1
+
+    block, channel = follow(case, split, settings, chunks, dumps, {0: monitor})
+    if any(update["irq_lock"] for update in channel.updates):
+        raise SystemExit("%s: the monitor reports a lock loss" % name)
 
     switch = settled_at(channel)
     if switch is None or switch > dumps - 10:
