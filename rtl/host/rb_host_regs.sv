@@ -87,7 +87,6 @@ module rb_host_regs
   localparam int unsigned ShadowRowsRaw = 1 << $clog2(4 * Channels);
   localparam int unsigned ShadowRows = ShadowRowsRaw < 64 ? 64 : ShadowRowsRaw;
   localparam int unsigned RowW = $clog2(ShadowRows);
-  localparam int unsigned ChanIndexW = $clog2(Channels);
   localparam int unsigned RowWordW = 256;
   localparam logic [31:0] IdValue = 32'h5242_4753;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -158,51 +157,35 @@ module rb_host_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // address and data holding registers
-  logic aw_full_q;
-  logic w_full_q;
-  logic ar_full_q;
+  state_t state_q;
+  logic start_write;
+  logic start_read;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
   logic [31:0] w_data_q;
   logic [3:0] w_strb_q;
-  logic last_was_read_q;
-  state_t state_q;
-  logic start_write;
-  logic start_read;
 
-  assign s_axil_awready = rst_n && !aw_full_q;
-  assign s_axil_wready = rst_n && !w_full_q;
-  assign s_axil_arready = rst_n && !ar_full_q;
-
-  assign start_write = state_q == ST_IDLE && aw_full_q && w_full_q && (!ar_full_q || last_was_read_q);
-  assign start_read = state_q == ST_IDLE && ar_full_q && !start_write;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_full_q <= 1'b0;
-      w_full_q <= 1'b0;
-      ar_full_q <= 1'b0;
-      last_was_read_q <= 1'b1;
-    end else begin
-      if (s_axil_awvalid && s_axil_awready) aw_full_q <= 1'b1;
-      else if (start_write) aw_full_q <= 1'b0;
-      if (s_axil_wvalid && s_axil_wready) w_full_q <= 1'b1;
-      else if (start_write) w_full_q <= 1'b0;
-      if (s_axil_arvalid && s_axil_arready) ar_full_q <= 1'b1;
-      else if (start_read) ar_full_q <= 1'b0;
-      if (start_write) last_was_read_q <= 1'b0;
-      else if (start_read) last_was_read_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) aw_addr_q <= s_axil_awaddr;
-    if (s_axil_arvalid && s_axil_arready) ar_addr_q <= s_axil_araddr;
-    if (s_axil_wvalid && s_axil_wready) begin
-      w_data_q <= s_axil_wdata;
-      w_strb_q <= s_axil_wstrb;
-    end
-  end
+  rb_host_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .idle          (state_q == ST_IDLE),
+      .start_write   (start_write),
+      .start_read    (start_read),
+      .aw_addr       (aw_addr_q),
+      .ar_addr       (ar_addr_q),
+      .w_data        (w_data_q),
+      .w_strb        (w_strb_q)
+  );
 
   // access under way
   logic acc_write_q;
@@ -322,11 +305,8 @@ module rb_host_regs
   logic [N_IRQ-1:0] irq_raw_q;
   logic [N_IRQ-1:0] irq_enable_q;
   logic [N_IRQ-1:0] irq_clear;
-  logic [N_IRQ-1:0] irq_set;
   logic [31:0] refused_count_q;
-  logic [1:0] refused_inc_q;
   logic local_refuse;
-  logic answer_refuse;
   logic [N_HOST_RINGS-1:0] ring_enable_q;
   logic [N_HOST_RINGS-1:0][19:0] ring_base_lo_q;
   logic [N_HOST_RINGS-1:0][7:0] ring_base_hi_q;
@@ -340,7 +320,6 @@ module rb_host_regs
   ctl_op_t cmd_op_q;
   logic [CH_W-1:0] cmd_chan_q;
   cfg_err_t cmd_error_q;
-  cfg_err_t chan_error_q[Channels];
   logic ctl_valid_q;
   logic status_req_q;
 
@@ -348,9 +327,6 @@ module rb_host_regs
   logic [31:0] chan_status_word;
   logic chan_outstanding;
   cfg_err_t chan_error;
-
-  assign chan_outstanding = cmd_outstanding_q && cmd_chan_q == chan_q;
-  assign answer_refuse = cmd_outstanding_q && ctl.resp_valid && ctl.resp_err != CFG_OK;
 
   // staging register
   logic [7:0][31:0] stage_q;
@@ -803,45 +779,37 @@ module rb_host_regs
     end
   end
 
-  // command bookkeeping
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_outstanding_q <= 1'b0;
-      cmd_op_q <= CTL_COMMIT;
-      cmd_chan_q <= '0;
-      cmd_error_q <= CFG_OK;
-    end else begin
-      if (ctl_valid_q && ctl.req_ready) begin
-        cmd_outstanding_q <= 1'b1;
-        cmd_op_q <= op_q;
-        cmd_chan_q <= chan_q;
-        cmd_error_q <= CFG_OK;
-      end
-      if (local_refuse && kind_q == KIND_GLOBAL) begin
-        cmd_error_q <= CFG_ERR_E5_MODE;
-      end else if (local_refuse) begin
-        cmd_op_q <= CTL_COMMIT;
-        cmd_chan_q <= chan_q;
-        cmd_error_q <= check_error;
-      end
-      if (cmd_outstanding_q && ctl.resp_valid) begin
-        cmd_outstanding_q <= 1'b0;
-        cmd_error_q <= ctl.resp_err;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int chan = 0; chan < Channels; chan++) chan_error_q[chan] <= CFG_OK;
-    end else begin
-      if (local_refuse && kind_q == KIND_COMMAND) chan_error_q[ChanIndexW'(chan_q)] <= check_error;
-      if (cmd_outstanding_q && ctl.resp_valid)
-        chan_error_q[ChanIndexW'(cmd_chan_q)] <= ctl.resp_err;
-    end
-  end
-
-  assign chan_error = chan_q < CH_W'(Channels) ? chan_error_q[ChanIndexW'(chan_q)] : CFG_OK;
+  // command bookkeeping, refusal count and interrupts
+  rb_host_cmd #(
+      .CHANNELS(Channels)
+  ) u_cmd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_taken       (ctl_valid_q && ctl.req_ready),
+      .ctl_op          (op_q),
+      .ctl_ch          (chan_q),
+      .answer_valid    (ctl.resp_valid),
+      .answer_err      (ctl.resp_err),
+      .e5_refuse       (local_refuse && kind_q == KIND_GLOBAL),
+      .commit_refuse   (local_refuse && kind_q == KIND_COMMAND),
+      .commit_error    (check_error),
+      .chan            (chan_q),
+      .chan_error      (chan_error),
+      .chan_outstanding(chan_outstanding),
+      .irq_event       (irq_event),
+      .ring_advance    (ring_advance),
+      .ring_drop       (ring_drop),
+      .ring_error      (ring_error),
+      .irq_clear       (irq_clear),
+      .irq_enable      (irq_enable_q),
+      .cmd_outstanding (cmd_outstanding_q),
+      .cmd_op          (cmd_op_q),
+      .cmd_chan        (cmd_chan_q),
+      .cmd_error       (cmd_error_q),
+      .refused_count   (refused_count_q),
+      .irq_raw         (irq_raw_q),
+      .irq             (irq)
+  );
 
   assign chan_status_word = acc_addr_q[4] ? 32'(chan_status.next_chunk) : {
     16'h0,
@@ -856,32 +824,6 @@ module rb_host_regs
     chan_status.busy,
     chan_status.active
   };
-
-  // refusal count and interrupts
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refused_inc_q <= '0;
-      refused_count_q <= '0;
-      irq_raw_q <= '0;
-    end else begin
-      refused_inc_q <= 2'(local_refuse) + 2'(answer_refuse);
-      refused_count_q <= refused_count_q + 32'(refused_inc_q);
-      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_set;
-    end
-  end
-
-  always_comb begin
-    irq_set = irq_event;
-    irq_set[IRQ_DUMP_RING] = irq_event[IRQ_DUMP_RING] | ring_advance[RING_DUMP];
-    irq_set[IRQ_MEAS_RING] = irq_event[IRQ_MEAS_RING] | ring_advance[RING_MEAS];
-    irq_set[IRQ_SYM_RING] = irq_event[IRQ_SYM_RING] | ring_advance[RING_SYM];
-    irq_set[IRQ_ACQ_RING] = irq_event[IRQ_ACQ_RING] | ring_advance[RING_ACQ];
-    irq_set[IRQ_RECORD_DROP] = irq_event[IRQ_RECORD_DROP] | (|ring_drop);
-    irq_set[IRQ_AXI_ERROR] = irq_event[IRQ_AXI_ERROR] | (|ring_error);
-    irq_set[IRQ_CFG_ERROR] = irq_event[IRQ_CFG_ERROR] | local_refuse | answer_refuse;
-  end
-
-  assign irq = |(irq_raw_q & irq_enable_q);
 
   // partner ports
   assign ctl.req_valid = ctl_valid_q;
