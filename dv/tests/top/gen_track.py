@@ -258,7 +258,8 @@ def finish(case, split, dumps, status=None):
     closing_checks(case)
 
 
-def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, **options):
+def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, recal=None,
+                  **options):
     """A split-lobe channel started off the signal that settles in code-only mode, switches
     to subcarrier mode and tracks to the end of the run, with the lock monitor on. The
     combiner's lock indicators restart at the change of form, and the monitor must not act on
@@ -278,7 +279,18 @@ def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, **o
     def monitor(model):
         model.loop.aid[split.ch].monitor = 1
 
-    block, channel = follow(case, split, settings, chunks, dumps, {0: monitor})
+    hooks = {0: monitor}
+    if recal:
+        # a new calibration written between two dumps applies from the later one
+        index, value = recal
+
+        def calibrate(model):
+            model.combiner.sb_cal = value
+
+        hooks[index] = calibrate
+        case.script.add("records", "%x" % 0x4000000, "%x" % index)
+        case.script.wr(COMB_SB_CAL, value)
+    block, channel = follow(case, split, settings, chunks, dumps, hooks)
     if any(update["irq_lock"] for update in channel.updates):
         raise SystemExit("%s: the monitor reports a lock loss" % name)
 
@@ -309,7 +321,7 @@ def case_sideband():
     # an approaching satellite's code rate exceeds one chip per four sideband samples, the
     # specification's limit, so this channel recedes
     return tracking_case("track_sideband", "sideband", 24, settle_threshold=0x2000, doppler=-2500.0,
-                         code_error=-0.1)
+                         code_error=-0.1, recal=(14, (round(-0.19 * 65536)) & 0xFFFF))
 
 
 def case_boc():
