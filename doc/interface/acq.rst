@@ -255,8 +255,8 @@ an error, and changes nothing, when:
   or CYCLES;
 * it writes CTRL.START while BUSY is set (the running search goes on);
 * it writes CTRL.START with ``K``, ``Q``, ``H`` or ``NB`` zero, ``H + K``
-  above 65, ``L`` below 511, ``M`` below 512, ``SYM`` zero, or REUSE set
-  while SNAP_VALID is clear;
+  above 65, ``L`` below 511, ``M`` below 512, ``M`` not above ``L``, ``SYM``
+  zero, or REUSE set while SNAP_VALID is clear;
 * it writes CTRL.START without REUSE while the stream in SNAP_CFG is not
   running (``running`` of the ring status).
 
@@ -346,6 +346,9 @@ where ``sub(u)`` is +1 when ``SYM`` is 1 and otherwise +1 for even and -1 for
 odd ``((u >> 24) * SYM) >> 8``, and ``z(j)`` is +1 when bit ``j`` of the
 hypothesis pattern ``Z`` is 0 and -1 when it is 1. The replica restarts at
 chip 0 at every period, so ``R`` is normally ``L * 2^32 / M`` rounded down.
+Because ``R`` is below 2^32 the replica advances less than one chip a
+sample, so the period must be longer than the code (``M > L``); a code at one
+sample a chip is searched at two samples a chip with half the decimation.
 
 Windows and segments
 ~~~~~~~~~~~~~~~~~~~~

@@ -71,7 +71,8 @@ module rb_acq_regs
     start_ok = !engaged && cfg_q.periods != '0 && cfg_q.blocks != '0 && cfg_q.hyps != '0 &&
         cfg_q.bin_count != '0 && cfg_q.sym != '0 &&
         (HYP_W + 1)'(cfg_q.hyps) + (HYP_W + 1)'(cfg_q.periods) <= (HYP_W + 1)'(MaxHypPlusPeriods) &&
-        cfg_q.code_len >= CODE_LEN_W'(MinCodeLen) && cfg_q.period >= PERIOD_W'(MinPeriod);
+        cfg_q.code_len >= CODE_LEN_W'(MinCodeLen) && cfg_q.period >= PERIOD_W'(MinPeriod) &&
+        cfg_q.period > PERIOD_W'(cfg_q.code_len);
     if (regs.req_wdata[2]) start_ok = start_ok && snap_valid;
     else start_ok = start_ok && stream_running[cfg_q.stream];
   end

@@ -349,6 +349,16 @@ module tb_acq;
       if (rdata != 0) fail("refused writes changed SNAP_FREQ");
       reg_read(16'h1, rdata);
       if (rdata != 0) fail($sformatf("STATUS %h out of reset", rdata));
+
+      // a period no longer than the code is refused
+      reg_write(16'h4, 32'h0000_0100, 1'b0);
+      reg_write(16'h5, 32'd600, 1'b0);
+      reg_write(16'h6, 32'd600, 1'b0);
+      reg_write(16'h9, 32'h0001_0101, 1'b0);
+      reg_write(16'he, 32'd1, 1'b0);
+      reg_write(16'h0, 32'h1, 1'b1);
+      reg_read(16'h1, rdata);
+      if (rdata[0]) fail("a search started with M equal to L");
     end
 
     run_script();
