@@ -21,9 +21,12 @@ Features not yet built
        only, because the discriminator set carries neither the channel's
        secondary-code base and length nor the lane's secondary index, and
        the secondary memory has no read port for it (``rb_sec_rd_if``)
-   * - bit synchronization at the top level
-     - ``rb_sync`` is checked in its unit tests; no top-level test turns
-       ``SYNC_BIT`` on yet
+   * - epoch alignment after synchronization
+     - ``rb_sync`` leaves the epoch and secondary-index deltas as the loop
+       wrote them, so nothing drives the lane's alignment (design-review
+       finding R2); a channel that integrates over several epochs cannot
+       start its integrations on the bit edge that ``top_track_sync``
+       shows being found
    * - symbol host ring
      - registers exist, no producer writes it yet
 
