@@ -120,8 +120,9 @@ flag, data and byte strobes (zero for a read) and a 16-bit word address.
      - 4, loop
      - ``0x8000 + 16c + (channel offset - 0xC0) / 4``
 
-The request is raised two cycles after the access starts and held until the
-unit takes it (``req_ready``). The unit answers exactly once, one cycle or
+The request is raised once the address is decoded, three cycles after the
+sequencer takes the access, and held until the unit takes it
+(``req_ready``). The unit answers exactly once, one cycle or
 more after taking the request, and never waits. An answer with ``resp_err``
 high becomes SLVERR with read data zero. Otherwise the access is answered
 OKAY, and a read returns ``resp_rdata``. No other access is performed while a
