@@ -422,6 +422,21 @@ module tb_rb_meas;
     expect_reg(RegStatus, 32'h3, '1, "STATUS open");
     write_reg(RegCommand, 32'h0);
     expect_reg(RegSkipCount, 32'h1, '1, "SKIP_COUNT after a command while open");
+
+    // periodic epochs that fall due while the epoch is open are skipped, and NEXT moves on
+    read_time(known_before);
+    write_reg(RegInterval, 32'd100);
+    write_reg(RegNextLo, 32'(known_before + 100));
+    write_reg(RegNextHi, 32'((known_before + 100) >> 32));
+    write_reg(RegCtrl, 32'h1);
+    wait_cycles(1200);
+    write_reg(RegCtrl, 32'h0);
+    expect_reg(RegStatus, 32'h3, '1, "epoch still open");
+    read_reg(RegSkipCount, data);
+    if (data < 32'd3) fail($sformatf("SKIP_COUNT %0d after periodic epochs while open", data));
+    read_reg(RegNextLo, data);
+    if (data < 32'(known_before + 300)) fail($sformatf("NEXT_LO %0d did not move on", data));
+    expect_reg(RegEpochCount, 32'h2, '1, "no epoch taken while open");
     wait_open(1'b0);
     wait_records(1, 2000);
     rec = received.pop_front();
