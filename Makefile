@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -96,6 +96,10 @@ dumplevel-pullin:
 
 dumplevel-outage:
 	$(DUMPLEVEL) dr4 --trials 12 --budget 180
+
+dumplevel-lobes:
+	$(DUMPLEVEL) dr6_boc11 --trials 24 --ms 500 --budget 120
+	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --budget 120
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

@@ -74,7 +74,11 @@ First review
        outage, coasting on the aiding rate or on its last rate, the coast
        limit, recovery through the FLL, aiding switched on while locked)
        and ``top_track_aid_collide`` (AID_RATE and AID_CTL writes requested
-       in the cycle in which the loop takes the channel's set)
+       in the cycle in which the loop takes the channel's set); with the
+       combiner and loop together at dump level, ``dumplevel_outage``
+       (12 monitored AltBOC channels through one-second outages with and
+       without valid aiding, a coast past a 400-dump limit and its
+       recovery, aiding switched on and off while locked)
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
        pointers behind, which shift every later transfer.
@@ -100,7 +104,11 @@ First review
        bit for bit; the model's ``test_comb_split`` shows sine-phased lobes
        cancelling without the lobe phase; ``top_track_side_step`` has the
        subcarrier loop lock half a period away and the side-peak check
-       step it back to the main peak
+       step it back to the main peak; at dump level
+       ``dumplevel_lobes_boc11`` (sine-phased BOC(1,1)) and
+       ``dumplevel_lobes_sideband`` (sideband AltBOC with a 0.3-cycle path
+       phase and ``SB_CAL``, xfail for positive Doppler, see the known
+       issues) pull in 24 trials each from half a chip
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.
@@ -128,7 +136,11 @@ First review
        the channel slots, and every test has a wall-time budget.
      - ``top_full_load`` runs the 10 ms full-load case (4.1 million core
        cycles) in the simulator's compiled build in about two minutes, so
-       it stays in ``make test``; the loop targets are not built yet
+       it stays in ``make test``. The dump-level runs use a Verilator build
+       of the combiner and loop (about a minute to build, shared by the
+       runs) with one trial on each channel slot, each under a run budget:
+       jitter 50 s, pull-in 46 s, outages 76 s, BPSK check 23 s, lobe runs
+       8 s each, measured two at a time on a loaded machine
    * - DR10
      - The code NCO follows the envelope, so measurements carry envelope
        jitter, about four times theory.
@@ -143,7 +155,8 @@ First review
        ``top_track_boc`` check the offset in every dump record bit for bit,
        and their generator checks that the code phase plus the offset ends
        within 0.05 chip of the signal; no top-level test reads the fine
-       delay from a measurement record
+       delay from a measurement record. ``dumplevel_altboc_jitter``
+       measures the jitter target on the fine delay
    * - DR11
      - A two-pass job dispatched just before its deadline reads its last
        word up to 544 cycles later.

@@ -646,6 +646,103 @@ staleness window that a full-size comparison tree has, because at four
 channels the tree is too shallow for a stale pick to reach a free lane
 before the job register frees.
 
+Dump-level runs
+---------------
+
+The tracking targets are measured on the combiner and the loop alone, fed
+with dumps. The generator (``dv/model/dumpgen.py``) draws the six tap sums
+of each lobe for many trials at once. Each lobe is treated as an ordinary
+BPSK correlator. The mean of a tap is the lobe amplitude times the ranging
+code's ACF at the code error less the tap offset, times the sinc of the
+frequency error over the integration, turned by the carrier phase error and,
+with opposite signs on the two lobes, by the subcarrier phase that the
+lane's lobe wipeoff leaves at that code error. The noise is complex
+Gaussian, correlated between the pilot taps of a lobe by the code's ACF at
+their spacing and independent between lobes. Joined through the subcarrier
+rotation, the two lobes then have the mean and noise of the split sums in
+the BOC-by-BPSK split correlator paper (section III, equations 16 to 18).
+Amplitude and noise include the gain of the front end's 4-bit quantizer and
+of the lane's wipeoff table, so the sums have the lane's scale at the given
+C/N0. The cross-correlation between a lobe's data and pilot codes is left
+out.
+
+The harness (``dv/dumplevel/dl_harness.sv``) holds ``rb_comb`` and
+``rb_loop`` with the loop's checkers and is compiled by Verilator into
+``build/dumplevel``, which ran these batches about five times faster than
+the simulator's compiled mode. ``dv/dumplevel/run.py`` drives it over a pipe. Every
+trial has a channel of its own, and each integration of all trials goes in
+as one batch of dumps spread over the eight dump ports. The script takes the
+loop's NCO updates and advances each trial's true and replica code and
+carrier phases, and an update takes effect from the chunk after its
+boundary. It also writes the loop's and the combiner's registers and reads
+every dump record. The combiner's checkers are left out of this build (see
+the known issues).
+
+The jitter theory is that of a first-order loop, ``sigma^2 = 2 B_L T D /
+S^2`` with ``B_L T = G / (2 (2 - G))`` for a per-dump loop gain ``G``, the
+form of the DLL thermal-noise error in the thesis on future satellite
+navigation receivers (section 3.5, equation 3.64). ``D`` and ``S`` are the
+variance at zero error and the slope of the subcarrier discriminator's
+numerator ``|Es|^2 - |Ls|^2``. ``Es`` and ``Ls`` are the paper's split
+sums (equation 16) with no code spacing and the subcarrier an eighth of a
+cycle early and late, so their noise correlation (equation 18) is zero and
+``D`` and ``S`` follow from equations 20 and 22. ``G`` is taken from the
+``sdll_k1`` field and the discriminator's mean denominator. The code NCO's
+narrow DLL (``dll_k2``) is set twenty times slower than the subcarrier
+loop, so its noise adds about 2% to the variance, which the theory leaves
+out. For single-lobe channels the same form gives the thesis's closed form
+(equation 3.65), and ``dumplevel-bpsk`` checks the harness against it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Run
+     - Passes when
+   * - ``dumplevel-scurves``
+     - split, direct (sine-phased BOC(15,10) replica) and code-only
+       (lobes in power) NELP s-curves at 27 dB-Hz and 1 ms, offsets of
+       0.1 chip, 21 points from -0.5 to 0.5 chip, 1,000 realizations each
+     - every point lies within four standard errors of the paper's curve
+       (section III, equations 20 and 23), the standard error taken from
+       the exact variance of the NELP output, and the variance at zero
+       error is within 5% of equation 22
+   * - ``dumplevel-bpsk``
+     - BPSK(10) pilot at 45 dB-Hz, normalized NEMLP, 32 trials of 1.2 s
+     - code jitter within 15% of the closed form
+   * - ``dumplevel-jitter``
+     - AltBOC(15,10) on the full band at 45 dB-Hz, E-L 0.3 chip, 48
+       trials of 2 s, the last 1.6 s measured
+     - fine-delay jitter within 15% of theory, every channel in
+       subcarrier mode
+   * - ``dumplevel-pullin``
+     - 100 AltBOC trials started up to half a chip off, a fifth of them
+       within 0.03 chip of the split correlator's first side peak (a third
+       of a chip), random carrier phase, 5 Hz frequency error, 1 s
+     - at least 98 end in subcarrier mode with the fine delay within a
+       quarter subcarrier period for the last 100 dumps
+   * - ``dumplevel-outage``
+     - 12 AltBOC trials with the lock monitor on: one-second outages with
+       and without valid aiding, one with a coast limit of 400 dumps, and
+       aiding switched on and off while locked
+     - coast within 100 dumps, the fine delay moves less than 0.05 chip,
+       subcarrier mode and the main peak again after the signal returns;
+       the limited coast returns to code-only mode after exactly its limit
+       with an interrupt; the carrier rate stays within 20 Hz of the
+       Doppler when aiding switches
+   * - ``dumplevel-lobes``
+     - sine-phased BOC(1,1) (lobe phase half a cycle, 4 ms) and sideband
+       AltBOC(15,10) with the E5a path 0.3 cycle from the E5b path and
+       ``SB_CAL`` set, 24 trials each from half a chip off
+     - every trial on the main peak, mean fine delay within 0.01 chip
+
+The monitored runs set the code lock threshold to 37 dB-Hz, because the
+C/N0 estimate of a split channel reads about 32 dB-Hz on noise alone and
+up to 38 dB-Hz in one dump of a thousand, while the signal at 45 dB-Hz
+reads about 41.5 dB-Hz (pilot taps only). They also set LOOP_FLOCK to
+4,000 over 8 dumps, above the FLL discriminator's noise at 1 ms, and
+``pll_grace`` to 200 dumps, the pull-in time of the 15 Hz PLL.
+
 Test plan for later units
 -------------------------
 

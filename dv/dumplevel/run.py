@@ -156,13 +156,31 @@ class DumpPacker:
 class Setup:
     """Signal, channel configuration and loop gains of one kind of run."""
 
-    def __init__(self, kind, el_offset, vel_offset, dll_norm=1, dll_type=0):
+    def __init__(self, kind, el_offset, vel_offset, dll_norm=1, dll_type=0, signal="altboc"):
         self.kind = kind
+        self.signal = signal
         self.ms = 1
-        if kind == "split":
-            self.spec = dumpgen.SignalSpec(kind="split", pilot_power=0.25, data_power=0.25)
-        else:
+        self.lobe_ratio = 3072
+        self.lobe_phase = 0
+        self.sc_half_period = 21845
+        if kind != "split":
             self.spec = dumpgen.SignalSpec(kind="bpsk", pilot_power=0.5, data_power=0.5)
+            self.lobe_ratio = self.sc_half_period = 0
+        elif signal == "altboc":
+            self.spec = dumpgen.SignalSpec(kind="split", pilot_power=0.25, data_power=0.25)
+        elif signal == "sideband":
+            # E5a and E5b from separate RF paths, each stream at half the full-band rate
+            self.spec = dumpgen.SignalSpec(kind="split", pilot_power=0.25, data_power=0.25,
+                                           sample_rate=dumpgen.RATE_L1, path_phase=SIDEBAND_PATH_PHASE)
+        elif signal == "boc11":
+            # sine-phased BOC(1,1) pilot over 4 ms integrations, lower lobe half a cycle from the upper
+            self.ms = 4
+            self.spec = dumpgen.SignalSpec(kind="split", pilot_power=0.5, data_power=0.0,
+                                           sample_rate=dumpgen.RATE_L1, chip_rate=dumpgen.CHIP_RATE_L1,
+                                           carrier=dumpgen.CARRIER_L1, ratio=1.0, lobe_phase=0.5)
+            self.lobe_ratio = 2048
+            self.lobe_phase = 32768
+            self.sc_half_period = 32768
         self.el_offset = el_offset
         self.vel_offset = vel_offset
         self.offsets = np.zeros(6)
@@ -175,9 +193,9 @@ class Setup:
         self.dll_type = dll_type
         self.cfg = {
             "dll_type": dll_type, "dll_norm": dll_norm, "pll_type": 1, "loop_closed": 1,
-            "dump_ms_log2": 0, "cn0_threshold": 30, "lobe_phase": 0,
+            "dump_ms_log2": int(round(math.log2(self.ms))), "cn0_threshold": 30, "lobe_phase": self.lobe_phase,
             "code_rate_nominal": self.nominal, "carrier_to_code": self.carrier_to_code,
-            "pli_threshold": 0x4000, "sc_half_period": 21845 if kind == "split" else 0,
+            "pli_threshold": 0x4000, "sc_half_period": self.sc_half_period,
         }
 
     def set_carrier_loop(self, pll_bandwidth, fll_alpha):
@@ -224,7 +242,7 @@ class Setup:
     def fixed_fields(self):
         return {
             "split": 1 if self.kind == "split" else 0,
-            "lobe_ratio": 3072 if self.kind == "split" else 0,
+            "lobe_ratio": self.lobe_ratio,
             "cfg": self.cfg,
         }
 
@@ -301,14 +319,16 @@ def aid_ctl_address(channel):
     return 0x8000 + 16 * channel + 1
 
 
+SIDEBAND_PATH_PHASE = 0.3
+SB_CAL = 0
 LOOP_FLOCK = 0x04 // 4
 LOOP_COAST = 0x08 // 4
 LOOP_EVENTS = 0x14 // 4
 
 
-def altboc_setup(cn0_dbhz, sdll_loop, narrow_loop, wide_loop=0.02):
-    """AltBOC(15,10) full band: E-L 0.3 chip, very early and late at half a subcarrier period."""
-    setup = Setup("split", el_offset=154 / 1024, vel_offset=341 / 1024)
+def altboc_setup(cn0_dbhz, sdll_loop, narrow_loop, wide_loop=0.02, signal="altboc"):
+    """AltBOC(15,10): E-L 0.3 chip, very early and late at half a subcarrier period."""
+    setup = Setup("split", el_offset=154 / 1024, vel_offset=341 / 1024, signal=signal)
     setup.set_carrier_loop(10.0, 0.005)
     setup.cfg["dll_k1"] = setup.dll_gain_field(wide_loop)
     setup.cfg["dll_k2"] = setup.dll_gain_field(narrow_loop)
@@ -440,26 +460,30 @@ def altboc_jitter(binary, arguments):
     return report_jitter("AltBOC(15,10) fine delay", errors, theory, arguments) and tracking == len(modes)
 
 
-def pullin_errors(count, seed):
-    """Initial code errors: the half-chip span, with a fifth of the starts within 0.03 chip of a side peak."""
+def pullin_errors(count, seed, ratio=1.5):
+    """Initial code errors over the half-chip span, a fifth of them within 0.03 chip of a side peak."""
     rng = np.random.Generator(np.random.PCG64(seed))
     near = count // 5
-    side = rng.choice([-1.0, 1.0], near) * (1.0 / 3.0 + rng.uniform(-0.03, 0.03, near))
+    peak = 0.5 / ratio
+    side = rng.choice([-1.0, 1.0], near) * np.minimum(0.5, peak + rng.uniform(-0.03, 0.03, near))
     spread = rng.uniform(-0.5, 0.5, count - near)
     spread[:2] = (-0.5, 0.5)
     return np.concatenate((side, spread))
 
 
-def altboc_pullin(binary, arguments):
-    """AltBOC(15,10) starts up to half a chip off: settled on the main peak in at least 98 of 100."""
-    setup = altboc_setup(arguments.cn0, 0.02, 0.001)
-    start = pullin_errors(arguments.trials, arguments.seed + 11)
-    trials, carr, code = start_trials(setup, arguments.trials, start, arguments.cn0, arguments.seed)
+def pullin(binary, arguments, setup, name, prepare=None, frequency_offset=5.0, doppler_span=3000.0):
+    """Start every trial off by up to half a chip and count those that end on the main peak."""
+    start = pullin_errors(arguments.trials, arguments.seed + 11, setup.spec.ratio)
+    trials, carr, code = start_trials(setup, arguments.trials, start, arguments.cn0, arguments.seed,
+                                      doppler_span=doppler_span, frequency_offset=frequency_offset)
     harness = Harness(binary, package())
     run = Run(harness, setup, trials)
+    if prepare:
+        prepare(harness)
     run.start(carr, code)
     window = min(100, arguments.ms // 4)
     worst = np.zeros(arguments.trials)
+    tail = []
     settled_at = np.full(arguments.trials, -1)
     for index in range(arguments.ms):
         run.step()
@@ -468,22 +492,65 @@ def altboc_pullin(binary, arguments):
         settled_at[newly] = index
         if index >= arguments.ms - window:
             worst = np.maximum(worst, np.abs(trials.fine_error()))
+            tail.append(trials.fine_error().copy())
     modes = run.modes()
     events = harness.read("l", LOOP_EVENTS)
     harness.close()
 
     quarter = 0.25 / setup.spec.ratio
     on_peak = (modes == MODE_SUBCARRIER) & (worst < quarter)
-    print(f"AltBOC(15,10) pull-in: {arguments.trials} trials at {arguments.cn0:.0f} dB-Hz, "
-          f"starts from {start.min():+.3f} to {start.max():+.3f} chip, {arguments.ms} ms")
+    tail = np.array(tail)[:, on_peak]
+    bias = float(np.mean(tail)) if tail.size else float("nan")
+    spread = float(np.sqrt(np.mean((tail - bias) ** 2))) if tail.size else float("nan")
+    print(f"{name} pull-in: {arguments.trials} trials at {arguments.cn0:.0f} dB-Hz, "
+          f"starts from {start.min():+.3f} to {start.max():+.3f} chip, {arguments.ms} dumps of {setup.ms} ms")
     print(f"  settled on the main peak: {np.count_nonzero(on_peak)} of {arguments.trials} "
           f"(fine delay within {quarter:.4f} chip over the last {window} dumps, subcarrier mode)")
-    print(f"  subcarrier mode reached after {np.median(settled_at[settled_at >= 0]):.0f} dumps (median), "
-          f"{np.max(settled_at):.0f} at most; side-peak steps {events & 0xFFFF}")
+    if np.any(settled_at >= 0):
+        print(f"  subcarrier mode reached after {np.median(settled_at[settled_at >= 0]):.0f} dumps (median), "
+              f"{np.max(settled_at):.0f} at most; side-peak steps {events & 0xFFFF}; "
+              f"fine delay {bias:+.4f} chip mean, {spread:.4f} chip rms")
     for channel in np.flatnonzero(~on_peak):
-        print(f"  trial {channel}: start {start[channel]:+.3f} chip, mode {MODE_NAMES[modes[channel]]}, "
-              f"fine delay off by up to {worst[channel]:.4f} chip")
-    return np.count_nonzero(on_peak) >= math.ceil(0.98 * arguments.trials)
+        print(f"  trial {channel}: start {start[channel]:+.3f} chip, Doppler {trials.truth.doppler[channel]:+.0f} Hz, "
+              f"mode {MODE_NAMES[modes[channel]]}, fine delay off by up to {worst[channel]:.4f} chip")
+    return np.count_nonzero(on_peak), bias
+
+
+def altboc_pullin(binary, arguments):
+    """AltBOC(15,10) starts up to half a chip off: settled on the main peak in at least 98 of 100."""
+    setup = altboc_setup(arguments.cn0, 0.02, 0.001)
+    settled, _ = pullin(binary, arguments, setup, "AltBOC(15,10)")
+    return settled >= math.ceil(0.98 * arguments.trials)
+
+
+def boc11_setup(arguments):
+    setup = Setup("split", el_offset=102 / 1024, vel_offset=512 / 1024, signal="boc11")
+    setup.set_carrier_loop(10.0, 0.005)
+    setup.cfg["dll_k1"] = setup.dll_gain_field(0.02)
+    setup.cfg["dll_k2"] = setup.dll_gain_field(0.001)
+    setup.cfg["sdll_k1"] = setup.sdll_gain_field(0.02, arguments.cn0)
+    return setup
+
+
+def dr6_boc11(binary, arguments):
+    """Split-lobe tracking of sine-phased BOC(1,1), whose lower lobe arrives half a cycle from the upper."""
+    settled, bias = pullin(binary, arguments, boc11_setup(arguments), "sine BOC(1,1), lobe phase half a cycle")
+    return settled == arguments.trials and abs(bias) < 0.01
+
+
+def dr6_sideband(binary, arguments):
+    """Sideband AltBOC(15,10), the E5a path 0.3 cycle off the E5b path, with the calibration written."""
+    calibration = int(round(SIDEBAND_PATH_PHASE * 65536)) & 0xFFFF
+
+    def sideband(harness):
+        harness.e5_mode(True)
+        harness.write("c", SB_CAL, calibration)
+
+    setup = altboc_setup(arguments.cn0, 0.02, 0.001, signal="sideband")
+    settled, bias = pullin(binary, arguments, setup,
+                           f"sideband AltBOC(15,10), path phase {SIDEBAND_PATH_PHASE} cycle",
+                           prepare=sideband, doppler_span=arguments.doppler_span)
+    return settled == arguments.trials and abs(bias) < 0.01
 
 
 def monitored_run(binary, arguments, aided, script, total_ms, coast_timeout, doppler_rate=2.0):
@@ -632,7 +699,9 @@ def report_jitter(name, errors, theory, arguments):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "altboc_outage",
-                                                 "altboc_aiding", "dr4"])
+                                                 "altboc_aiding", "dr4", "dr6_boc11",
+                                                 "dr6_sideband"])
+    parser.add_argument("--doppler-span", type=float, default=3000.0, help="Doppler drawn within plus or minus, Hz")
     parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock threshold, dB-Hz")
     parser.add_argument("--flock-threshold", type=int, default=4000, help="frequency lock bound, 2^-16 cycle")
     parser.add_argument("--flock-dumps", type=int, default=8)

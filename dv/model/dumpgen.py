@@ -84,6 +84,9 @@ class SignalSpec:
     the two-lobe approximation), "bpsk" (one lobe) or "direct" (one lobe
     correlated with a sine-phased BOC replica). Powers are fractions of the
     whole signal per lobe component: pilot in quadrature, data in phase.
+    lobe_phase is the phase of lobe 0's signal less lobe 1's (half a cycle for
+    sine-phased BOC) and path_phase an extra phase of lobe 0 alone, that of a
+    separate RF path, both in cycles.
     """
 
     kind: str = "split"
@@ -94,6 +97,7 @@ class SignalSpec:
     pilot_power: float = 0.25
     data_power: float = 0.25
     lobe_phase: float = 0.0
+    path_phase: float = 0.0
     sigma_levels: float = 5.0
 
 
@@ -146,7 +150,9 @@ class DumpGenerator:
         for lobe in range(self.lobes):
             if self.spec.kind == "split":
                 sign = -1.0 if lobe == 0 else 1.0
-                lobe_turn = sign * (self.spec.ratio * code_error + 0.5 * self.spec.lobe_phase)
+                lobe_turn = sign * (self.spec.ratio * code_error - 0.5 * self.spec.lobe_phase)
+                if lobe == 0:
+                    lobe_turn = lobe_turn + self.spec.path_phase
             else:
                 lobe_turn = 0.0
             rotation = attenuation * np.exp(2j * np.pi * (phase + lobe_turn))
@@ -187,7 +193,7 @@ def split_sums(lobes, ratio, subcarrier_offset, lobe_phase=0.0):
     subcarrier replica less the code replica, spacing included) so that the two
     lobes add coherently when the subcarrier error is zero.
     """
-    turn = 2.0 * np.pi * (ratio * subcarrier_offset + 0.5 * lobe_phase)
+    turn = 2.0 * np.pi * (ratio * subcarrier_offset - 0.5 * lobe_phase)
     lower = lobes[..., 0, :] * np.exp(1j * turn)[..., None]
     upper = lobes[..., 1, :] * np.exp(-1j * turn)[..., None]
     return 0.5 * (lower + upper)
