@@ -12,10 +12,6 @@ Features not yet built
 
    * - Item
      - Reason
-   * - conditioning chain, top-level figures
-     - the chain is built and checked in its unit tests; the suppression
-       in dB and the C/N0 held with interference are not yet measured at
-       top level
    * - secondary-code synchronization
      - not built; ``rb_sync`` has bit synchronization and symbol records
        only, because the discriminator set carries neither the channel's
