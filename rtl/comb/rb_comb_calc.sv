@@ -132,17 +132,6 @@ module rb_comb_calc
     return value[15:0];
   endfunction
 
-  function automatic logic [12:0] log_approx(input logic [31:0] value);
-    int position = -1;
-    logic [7:0] fraction;
-    for (int index = 0; index < 32; index++) begin
-      if (value[index]) position = index;
-    end
-    if (position < 0) return '0;
-    fraction = 8'({value, 8'd0} >> position);
-    return {5'(position), fraction};
-  endfunction
-
   // stage valid and context
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -597,98 +586,45 @@ module rb_comb_calc
     restart23_q <= restart_q;
   end
 
-  // stage 24: mean filter difference
-  logic signed [24:0] mean_diff_q;
-  logic [23:0] mean_base_q;
-
-  always_ff @(posedge clk) begin
-    mean_base_q <= restart23_q ? {envelope_q, 8'd0} : state23_q.mean;
-    mean_diff_q <= restart23_q ? '0 : $signed(
-        {1'b0, envelope_q, 8'd0}
-    ) - $signed(
-        {1'b0, state23_q.mean}
-    );
-  end
-
-  // stage 25: mean update, lock filter difference
+  // C/N0 estimate, stages 24 to 32
   logic [23:0] mean_q;
-  logic signed [15:0] deviation_q;
+  logic [31:0] variance_q;
+  logic [15:0] cn0_q;
+
+  rb_comb_cn0 u_cn0 (
+      .clk          (clk),
+      .restart      (restart23_q),
+      .envelope     (envelope_q),
+      .mean_prev    (state23_q.mean),
+      .variance_prev(state23_q.variance),
+      .ms_log2      (ctx_q[23].ms_log2),
+      .mean         (mean_q),
+      .variance     (variance_q),
+      .cn0          (cn0_q)
+  );
+
+  // stage 25: lock filter difference
   logic signed [16:0] lock_diff_q;
   logic signed [15:0] lock_base_q;
 
   always_ff @(posedge clk) begin
-    mean_q <= 24'($signed({1'b0, mean_base_q}) + (mean_diff_q >>> 4));
-    deviation_q <= sat16(34'(mean_diff_q >>> 4));
     lock_base_q <= restart_d_q[24] ? pli_quotient : signed'(state_d_q[24].lock_filter);
     lock_diff_q <= restart_d_q[24] ? '0 :
         17'(pli_quotient) - 17'(signed'(state_d_q[24].lock_filter));
   end
 
-  // stage 26: square, lock filter
-  logic [31:0] deviation_square_q;
+  // stage 26: lock filter
   logic signed [15:0] lock_filter_q;
 
   always_ff @(posedge clk) begin
-    deviation_square_q <= 32'(32'(deviation_q) * 32'(deviation_q));
     lock_filter_q <= 16'(17'(lock_base_q) + (lock_diff_q >>> 4));
   end
 
-  // stage 27: variance difference, phase lock compare
-  logic signed [32:0] variance_diff_q;
-  logic [31:0] variance_base_q;
+  // stage 27: phase lock compare
   logic phase_above_q;
 
   always_ff @(posedge clk) begin
-    variance_base_q <= restart_d_q[26] ? '0 : state_d_q[26].variance;
-    variance_diff_q <= $signed(
-        {1'b0, deviation_square_q}
-    ) - $signed(
-        {1'b0, restart_d_q[26] ? 32'd0 : state_d_q[26].variance}
-    );
     phase_above_q <= lock_filter_q > signed'(ctx_q[26].pli_threshold);
-  end
-
-  // stage 28: variance update
-  logic [31:0] variance_q;
-
-  always_ff @(posedge clk) begin
-    variance_q <= 32'($signed({1'b0, variance_base_q}) + (variance_diff_q >>> 4));
-  end
-
-  // stage 29: logarithms
-  logic [12:0] log_mean_q;
-  logic [12:0] log_variance_q;
-
-  always_ff @(posedge clk) begin
-    log_mean_q <= log_approx({8'd0, mean_d_q[28]});
-    log_variance_q <= log_approx(variance_q);
-  end
-
-  // stage 30: log ratio
-  logic signed [16:0] log_ratio_q;
-
-  always_ff @(posedge clk) begin
-    log_ratio_q <= 17'({log_mean_q, 1'b0}) - 17'(log_variance_q) -
-        17'((9 + 32'(ctx_q[29].ms_log2)) * 256);
-  end
-
-  // stage 31: decibels
-  logic signed [33:0] decibel_q;
-
-  always_ff @(posedge clk) begin
-    decibel_q <= 34'(log_ratio_q) * 34'sd49321;
-  end
-
-  // stage 32: offset and limits
-  logic [15:0] cn0_q;
-  logic signed [33:0] cn0_wide;
-
-  assign cn0_wide = (decibel_q >>> 14) + 34'sd7680;
-
-  always_ff @(posedge clk) begin
-    if (cn0_wide < 0) cn0_q <= '0;
-    else if (cn0_wide > 34'sd65535) cn0_q <= 16'hffff;
-    else cn0_q <= cn0_wide[15:0];
   end
 
   always_ff @(posedge clk) begin
