@@ -55,12 +55,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - host register file past the split size
-     - ``rb_host_regs`` holds about 780 lines of logic, most of them one
-       access sequencer (decode, global and ring registers, shadow RAM,
-       commands, memory windows, unit forwarding), past the 600 lines at
-       which a module is split; the global registers and the channel
-       command path would go to modules of their own
    * - combiner testbench under the coverage build
      - ``tb_combloop`` reports update mismatches when run through the
        Verilator coverage wrapper, already before the split-lobe

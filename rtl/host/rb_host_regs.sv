@@ -88,14 +88,12 @@ module rb_host_regs
   localparam int unsigned ShadowRows = ShadowRowsRaw < 64 ? 64 : ShadowRowsRaw;
   localparam int unsigned RowW = $clog2(ShadowRows);
   localparam int unsigned RowWordW = 256;
-  localparam logic [31:0] IdValue = 32'h5242_4753;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
-  localparam logic [4:0] MinSizeLog2 = 5'd12;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_DECODE,
     ST_EXEC,
+    ST_GLOBAL_WRITE,
     ST_STATUS_WAIT,
     ST_RAM_READ,
     ST_RAM_CAPTURE,
@@ -130,31 +128,6 @@ module rb_host_regs
     end
     return result;
   endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // each merged word is wider than the field that it updates
-  function automatic logic [19:0] merge_base(logic [19:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strobe);
-    logic [31:0] merged;
-    merged = merge_bytes({old_value, 12'h000}, new_value, strobe);
-    return merged[31:12];
-  endfunction
-
-  function automatic logic [15:0] merge_half(logic [15:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strobe);
-    logic [31:0] merged;
-    merged = merge_bytes({16'h0, old_value}, new_value, strobe);
-    return merged[15:0];
-  endfunction
-
-  function automatic logic [INDEX_W-1:0] merge_index(logic [INDEX_W-1:0] old_value,
-                                                     logic [31:0] new_value, logic [3:0] strobe,
-                                                     logic [4:0] size_log2);
-    logic [31:0] merged;
-    merged = merge_bytes({old_value, 4'h0}, new_value, strobe);
-    return merged[31:4] & ~({INDEX_W{1'b1}} << (size_log2 - 5'd4));
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // address and data holding registers
   state_t state_q;
@@ -296,24 +269,13 @@ module rb_host_regs
       .error     (check_error)
   );
 
-  // global registers
-  logic enable_q;
-  e5_mode_t e5_mode_q;
-  logic e5_change_q;
-  logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate_q;
-  logic [N_STREAMS-1:0][31:0] if_rate_lo_q;
+  // interrupt bits and refusals
   logic [N_IRQ-1:0] irq_raw_q;
   logic [N_IRQ-1:0] irq_enable_q;
   logic [N_IRQ-1:0] irq_clear;
   logic [31:0] refused_count_q;
   logic local_refuse;
-  logic [N_HOST_RINGS-1:0] ring_enable_q;
-  logic [N_HOST_RINGS-1:0][19:0] ring_base_lo_q;
-  logic [N_HOST_RINGS-1:0][7:0] ring_base_hi_q;
-  logic [N_HOST_RINGS-1:0][4:0] ring_size_q;
-  logic [N_HOST_RINGS-1:0][INDEX_W-1:0] ring_rd_q;
-  logic [N_HOST_RINGS-1:0] ring_cfg_reset_q;
-  logic [N_HOST_RINGS-1:0] ring_rearm_q;
+  logic e5_refuse;
 
   // channel commands
   logic cmd_outstanding_q;
@@ -346,68 +308,62 @@ module rb_host_regs
   assign s_axil_rresp  = resp_code_q;
   assign s_axil_rdata  = resp_data_q;
 
-  // global read data
+  // global and ring registers
   logic [31:0] global_rdata;
-  logic [ 1:0] ring_sel;
-  logic [ 3:0] ring_reg;
+  logic global_error;
 
-  assign ring_sel = global_index[5:4];
-  assign ring_reg = global_index[3:0];
-
-  always_comb begin
-    global_rdata = '0;
-    if (global_index >= 10'd64) begin
-      case (ring_reg)
-        4'd0: global_rdata = {ring_base_lo_q[ring_sel], 12'h000};
-        4'd1: global_rdata = {24'h0, ring_base_hi_q[ring_sel]};
-        4'd2: global_rdata = {27'h0, ring_size_q[ring_sel]};
-        4'd3: global_rdata = {ring_wr_index[ring_sel], 4'h0};
-        4'd4: global_rdata = {ring_rd_q[ring_sel], 4'h0};
-        4'd5: global_rdata = {31'h0, ring_enable_q[ring_sel]};
-        4'd6:
-        global_rdata = {
-          28'h0, ring_busy[ring_sel], ring_stop_resp[ring_sel], ring_stopped[ring_sel]
-        };
-        4'd7: global_rdata = ring_drop_count[ring_sel];
-        4'd8: global_rdata = ring_record_count[ring_sel];
-        default: global_rdata = '0;
-      endcase
-    end else if (global_index >= 10'd48 && global_index <= 10'd63) begin
-      case (global_index[1:0])
-        2'd0: global_rdata = stream_written[global_index[3:2]][31:0];
-        2'd1:
-        global_rdata = {
-          stream_running[global_index[3:2]], 21'h0, stream_written[global_index[3:2]][SCOUNT_W-1:32]
-        };
-        2'd2: global_rdata = stream_origin[global_index[3:2]][31:0];
-        default: global_rdata = stream_origin[global_index[3:2]][TICK_W-1:32];
-      endcase
-    end else if (global_index >= 10'd8 && global_index <= 10'd15) begin
-      if (global_index[0]) global_rdata = {16'h0, if_rate_q[global_index[2:1]][47:32]};
-      else global_rdata = if_rate_q[global_index[2:1]][31:0];
-    end else begin
-      case (global_index)
-        10'd0: global_rdata = IdValue;
-        10'd1: global_rdata = VersionValue;
-        10'd2:
-        global_rdata = {8'h0, 4'(RECORD_INPUTS), 4'(LANES), 8'(E5_CHANNELS), 8'(L1_CHANNELS)};
-        10'd4: global_rdata = {31'h0, enable_q};
-        10'd5: global_rdata = {31'h0, e5_mode_q};
-        10'd6:
-        global_rdata = {16'h0, cmd_error_q, 1'b0, cmd_chan_q, 1'b0, cmd_op_q, cmd_outstanding_q};
-        10'd16: global_rdata = late_count;
-        10'd17: global_rdata = overrun_count;
-        10'd18: global_rdata = refused_count_q;
-        10'd19: global_rdata = {30'h0, fe_e5_mode, fe_configured};
-        10'd20: global_rdata = l1_drop_count;
-        10'd21: global_rdata = e5_drop_count;
-        10'd32: global_rdata = 32'(irq_raw_q & irq_enable_q);
-        10'd33: global_rdata = 32'(irq_enable_q);
-        10'd34: global_rdata = 32'(irq_raw_q);
-        default: global_rdata = '0;
-      endcase
-    end
-  end
+  rb_host_global #(
+      .L1_CHANNELS  (L1_CHANNELS),
+      .E5_CHANNELS  (E5_CHANNELS),
+      .LANES        (LANES),
+      .RECORD_INPUTS(RECORD_INPUTS),
+      .INDEX_W      (INDEX_W)
+  ) u_global (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .global_index     (global_index),
+      .write            (state_q == ST_EXEC && kind_q == KIND_GLOBAL && acc_write_q),
+      .data             (acc_data_q),
+      .write_strobe     (acc_strb_q),
+      .read_data        (global_rdata),
+      .write_error      (global_error),
+      .e5_refuse        (e5_refuse),
+      .cmd_outstanding  (cmd_outstanding_q),
+      .cmd_op           (cmd_op_q),
+      .cmd_chan         (cmd_chan_q),
+      .cmd_error        (cmd_error_q),
+      .refused_count    (refused_count_q),
+      .irq_raw          (irq_raw_q),
+      .irq_enable       (irq_enable_q),
+      .irq_clear        (irq_clear),
+      .e5_active        (e5_active),
+      .snapshot_active  (snapshot_active),
+      .late_count       (late_count),
+      .overrun_count    (overrun_count),
+      .fe_configured    (fe_configured),
+      .fe_e5_mode       (fe_e5_mode),
+      .l1_drop_count    (l1_drop_count),
+      .e5_drop_count    (e5_drop_count),
+      .stream_written   (stream_written),
+      .stream_origin    (stream_origin),
+      .stream_running   (stream_running),
+      .enable           (enable),
+      .e5_mode          (e5_mode),
+      .e5_mode_change   (e5_mode_change),
+      .if_rate          (if_rate),
+      .ring_enable      (ring_enable),
+      .ring_base        (ring_base),
+      .ring_size_log2   (ring_size_log2),
+      .ring_rd_index    (ring_rd_index),
+      .ring_cfg_reset   (ring_cfg_reset),
+      .ring_rearm       (ring_rearm),
+      .ring_wr_index    (ring_wr_index),
+      .ring_stopped     (ring_stopped),
+      .ring_stop_resp   (ring_stop_resp),
+      .ring_busy        (ring_busy),
+      .ring_drop_count  (ring_drop_count),
+      .ring_record_count(ring_record_count)
+  );
 
   // access sequencer
   always_ff @(posedge clk) begin
@@ -432,20 +388,6 @@ module rb_host_regs
       check_count_q <= '0;
       resp_code_q <= AXI_OKAY;
       resp_data_q <= '0;
-      enable_q <= 1'b0;
-      e5_mode_q <= E5_FULL_BAND;
-      e5_change_q <= 1'b0;
-      if_rate_q <= '0;
-      if_rate_lo_q <= '0;
-      irq_enable_q <= '0;
-      irq_clear <= '0;
-      ring_enable_q <= '0;
-      ring_base_lo_q <= '0;
-      ring_base_hi_q <= '0;
-      ring_size_q <= {N_HOST_RINGS{MinSizeLog2}};
-      ring_rd_q <= '0;
-      ring_cfg_reset_q <= '0;
-      ring_rearm_q <= '0;
       local_refuse <= 1'b0;
       ctl_valid_q <= 1'b0;
       status_req_q <= 1'b0;
@@ -454,10 +396,6 @@ module rb_host_regs
       stage_addr_q <= '0;
       mem_valid_q <= 1'b0;
     end else begin
-      e5_change_q <= 1'b0;
-      irq_clear <= '0;
-      ring_cfg_reset_q <= '0;
-      ring_rearm_q <= '0;
       local_refuse <= 1'b0;
       status_req_q <= 1'b0;
 
@@ -532,81 +470,8 @@ module rb_host_regs
             end
 
             KIND_GLOBAL: begin
-              if (!acc_write_q) begin
-                resp_data_q <= global_rdata;
-              end else if (global_index >= 10'd64) begin
-                case (ring_reg)
-                  4'd0, 4'd1, 4'd2: begin
-                    if (ring_enable_q[ring_sel] || ring_busy[ring_sel]) begin
-                      resp_code_q <= AXI_SLVERR;
-                    end else begin
-                      ring_cfg_reset_q[ring_sel] <= 1'b1;
-                      ring_rd_q[ring_sel] <= '0;
-                      if (ring_reg == 4'd0) begin
-                        ring_base_lo_q[ring_sel] <=
-                            merge_base(ring_base_lo_q[ring_sel], acc_data_q, acc_strb_q);
-                      end else if (ring_reg == 4'd1) begin
-                        ring_base_hi_q[ring_sel] <= acc_strb_q[0] ?
-                            acc_data_q[7:0] : ring_base_hi_q[ring_sel];
-                      end else if (acc_strb_q[0]) begin
-                        ring_size_q[ring_sel] <= acc_data_q[4:0] < MinSizeLog2 ?
-                            MinSizeLog2 : acc_data_q[4:0];
-                      end
-                    end
-                  end
-                  4'd4: begin
-                    ring_rd_q[ring_sel] <= merge_index(ring_rd_q[ring_sel], acc_data_q, acc_strb_q,
-                                                       ring_size_q[ring_sel]);
-                  end
-                  4'd5: begin
-                    if (acc_strb_q[0]) begin
-                      ring_enable_q[ring_sel] <= acc_data_q[0];
-                      if (acc_data_q[1] && ring_stopped[ring_sel]) begin
-                        if (ring_busy[ring_sel]) resp_code_q <= AXI_SLVERR;
-                        else ring_rearm_q[ring_sel] <= 1'b1;
-                      end
-                      if (acc_data_q[1] && ring_stopped[ring_sel] && ring_busy[ring_sel]) begin
-                        ring_enable_q[ring_sel] <= ring_enable_q[ring_sel];
-                      end
-                    end
-                  end
-                  default: begin
-                  end
-                endcase
-              end else if (global_index >= 10'd8 && global_index <= 10'd15) begin
-                if (global_index[0]) begin
-                  if_rate_q[global_index[2:1]] <= {
-                    merge_half(if_rate_q[global_index[2:1]][47:32], acc_data_q, acc_strb_q),
-                    if_rate_lo_q[global_index[2:1]]
-                  };
-                end else begin
-                  if_rate_lo_q[global_index[2:1]] <=
-                      merge_bytes(if_rate_lo_q[global_index[2:1]], acc_data_q, acc_strb_q);
-                end
-              end else begin
-                case (global_index)
-                  10'd4: if (acc_strb_q[0]) enable_q <= acc_data_q[0];
-                  10'd5: begin
-                    if (acc_strb_q[0]) begin
-                      if (e5_active || snapshot_active) begin
-                        local_refuse <= 1'b1;
-                      end else if (e5_mode_t'(acc_data_q[0]) != e5_mode_q) begin
-                        e5_mode_q   <= e5_mode_t'(acc_data_q[0]);
-                        e5_change_q <= 1'b1;
-                      end
-                    end
-                  end
-                  10'd32:
-                  irq_clear <= acc_data_q[N_IRQ-1:0] & {
-                    {(N_IRQ - 8) {acc_strb_q[1]}}, {8{acc_strb_q[0]}}
-                  };
-                  10'd33: begin
-                    irq_enable_q <= N_IRQ'(merge_bytes(32'(irq_enable_q), acc_data_q, acc_strb_q));
-                  end
-                  default: begin
-                  end
-                endcase
-              end
+              if (acc_write_q) state_q <= ST_GLOBAL_WRITE;
+              else resp_data_q <= global_rdata;
             end
 
             KIND_SHADOW: begin
@@ -651,6 +516,11 @@ module rb_host_regs
             default: begin
             end
           endcase
+        end
+
+        ST_GLOBAL_WRITE: begin
+          resp_code_q <= global_error ? AXI_SLVERR : AXI_OKAY;
+          state_q <= ST_RESP;
         end
 
         ST_STATUS_WAIT: begin
@@ -790,8 +660,8 @@ module rb_host_regs
       .ctl_ch          (chan_q),
       .answer_valid    (ctl.resp_valid),
       .answer_err      (ctl.resp_err),
-      .e5_refuse       (local_refuse && kind_q == KIND_GLOBAL),
-      .commit_refuse   (local_refuse && kind_q == KIND_COMMAND),
+      .e5_refuse       (e5_refuse),
+      .commit_refuse   (local_refuse),
       .commit_error    (check_error),
       .chan            (chan_q),
       .chan_error      (chan_error),
@@ -855,20 +725,5 @@ module rb_host_regs
   assign mem_wr.target = stage_target_q;
   assign mem_wr.addr = stage_addr_q;
   assign mem_wr.data = stage_q;
-
-  assign enable = enable_q;
-  assign e5_mode = e5_mode_q;
-  assign e5_mode_change = e5_change_q;
-  assign if_rate = if_rate_q;
-
-  for (genvar ring = 0; ring < N_HOST_RINGS; ring++) begin : g_ring_cfg
-    assign ring_base[ring] = {ring_base_hi_q[ring], ring_base_lo_q[ring], 12'h000};
-  end
-
-  assign ring_enable = ring_enable_q;
-  assign ring_size_log2 = ring_size_q;
-  assign ring_rd_index = ring_rd_q;
-  assign ring_cfg_reset = ring_cfg_reset_q;
-  assign ring_rearm = ring_rearm_q;
 
 endmodule
