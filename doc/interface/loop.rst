@@ -476,7 +476,9 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    * ``MODE_CODE_ONLY``: ``cf1 = cf + ((e_c - cf) >> 4)`` if ``cf_valid``,
      else ``cf1 = e_c``. ``n1 = min(65535, n0 + 1)`` if
      ``|cf1| < settle_threshold``, else ``n1 = 0``. The channel settles
-     when ``|cf1| < settle_threshold`` and ``n1 >= settle_dumps``: then
+     when ``|cf1| < settle_threshold``, ``n1 >= settle_dumps`` and, with the
+     monitor on, ``code_lock`` is 1, so a channel that timed out on noise
+     stays in code-only mode until the signal returns: then
      ``N = T``, ``count = 0``, ``cf_valid = 0``, ``sp_events = 0``, and a
      split-lobe set's update carries ``sc_offset = 0``. Otherwise
      ``N = MODE_CODE_ONLY``, ``count = n1``, ``cf = cf1`` and

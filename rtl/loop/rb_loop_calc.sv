@@ -524,7 +524,8 @@ module rb_loop_calc
 
   always_ff @(posedge clk) begin
     if (step == 5'd5) begin
-      settle_q <= run_code_only_q && settle_ok_q && count_next_q >= limits.settle_dumps;
+      settle_q <= run_code_only_q && settle_ok_q && count_next_q >= limits.settle_dumps
+          && (!monitor || job.code_lock);
       flock_q <= run_fll_q && flock_ok_q && count_next_q >= limits.flock_dumps;
       coast_out_q <= run_coast_q && limits.coast_timeout != '0
           && count_next_q >= limits.coast_timeout;

@@ -116,7 +116,7 @@ class SpecLoop(Loop):
         if run == MODE_CODE_ONLY:
             filtered = state.cf + ((e_c - state.cf) >> 4) if state.cf_valid else e_c
             quiet = abs(filtered) < regs.settle_threshold
-            if quiet and n1 >= regs.settle_dumps:
+            if quiet and n1 >= regs.settle_dumps and (disc["code_lock"] or not aid.monitor):
                 next_mode = track
                 state.count, state.cf_valid, state.sp_events = 0, 0, 0
                 if split:

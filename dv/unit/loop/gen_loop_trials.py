@@ -200,7 +200,7 @@ def scenario_sidepeak(bench, trials=24, dumps=420):
           % (len(truths), worst, steps))
 
 
-def scenario_outage(bench, dumps=700):
+def scenario_outage(bench, dumps=1000):
     """Lock loss and C/N0 outages with the monitor on: aided and unaided coasts, aiding switched
     on while locked, an aiding jump and a coast past the time limit."""
     rng = bench.rng
@@ -241,7 +241,7 @@ def scenario_outage(bench, dumps=700):
             truth.rate_before = truth.carr
         if name == "switch_on" and index == 301:
             truth.rate_after = truth.carr
-        outage = {"aided": (200, 350), "unaided": (200, 260), "timeout": (200, 560),
+        outage = {"aided": (200, 350), "unaided": (200, 260), "timeout": (200, 880),
                   "split": (250, 300)}.get(name)
         truth.signal = outage is None or not outage[0] <= index < outage[1]
         if name == "split" and 150 <= index < 170:
@@ -266,7 +266,8 @@ def scenario_outage(bench, dumps=700):
     jump = abs(truth.rate_after - truth.rate_before) * FS / WORD
     require(jump < 20.0, "switching aiding on moved the carrier by %.1f Hz" % jump)
     truth = by_name["timeout"]
-    require(any(event[2] for event in truth.events), "no coast time-out")
+    timeouts = sum(event[2] for event in truth.events)
+    require(timeouts == 1, "%d coast time-outs in one outage" % timeouts)
     require(MODE_CODE_ONLY in truth.modes[500:560], "the time-out did not return to code-only")
     truth = by_name["jump"]
     aid = truth.jump_word
