@@ -41,6 +41,8 @@ print-sim-wrapper:
 versions: tool-versions
 	@verilator --version
 	@slang --version
+	@sby --version
+	@yosys -V
 	@python3 --version
 
 # coverage: the same tests in a Verilator build with line and branch coverage
@@ -89,10 +91,10 @@ dumplevel-bpsk:
 	$(DUMPLEVEL) bpsk_jitter --trials 32 --ms 1200 --settle 300 --budget 120
 
 dumplevel-jitter:
-	$(DUMPLEVEL) altboc_jitter --trials 48 --ms 2000 --settle 400 --budget 180
+	$(DUMPLEVEL) altboc_jitter --trials 32 --ms 2000 --settle 400 --budget 180
 
 dumplevel-pullin:
-	$(DUMPLEVEL) altboc_pullin --trials 100 --ms 1000 --budget 180
+	$(DUMPLEVEL) altboc_pullin --trials 100 --ms 700 --budget 180
 
 dumplevel-outage:
 	$(DUMPLEVEL) dr4 --trials 12 --budget 180
