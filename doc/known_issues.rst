@@ -13,25 +13,11 @@ Features not yet built
    * - Item
      - Reason
    * - secondary-code synchronization
-     - not built; ``rb_sync`` has bit synchronization and symbol records
-       only, because the discriminator set carries neither the channel's
-       secondary-code base and length nor the lane's secondary index, and
-       the secondary memory has no read port for it (``rb_sec_rd_if``)
-   * - epoch alignment after synchronization
-     - ``rb_sync`` leaves the epoch and secondary-index deltas as the loop
-       wrote them, so nothing drives the lane's alignment (design-review
-       finding R2); a channel that integrates over several epochs cannot
-       start its integrations on the bit edge that ``top_track_sync``
-       shows being found
-   * - epoch realignment after bit synchronization
-     - ``rb_sync`` finds the bit edge with one epoch per integration and
-       forms the bit-aligned symbols itself; it never writes
-       ``epoch_delta``, because the discriminator set does not carry the
-       lane's epoch count or ``int_len``. A channel switched to 20-epoch
-       integrations is therefore not aligned to the bit edges (review
-       finding R2 stays open)
-   * - symbol host ring
-     - registers exist, no producer writes it yet
+     - not built; ``rb_sync`` has bit synchronization, the epoch move and
+       symbol records, but never writes ``sec_delta``. The discriminator set
+       carries neither the channel's secondary-code base and length nor the
+       lane's secondary index, and the secondary memory has no read port for
+       it (``rb_sec_rd_if``)
 
 Failing tests
 -------------
@@ -65,16 +51,10 @@ Weaknesses
        CORDICs and four dividers for every dump, single-lobe or split; the
        side-peak and subcarrier groups could share the code group's
        multipliers at the cost of a longer take interval
-   * - combiner checker in the Verilator build
-     - ``a_lane_stable`` of ``rb_comb_chk`` fails under Verilator as soon
-       as a lane holds a dump that the combiner has not taken, although the
-       lane holds valid and payload (an equivalent property in the
-       dump-level harness passes); the simulator runs the same input clean.
-       The dump-level build leaves the combiner's checkers out
    * - repeated coast timeouts without signal
      - settling in code-only mode looks only at the filtered code
        discriminator, so a channel whose coast timed out settles on noise,
-       coasts and times out again: 18 timeouts and interrupts for 12
+       coasts and times out again: 15 timeouts and interrupts for 12
        channels in a one-second outage with a 400-dump limit
        (``make dumplevel-outage``)
    * - static code offset of first-order DLLs
@@ -129,10 +109,19 @@ Checks not yet run
 
    * - Check
      - Reason
-   * - coverage and formal proofs in CI
-     - they join CI once every unit runs at the top level. ``make coverage``
-       runs every test in a Verilator build and reports line and branch
-       coverage of the RTL alone; no formal proof is written yet
+   * - coverage in CI
+     - every unit now runs at the top level, so coverage belongs in CI, but
+       it is not there: ``make coverage`` builds the full top-level
+       testbench in Verilator with coverage, which took over ten minutes on
+       a loaded machine before any test ran, and then runs every test again,
+       far past the CI aim. It runs outside CI, and its figure for the
+       current design has not been measured
+   * - formal proofs beyond the scheduler
+     - ``make formal`` (in CI) holds one bounded proof, exclusive channel
+       ownership in the scheduler at two lanes and four channels to a depth
+       of 28 cycles. Ordering, nothing lost or duplicated in the sample
+       FIFOs and record rings, and progress bounds have no proof yet; their
+       concurrent assertions run in every simulation
    * - layout (``make pnr``), equivalence of the netlists, gate-level
        simulation
      - not set up yet
