@@ -234,7 +234,8 @@ class Loop:
             filtered = state.cf + ((e_c - state.cf) >> 4) if state.cf_valid else e_c
             quiet = abs(filtered) < regs.settle_threshold
             count1 = min(65535, count0 + 1) if quiet else 0
-            if quiet and count1 >= regs.settle_dumps:
+            locked = disc["code_lock"] or not aid.monitor & 1
+            if quiet and count1 >= regs.settle_dumps and locked:
                 next_mode = target
                 state.count, state.cf_valid, state.sp_events = 0, 0, 0
                 if split:

@@ -1,9 +1,11 @@
-"""Bit-exact synchronization unit: bit edges from prompt signs, soft symbols and symbol records.
+"""Bit-exact synchronization unit: bit edges from prompt signs, epoch moves, soft symbols and
+symbol records.
 
 API: ``Sync(channels)`` holds the SYNC_BIT settings (``bit_epochs``, ``bit_win``,
 ``symbols_on``) and the per-channel state. ``start(ch, gen)`` is the update that answers a
 start initialization. ``observe(disc, update)`` takes a discriminator set with the update that
-answers it and returns the symbol records it writes, each as a list of two 128-bit beats.
+answers it, changes the update's ``sync_toggle`` and ``epoch_delta`` when it moves the epoch
+count, and returns the symbol records it writes, each as a list of two 128-bit beats.
 """
 
 from dataclasses import dataclass, field
@@ -24,7 +26,8 @@ class SyncState:
     locked: bool = False
     sum_p: int = 0
     sum_dp: int = 0
-    summed: int = 0
+    pending: bool = False
+    delta: int = 0
     seq: int = 0
 
 
@@ -57,6 +60,9 @@ class Sync:
         if not state.locked:
             if epochs < 2:
                 return []
+            if disc.get("int_len", 1) != 1:
+                state.prev_valid = False
+                return []
             sign = int(sym_p < 0)
             pos = state.pos
             if state.prev_valid and state.prev_sign != sign:
@@ -67,19 +73,35 @@ class Sync:
                 payload = (pos & 0x1F) | (state.bins[pos] << 24) | (state.total << 48)
                 records.append(record(disc["ch"], disc["gen"], state.seq, 0b11, sample, payload))
                 state.seq += 1
+                state.pos = 1
+                state.sum_p, state.sum_dp = sym_p, sym_dp
             else:
                 state.pos = pos + 1 if pos + 1 < epochs else 0
                 state.prev_sign, state.prev_valid = sign, True
-                return records
+            return records
 
+        if epochs < 2:
+            return records
+        length = disc.get("int_len", 1) or 1
+        applied = disc.get("sync_applied", 0)
+        step = length - state.delta if state.pending and applied else length
+        if applied:
+            state.pending = False
+        position = (state.pos + step) % epochs
+        state.pos = position
         state.sum_p += sym_p
         state.sum_dp += sym_dp
-        state.summed += 1
-        if state.summed >= epochs:
+        if position == 0:
             if self.symbols_on & 1:
                 payload = (state.sum_p & MASK24) | ((state.sum_dp & MASK24) << 24) \
                     | ((epochs & 0xFF) << 48)
                 records.append(record(disc["ch"], disc["gen"], state.seq, 0b10, sample, payload))
                 state.seq += 1
-            state.sum_p = state.sum_dp = state.summed = 0
+            state.sum_p = state.sum_dp = 0
+        elif length > 1 and not state.pending and position % min(length, epochs):
+            move = position % min(length, epochs)
+            update["ctl"]["sync_toggle"] ^= 1
+            update["ctl"]["epoch_delta"] = move
+            state.pending, state.delta = True, move
+            state.sum_p = state.sum_dp = 0
         return records

@@ -68,6 +68,8 @@ def dump_of(job, result, loop_cfg):
              for tap in range(6)] for lobe in range(2)]
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
             "split": job.cfg.split, "band": job.band, "lobe_ratio": job.cfg.lobe_ratio,
+            "int_len": job.cfg.int_len,
+            "int_len": job.cfg.int_len,
             "saturated": list(result.dump_saturated),
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,

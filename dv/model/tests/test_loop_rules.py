@@ -212,6 +212,14 @@ class Sequencing(unittest.TestCase):
         self.assertEqual(self.loop.state[3].cf_valid, 0)
         self.assertEqual(self.loop.state[3].count, 0)
 
+    def test_monitored_settling_waits_for_code_lock(self):
+        self.loop.aid[3].monitor = 1
+        self.loop.regs.settle_dumps = 1
+        update = self.loop.update(disc(code=10, code_lock=0, cfg=self.cfg))
+        self.assertEqual((update["ctl"]["mode"], self.loop.state[3].count), (MODE_CODE_ONLY, 1))
+        update = self.loop.update(disc(code=10, code_lock=1, cfg=self.cfg))
+        self.assertEqual(update["ctl"]["mode"], MODE_SUBCARRIER)
+
     def test_subcarrier_mode_gains(self):
         self.loop.state[3].mode = MODE_SUBCARRIER
         update = self.loop.update(disc(code=40, sc=3, pll=2, mode=MODE_SUBCARRIER,

@@ -73,7 +73,35 @@ class BitSync(unittest.TestCase):
         self.sync.bit_win = 0
         records = self.feed([100] * 31 + [-100])
         self.assertEqual(fields(records[0])["low"], 31)
-        self.assertEqual(self.sync.state[3].summed, 1)
+        self.assertEqual((self.sync.state[3].pos, self.sync.state[3].sum_p), (1, -100))
+
+    def test_epoch_move_after_longer_integrations(self):
+        self.feed([100 * bit for bit in (1, -1, 1) for _ in range(4)][:9])
+        self.assertEqual((self.sync.state[3].locked, self.sync.state[3].pos), (True, 1))
+        self.sync.observe(disc(100, chunk=20), None)
+        update = {"ctl": {"sync_toggle": 0, "epoch_delta": 0}}
+        long_set = disc(-400, chunk=21)
+        long_set["int_len"] = 4
+        self.assertEqual(self.sync.observe(long_set, update), [])
+        self.assertEqual(update["ctl"], {"sync_toggle": 1, "epoch_delta": 2})
+        self.assertEqual((self.sync.state[3].pending, self.sync.state[3].sum_p), (True, 0))
+        applied = dict(long_set, sym_p=-200, sync_applied=1, chunk=22)
+        update = {"ctl": {"sync_toggle": 1, "epoch_delta": 2}}
+        records = self.sync.observe(applied, update)
+        self.assertEqual(update["ctl"], {"sync_toggle": 1, "epoch_delta": 2})
+        self.assertEqual(len(records), 1)
+        self.assertEqual(fields(records[0])["low"], (-200) & 0xFFFFFF)
+        records = self.sync.observe(dict(long_set, sym_p=300, chunk=23), update)
+        self.assertEqual(fields(records[0])["low"], 300)
+        self.assertFalse(self.sync.state[3].pending)
+
+    def test_longer_integrations_before_lock_drop_the_sign(self):
+        self.feed([100])
+        long_set = disc(-100)
+        long_set["int_len"] = 2
+        self.sync.observe(long_set, None)
+        self.assertFalse(self.sync.state[3].prev_valid)
+        self.assertEqual(self.sync.state[3].total, 0)
 
     def test_stale_and_unstarted_sets(self):
         self.assertEqual(self.sync.observe(disc(100, ch=4), None), [])

@@ -245,7 +245,7 @@ def begin(case, split, settings):
     script.add("wait_samples", stream[first], "%x" % CHUNK, "%x" % 0x10000)
 
 
-def finish(case, split, dumps, status=None):
+def finish(case, split, status=None):
     """Wait for the required records, check the loop status and stop the channel."""
     script = case.script
     script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
@@ -259,25 +259,26 @@ def finish(case, split, dumps, status=None):
 
 
 def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, recal=None,
-                  **options):
+                  again=0, monitored=False, **options):
     """A split-lobe channel started off the signal that settles in code-only mode, switches
-    to subcarrier mode and tracks to the end of the run, with the lock monitor on. The
-    combiner's lock indicators restart at the change of form, and the monitor must not act on
-    them while the channel is in its grace."""
+    to subcarrier mode and tracks to the end of the run. With the lock monitor on, settling
+    also waits for the code lock indicator, and the monitor must not act on the indicators
+    while the channel is in its grace after the change of form."""
     case = Case(name)
     ch = 5 if kind != "boc" else 1
     split = Split(case, ch, kind, 0, 900 + len(name), 3, **options)
     settings = LoopSettings(settle_dumps=settle_dumps, settle_threshold=settle_threshold,
                             sb_cal=split.sb_cal)
     chunks = chunks_for_dumps(split, dumps + 3)
-    add_streams(case, split, chunks)
+    later = chunks_for_dumps(split, again + 3) if again else 0
+    add_streams(case, split, chunks + 2 + later)
     begin(case, split, settings)
-    case.script.wr(reg_chan(split.ch, AID_CTL), 2)
+    case.script.wr(reg_chan(split.ch, AID_CTL), 2 if monitored else 0)
     case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
                split.state["code_rate"])
 
     def monitor(model):
-        model.loop.aid[split.ch].monitor = 1
+        model.loop.aid[split.ch].monitor = int(monitored)
 
     hooks = {0: monitor}
     if recal:
@@ -308,7 +309,27 @@ def tracking_case(name, kind, dumps, settle_dumps=8, settle_threshold=0x800, rec
                          % (name, envelope, fine))
     print("%s: subcarrier mode from update %d of %d, final code offset %.3f chip, fine delay "
           "offset %.4f chip" % (name, switch, len(channel.updates) - 1, envelope, fine))
-    finish(case, split, dumps, status=(MODE_SUBCARRIER, 0x7))
+    if again:
+        # a stop and a start of the same channel, whose combiner, loop and synchronization
+        # state must then be that of a fresh start
+        script = case.script
+        script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+        script.rd(reg_chan(split.ch, LOOP_STATUS), MODE_SUBCARRIER, 0x7)
+        case.stop(split.ch)
+        script.poll(reg_chan(split.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                    0x8000)
+        split = Split(case, ch, kind, 0, 900 + len(name), 3 + chunks + 2, **options)
+        case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
+                   split.state["code_rate"])
+        block, channel = follow(case, split, settings, later, again, {0: monitor})
+        switch = settled_at(channel)
+        envelope, fine = split.code_phase_error(channel)
+        if switch is None or switch > again - 3 or abs(fine) > 0.05:
+            raise SystemExit("%s: after the restart the channel settles at update %s, fine "
+                             "delay offset %.4f chip" % (name, switch, fine))
+        print("%s: started again, subcarrier mode from update %d, fine delay offset %.4f chip"
+              % (name, switch, fine))
+    finish(case, split, status=(MODE_SUBCARRIER, 0x7))
     return case
 
 
@@ -325,8 +346,8 @@ def case_sideband():
 
 
 def case_boc():
-    return tracking_case("track_boc", "boc", 24, settle_dumps=6, settle_threshold=0x1800,
-                         code_error=0.05, carrier_error=10.0)
+    return tracking_case("track_boc", "boc", 30, settle_dumps=6, settle_threshold=0x1800,
+                         again=24, monitored=True, code_error=0.05, carrier_error=10.0)
 
 
 def case_side_peak():
