@@ -3,6 +3,7 @@
 subcarrier-delay loop with its sequencing and side-peak check, aiding and synchronization."""
 
 import argparse
+import copy
 import os
 import sys
 from pathlib import Path
@@ -21,10 +22,11 @@ from dv.model.loop import (MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_PLL,  # no
                            MODE_SUBCARRIER)
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                pass_stream)
-from gen_top import (CHAN_STATUS, REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW,  # noqa: E402
-                     RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, ST_ACTIVE, ST_ERROR,
-                     ST_OUTSTANDING, Case, closing_checks, gain_field, reg_chan, reg_ring,
-                     start_state)
+from dv.model.stimulus import lane_cfg_value  # noqa: E402
+from gen_top import (CHAN_COMMIT, CHAN_STATUS, PACKAGE, REG_E5_MODE, REG_FE_STATUS,  # noqa: E402
+                     REG_IRQ_RAW, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, ST_ACTIVE,
+                     ST_COMMIT, ST_ERROR, ST_OUTSTANDING, Case, closing_checks, gain_field,
+                     reg_chan, reg_ring, start_state)
 
 LOOP_BASE, COMB_SB_CAL, COMB_SYNC_BIT = 0x05000, 0x04000, 0x04004
 RING_SYM = 2
@@ -175,9 +177,10 @@ class LoopSettings:
         block.combiner.sb_cal = self.sb_cal
 
 
-def follow(case, split, settings, chunks, mandatory, hooks=None):
+def follow(case, split, settings, chunks, mandatory, hooks=None, commits=None):
     """Run the model over `chunks` chunks of a started channel, from the case's streams, and
-    add its records; `hooks` maps a dump index to a host action taken before that dump."""
+    add its records; `hooks` maps a dump index to a host action taken before that dump, and
+    `commits` a chunk to the lane configuration that applies from it on."""
     block = tlm.Block(case.codes, e5_mode=split.e5_mode, if_rates=dict(case.if_rates))
     block.keep_jobs = False
     settings.apply(block)
@@ -189,6 +192,8 @@ def follow(case, split, settings, chunks, mandatory, hooks=None):
     for index, action in (hooks or {}).items():
         block.dump_hooks[(split.ch, index)] = action
     for chunk in range(split.start_chunk, split.start_chunk + chunks):
+        if commits and chunk in commits:
+            channel.cfg = commits[chunk]
         job = block.job_for(channel)
         samples = [None, None]
         for lobe in job.passes():
@@ -587,16 +592,36 @@ def case_aid_collide():
 def case_sync():
     """Bit synchronization of a running L1 channel with four-epoch data bits: the histogram of
     prompt sign changes finds the bit edge, an event record reports it, and soft symbols summed
-    over whole bits follow as symbol records on the symbol ring."""
+    over whole bits follow on the symbol ring. A commit then lengthens the integration to four
+    epochs while a lane holds the channel, and the synchronization unit moves the lane's epoch
+    count once so that every later integration is one whole bit."""
     case = Case("track_sync")
     bit_epochs, bit_win = 4, 3
     channel_spec = Single(case, 1, 0, 991, 3, doppler=600.0, bit_epochs=bit_epochs)
     channel_spec.loop_cfg["pll_type"] = 0
-    dumps = 56
     settings = LoopSettings()
-    chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
+    period_chunks = channel_spec.period * channel_spec.rate / CHUNK
+    chunks = int(40 * period_chunks) + 12 * int(bit_epochs * period_chunks + 1)
     case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
                     channel_spec.start_chunk + chunks + 4)
+
+    def sync_settings(model):
+        model.sync.bit_epochs, model.sync.bit_win, model.sync.symbols_on = bit_epochs, bit_win, 1
+
+    # a trial run finds the dump that wins, and the commit follows five dumps later
+    kept, generations = len(case.records), dict(case.gen)
+    case.gen[channel_spec.ch] = 1
+    _, trial = follow(case, channel_spec, settings, int(40 * period_chunks), 0,
+                      {0: sync_settings})
+    del case.records[kept:]
+    case.gen = generations
+    won = next(index for index, disc in enumerate(trial.discs)
+               if any(record[0] >> 64 & ((1 << 42) - 1) == disc["chunk"] * CHUNK + disc["offset"]
+                      for record in trial.symbols[:1]))
+    held = trial.dumps[won + 5]["chunk"] + 1
+    longer = copy.deepcopy(channel_spec.cfg)
+    longer.int_len = bit_epochs
+
     begin(case, channel_spec, settings)
     script = case.script
     base = 0x12_3460_0000
@@ -611,31 +636,57 @@ def case_sync():
     script.rd(COMB_SYNC_BIT, sync_bit)
     case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
                channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
+    block, channel = follow(case, channel_spec, settings, chunks, 0, {0: sync_settings},
+                            commits={held + 1: longer})
 
-    def sync_settings(model):
-        model.sync.bit_epochs, model.sync.bit_win, model.sync.symbols_on = bit_epochs, bit_win, 1
-
-    block, channel = follow(case, channel_spec, settings, chunks, dumps, {0: sync_settings})
-    mandatory_updates = dumps
-    records, flags = [], []
-    limit = channel.dumps[mandatory_updates - 1]
+    # every record up to the twelfth dump of four epochs is required
+    long_dumps = [index for index, dump in enumerate(channel.dumps) if dump["chunk"] > held]
+    mandatory = long_dumps[10] + 1
+    for index, beats in enumerate(channel.records):
+        case.records[kept + index] = (case.records[kept + index][0], 0 if index < mandatory else 1)
+    limit = channel.dumps[mandatory - 1]
     last_sample = limit["chunk"] * CHUNK + limit["offset"]
+    records, flags = [], []
     for beats in channel.symbols:
         records.append(beats[0] | beats[1] << 128)
         sample = (beats[0] >> 64) & ((1 << 42) - 1)
         flags.append(0 if sample <= last_sample else 1)
+
+    moves = [index for index in range(1, len(channel.updates))
+             if channel.updates[index]["ctl"]["sync_toggle"]
+             != channel.updates[index - 1]["ctl"]["sync_toggle"]]
+    applied = [index for index, dump in enumerate(channel.dumps) if dump["sync_applied"]]
     events = [record for record in records if (record >> 56) & 1]
-    symbols = [record >> 128 & 0xFFFFFF for record in records if not (record >> 56) & 1]
-    symbols = [value - (1 << 24) if value >> 23 else value for value in symbols]
-    prompts = sorted(abs(disc["sym_p"]) for disc in channel.discs[:dumps])
+    prompts = sorted(abs(disc["sym_p"]) for disc in channel.discs[:won])
     typical = prompts[len(prompts) // 2]
-    if len(events) != 1 or len(symbols) < 4 or min(abs(value) for value in symbols) \
-            < 0.7 * bit_epochs * typical:
-        raise SystemExit("%s: %d events, soft symbols %s, typical prompt %d"
-                         % (case.name, len(events), symbols, typical))
-    print("%s: bit edge found, %d soft symbols %s" % (case.name, len(symbols), symbols))
+    whole = []
+    for record in records:
+        sample = (record >> 64) & ((1 << 42) - 1)
+        first_after_move = applied and sample == channel.dumps[applied[0]]["chunk"] * CHUNK \
+            + channel.dumps[applied[0]]["offset"]
+        if not (record >> 56) & 1 and not first_after_move and sample <= last_sample:
+            value = record >> 128 & 0xFFFFFF
+            whole.append(value - (1 << 24) if value >> 23 else value)
+    if len(events) != 1 or len(moves) != 1 or len(applied) != 1 or applied[0] != moves[0] \
+            or len(whole) < 8 or min(abs(value) for value in whole) < 0.7 * bit_epochs * typical:
+        raise SystemExit("%s: %d events, moves at %s, applied at %s, soft symbols %s, typical "
+                         "prompt %d" % (case.name, len(events), moves, applied, whole, typical))
+    print("%s: bit edge found at dump %d, commit after chunk %d, epoch move at update %d by %d, "
+          "%d whole-bit soft symbols" % (case.name, won, held, moves[0],
+                                         channel.updates[moves[0]]["ctl"]["epoch_delta"],
+                                         len(whole)))
     case.symbols = list(zip(records, flags))
-    script.add("symbols", "%x" % 0x400000, "%x" % len(records))
+
+    script.note("four-epoch integrations, committed while a lane holds the channel")
+    value = PACKAGE.pack("chan_cfg_t", {"lane": lane_cfg_value(longer),
+                                        "loop": channel_spec.loop_cfg})
+    for k in range(16):
+        script.wr(reg_chan(channel_spec.ch, 4 * k), (value >> (32 * k)) & MASK32)
+    script.add("busy", "%x" % channel_spec.ch, "%x" % held, "%x" % 0x400000)
+    script.wr(reg_chan(channel_spec.ch, CHAN_COMMIT), 0)
+    script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), ST_ACTIVE,
+                ST_ACTIVE | ST_COMMIT | ST_OUTSTANDING | ST_ERROR, 0x8000)
+    script.add("symbols", "%x" % 0x800000, "%x" % len(records))
     script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
     case.stop(channel_spec.ch)
     script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
