@@ -86,11 +86,6 @@ Weaknesses
      - the engine holds 21 macros of 256x256 bits and six smaller ones
        (``doc/arch/acq.rst``), more than the rings, scheduler and code
        generator together
-   * - acquisition at one chip a snapshot sample
-     - CODE_RATE holds less than one chip a sample, so a code period of
-       exactly ``L`` snapshot samples cannot be set: with ``R`` at its
-       largest value the replica slips one chip after its first sample. The
-       tests search with ``M`` above ``L``
    * - thin timing margin
      - the full build meets the core clock with 34 ps to spare by the
        synthesis estimate (``make synth``); no layout has been run, so

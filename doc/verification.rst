@@ -294,14 +294,15 @@ arrive.
        overrun chunk
    * - ``top_acq_abort``
      - aborts in the snapshot and search phases, refused writes while busy,
-       and two searches of the stored snapshot
+       two searches of the stored snapshot, and refused starts
    * - ``top_acq_resets``
      - a front-end reset during the snapshot (``LOST``), a core reset in
        the search phase (no record), and a search after both
 
 The unit cases ``random --seed N`` of the generator draw every register
-field at random within the ranges the specification allows, with M above
-L, because a rate of one chip a sample does not fit CODE_RATE.
+field at random within the ranges that the START checks accept. The model's
+``start_refused`` follows those checks, and ``top_acq_abort`` writes START
+with six settings that they refuse.
 
 Test case files
 ---------------
@@ -667,16 +668,15 @@ C/N0. The cross-correlation between a lobe's data and pilot codes is left
 out.
 
 The harness (``dv/dumplevel/dl_harness.sv``) holds ``rb_comb`` and
-``rb_loop`` with the loop's checkers and is compiled by Verilator into
+``rb_loop`` with their checkers and is compiled by Verilator into
 ``build/dumplevel``, which ran these batches about five times faster than
 the simulator's compiled mode. ``dv/dumplevel/run.py`` drives it over a pipe. Every
 trial has a channel of its own, and each integration of all trials goes in
 as one batch of dumps spread over the eight dump ports. The script takes the
 loop's NCO updates and advances each trial's true and replica code and
 carrier phases, and an update takes effect from the chunk after its
-boundary. It also writes the loop's and the combiner's registers and reads
-every dump record. The combiner's checkers are left out of this build (see
-the known issues).
+boundary. It also writes the loop's and the combiner's registers, and it
+checks that every dump gets one record, in sequence for its channel.
 
 The jitter theory is that of a first-order loop, ``sigma^2 = 2 B_L T D /
 S^2`` with ``B_L T = G / (2 (2 - G))`` for a per-dump loop gain ``G``, the
@@ -711,20 +711,21 @@ out. For single-lobe channels the same form gives the thesis's closed form
      - BPSK(10) pilot at 45 dB-Hz, normalized NEMLP, 32 trials of 1.2 s
      - code jitter within 15% of the closed form
    * - ``dumplevel-jitter``
-     - AltBOC(15,10) on the full band at 45 dB-Hz, E-L 0.3 chip, 48
+     - AltBOC(15,10) on the full band at 45 dB-Hz, E-L 0.3 chip, 32
        trials of 2 s, the last 1.6 s measured
      - fine-delay jitter within 15% of theory, every channel in
        subcarrier mode
    * - ``dumplevel-pullin``
      - 100 AltBOC trials started up to half a chip off, a fifth of them
        within 0.03 chip of the split correlator's first side peak (a third
-       of a chip), random carrier phase, 5 Hz frequency error, 1 s
+       of a chip), random carrier phase, 5 Hz frequency error, 0.7 s
      - at least 98 end in subcarrier mode with the fine delay within a
        quarter subcarrier period for the last 100 dumps
    * - ``dumplevel-outage``
-     - 12 AltBOC trials with the lock monitor on: one-second outages with
-       and without valid aiding, one with a coast limit of 400 dumps, and
-       aiding switched on and off while locked
+     - AltBOC trials with the lock monitor on, 12 in each group: one-second
+       outages with and without valid aiding and aiding switched on and off
+       while locked, all in one run, then a one-second outage with a coast
+       limit of 400 dumps
      - coast within 100 dumps, the fine delay moves less than 0.05 chip,
        subcarrier mode and the main peak again after the signal returns;
        the limited coast returns to code-only mode after exactly its limit

@@ -87,6 +87,17 @@ class AcqCfg:
         ]
 
 
+def start_refused(cfg, reuse=False, snap_valid=False, running=True, busy=False):
+    """Whether a CTRL.START write is answered with an error and starts nothing."""
+    if busy or cfg.folds == 0 or cfg.blocks == 0 or cfg.hyps == 0 or cfg.bins == 0:
+        return True
+    if cfg.hyps + cfg.folds > 65 or cfg.code_len < 511 or cfg.period < 512:
+        return True
+    if cfg.period <= cfg.code_len or cfg.sym == 0:
+        return True
+    return not snap_valid if reuse else not running
+
+
 def sat(value, low, high):
     return np.clip(value, low, high)
 

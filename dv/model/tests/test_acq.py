@@ -102,6 +102,22 @@ class Snapshot(unittest.TestCase):
         np.testing.assert_array_equal(xr[4:], 0)
 
 
+class StartChecks(unittest.TestCase):
+    def test_refusals(self):
+        good = acq.AcqCfg(code_len=1023, period=1024, folds=16, hyps=49, bins=1)
+        self.assertFalse(acq.start_refused(good))
+        changes = [dict(folds=0), dict(blocks=0), dict(hyps=0), dict(bins=0), dict(hyps=50),
+                   dict(code_len=510, period=600), dict(period=511, code_len=511),
+                   dict(period=1023), dict(period=1000), dict(sym=0)]
+        for change in changes:
+            cfg = acq.AcqCfg(**{**good.__dict__, **change})
+            self.assertTrue(acq.start_refused(cfg), change)
+        self.assertTrue(acq.start_refused(good, running=False))
+        self.assertFalse(acq.start_refused(good, reuse=True, snap_valid=True, running=False))
+        self.assertTrue(acq.start_refused(good, reuse=True, snap_valid=False))
+        self.assertTrue(acq.start_refused(good, busy=True))
+
+
 class Replica(unittest.TestCase):
     def test_chips_subcarrier_and_hypothesis(self):
         bits = np.array([0, 1, 1, 0, 1], dtype=np.int8)

@@ -306,7 +306,7 @@ def case_acq_tracking():
 def case_acq_abort():
     """An abort in the snapshot phase, an abort in the search phase, then two searches of
     the stored snapshot (REUSE), the second with changed snapshot settings, which it must
-    ignore but for a shorter WORDS. The aborted records carry their header, s0 and stream, and the last searches
+    ignore but for a shorter WORDS, and starts that the checks refuse. The aborted records carry their header, s0 and stream, and the last searches
     match the model over the snapshot of the second start."""
     case = AcqCase("acq_abort")
     first, second = 4096, 8192
@@ -373,6 +373,18 @@ def case_acq_abort():
     case.await_acq()
     case.check_cycles(again, fresh=False)
     script.rd(status, 4 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+
+    script.note("starts that the checks refuse, with the engine left idle")
+    for change in (dict(period=cfg.code_len), dict(period=cfg.code_len - 100), dict(folds=0),
+                   dict(folds=16, hyps=50), dict(sym=0), dict(bins=0)):
+        wrong = copy.copy(cfg)
+        for key, value in change.items():
+            setattr(wrong, key, value)
+        if not acq.start_refused(wrong, reuse=True, snap_valid=True):
+            raise SystemExit("acq_abort: %s is not refused" % change)
+        case.configure(wrong)
+        script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START | acq.CTRL_REUSE, resp=2)
+        script.rd(status, 4 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
     closing_checks(case)
     return case
 
