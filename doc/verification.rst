@@ -204,9 +204,11 @@ structure at five times its rates, so that a dump takes 0.2 ms.
      - full-band AltBOC started 0.04 chip and 12 Hz off, code-only mode,
        the switch to subcarrier mode and 12 dumps of tracking
    * - ``top_track_sideband``
-     - AltBOC on E5L and E5U with a path phase of 0.2 cycle and ``SB_CAL``
+     - AltBOC on E5L and E5U with a path phase of 0.2 cycle and ``SB_CAL``,
+       which is rewritten between two dumps
    * - ``top_track_boc``
-     - sine-phased BOC on L1 with the lobe phase at half a cycle
+     - sine-phased BOC on L1 with the lobe phase at half a cycle and the
+       lock monitor on, stopped and started again
    * - ``top_track_side_peak``
      - AltBOC channels started on the side peak two thirds of a chip off and
        half a chip off; per-lobe C/N0 in code-only mode
@@ -216,7 +218,9 @@ structure at five times its rates, so that a dump takes 0.2 ms.
        steps it back once
    * - ``top_track_sync``
      - bit synchronization of an L1 channel with four-epoch data bits, its
-       event record and soft-symbol records on the symbol ring
+       event record and soft-symbol records on the symbol ring, then a
+       commit of four-epoch integrations while a lane holds the channel and
+       the epoch move that puts them on the bits
    * - ``top_track_outage``, ``top_track_outage_aided``
      - a monitored L1 channel through a 36-dump outage, with aiding
        switched on while locked or without aiding, the coast limit and
