@@ -76,8 +76,8 @@ First review
        and ``top_track_aid_collide`` (AID_RATE and AID_CTL writes requested
        in the cycle in which the loop takes the channel's set); with the
        combiner and loop together at dump level, ``dumplevel_outage``
-       (12 monitored AltBOC channels through one-second outages with and
-       without valid aiding, a coast past a 400-dump limit and its
+       (monitored AltBOC channels, 12 a group, through one-second outages
+       with and without valid aiding, a coast past a 400-dump limit and its
        recovery, aiding switched on and off while locked)
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
@@ -139,8 +139,8 @@ First review
        it stays in ``make test``. The dump-level runs use a Verilator build
        of the combiner and loop (about a minute to build, shared by the
        runs) with one trial on each channel slot, each under a run budget:
-       jitter 50 s, pull-in 46 s, outages 76 s, BPSK check 23 s, lobe runs
-       8 s each, measured two at a time on a loaded machine
+       jitter 36 s, pull-in 40 s, outages 88 s, BPSK check 20 s, lobe runs
+       10 to 13 s, measured two at a time on a loaded machine
    * - DR10
      - The code NCO follows the envelope, so measurements carry envelope
        jitter, about four times theory.

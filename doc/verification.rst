@@ -671,8 +671,9 @@ of the lane's wipeoff table, so the sums have the lane's scale at the given
 C/N0. The cross-correlation between a lobe's data and pilot codes is left
 out.
 
-The harness (``dv/dumplevel/dl_harness.sv``) holds ``rb_comb`` and
-``rb_loop`` with their checkers and is compiled by Verilator into
+The harness (``dv/dumplevel/dl_harness.sv``) holds ``rb_comb``, ``rb_loop``
+and ``rb_sync`` on the update path, with their checkers, and is compiled by
+Verilator into
 ``build/dumplevel``, which ran these batches about five times faster than
 the simulator's compiled mode. ``dv/dumplevel/run.py`` drives it over a pipe. Every
 trial has a channel of its own, and each integration of all trials goes in

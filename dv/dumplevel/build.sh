@@ -10,7 +10,7 @@ build_dir=${1:-$root/build/dumplevel}
 mkdir -p "$build_dir"
 
 lists=()
-for list in pkg/pkg.f if/if.f models/models.f lib/lib.f comb/comb.f loop/loop.f chk/loop_chk.f; do
+for list in pkg/pkg.f if/if.f models/models.f lib/lib.f comb/comb.f loop/loop.f sync/sync.f chk/loop_chk.f chk/comb_chk.f chk/sync_chk.f; do
   lists+=(-F "$rtl_root/rtl/$list")
 done
 

@@ -21,38 +21,61 @@ module dl_harness;
   rb_dump_if dump_port[Lanes] ();
   rb_disc_if disc_link ();
   rb_record_if record_port ();
+  rb_nco_update_if loop_update ();
   rb_nco_update_if update_port ();
+  rb_record_if symbol_port ();
   rb_init_if init_port ();
   rb_reg_if comb_regs ();
   rb_reg_if loop_regs ();
   e5_mode_t e5_mode = E5_FULL_BAND;
   logic irq_lock;
   logic irq_coast_timeout;
+  logic [5:0] sync_bit_epochs;
+  logic [4:0] sync_bit_win;
+  logic sync_symbols_on;
 
   // every channel is an E5 channel, so the sideband calibration applies to all
   rb_comb #(
       .LANES      (Lanes),
       .L1_CHANNELS(0)
   ) u_comb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .dump   (dump_port),
-      .disc   (disc_link),
-      .record (record_port),
-      .regs   (comb_regs),
-      .e5_mode(e5_mode)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dump           (dump_port),
+      .disc           (disc_link),
+      .record         (record_port),
+      .regs           (comb_regs),
+      .e5_mode        (e5_mode),
+      .sync_bit_epochs(sync_bit_epochs),
+      .sync_bit_win   (sync_bit_win),
+      .sync_symbols_on(sync_symbols_on)
   );
 
   rb_loop u_loop (
       .clk              (clk),
       .rst_n            (rst_n),
       .disc             (disc_link),
-      .update           (update_port),
+      .update           (loop_update),
       .init             (init_port),
       .regs             (loop_regs),
       .irq_lock         (irq_lock),
       .irq_coast_timeout(irq_coast_timeout)
   );
+
+  // the synchronization unit sits on the update path, as in the top
+  rb_sync u_sync (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .disc       (disc_link),
+      .loop_update(loop_update),
+      .update     (update_port),
+      .record     (symbol_port),
+      .bit_epochs (sync_bit_epochs),
+      .bit_win    (sync_bit_win),
+      .symbols_on (sync_symbols_on)
+  );
+
+  assign symbol_port.ready = rst_n;
 
   // interrupt events
   int lock_events = 0;

@@ -40,11 +40,29 @@ def gain_value(field):
     return (field & 0x7FF) * 2.0 ** (12 - (field >> 11))
 
 
+def layout(package, type_name):
+    """Least significant bit and width of each field of a packed struct."""
+    kind = package.types[type_name]
+    fields = {}
+    position = kind.width
+    for name, field_type in kind.fields:
+        position -= field_type.width
+        fields[name] = (position, field_type.width)
+    return fields
+
+
+def field(bits, place):
+    position, width = place
+    return (bits >> position) & ((1 << width) - 1)
+
+
 class Harness:
     """The compiled harness on a pipe: start initializations and dumps in, updates and records out."""
 
     def __init__(self, binary, package):
         self.package = package
+        self.update_fields = layout(package, "nco_update_t")
+        self.ctl_fields = layout(package, "nco_ctl_t")
         self.process = subprocess.Popen([str(binary)], stdin=subprocess.PIPE, stdout=subprocess.PIPE,
                                         text=True, bufsize=1)
         self.lines = []
@@ -83,7 +101,7 @@ class Harness:
             if not line:
                 raise RuntimeError("harness ended during a batch")
             if line.startswith("U "):
-                updates.append(self.package.unpack("nco_update_t", int(line[2:], 16)))
+                updates.append(self.decode_update(int(line[2:], 16)))
             elif line.startswith("R "):
                 bits = int(line[2:], 16)
                 records.append(decode_record(self.package, bits & ((1 << 128) - 1), bits >> 128))
@@ -94,6 +112,14 @@ class Harness:
                 raise RuntimeError("harness: " + line.strip())
             else:
                 print(line.rstrip())
+
+    def decode_update(self, bits):
+        ctl_bits = field(bits, self.update_fields["ctl"])
+        update = {name: field(bits, self.update_fields[name]) for name in ("ch", "gen", "write")}
+        update["ctl_bits"] = ctl_bits
+        update["ctl"] = {name: field(ctl_bits, self.ctl_fields[name])
+                         for name in ("carr_rate", "code_rate", "sc_offset", "mode", "epoch_delta", "sec_delta")}
+        return update
 
     def close(self):
         try:
@@ -110,11 +136,11 @@ def signed(value, width):
 
 
 def decode_record(package, beat0, beat1):
-    header = package.unpack("rec_header_t", beat0 & ((1 << 64) - 1))
+    header = layout(package, "rec_header_t")
     return {
-        "ch": header["ch"],
-        "gen": header["gen"],
-        "seq": header["seq"],
+        "ch": field(beat0, header["ch"]),
+        "gen": field(beat0, header["gen"]),
+        "seq": field(beat0, header["seq"]),
         "code_disc": signed(beat1, 16),
         "pll_disc": signed(beat1 >> 16, 16),
         "fll_disc": signed(beat1 >> 32, 16),
@@ -134,19 +160,14 @@ class DumpPacker:
 
     def __init__(self, package, fixed):
         self.package = package
-        kind = package.types["dump_t"]
-        self.offsets = {}
-        position = kind.width
-        for name, field_type in kind.fields:
-            position -= field_type.width
-            self.offsets[name] = (position, field_type.width)
+        self.offsets = layout(package, "dump_t")
         self.fixed = package.pack("dump_t", {key: value for key, value in fixed.items() if key not in self.VARYING})
 
-    def pack(self, channel, gen, chunk, offset, ctl, sums):
+    def pack(self, channel, gen, chunk, offset, ctl_bits, sums):
         words = (sums[..., 1].astype(np.int64) & MASK32) << 32 | (sums[..., 0].astype(np.int64) & MASK32)
         sums_bits = int.from_bytes(words.reshape(-1).astype("<u8").tobytes(), "little")
         bits = self.fixed | sums_bits << self.offsets["sums"][0]
-        bits |= self.package.pack("nco_ctl_t", ctl) << self.offsets["ctl"][0]
+        bits |= ctl_bits << self.offsets["ctl"][0]
         for name, value in (("ch", channel), ("gen", gen), ("chunk", chunk), ("offset", offset)):
             position, width = self.offsets[name]
             bits |= (value & ((1 << width) - 1)) << position
@@ -257,8 +278,11 @@ class Run:
         self.count = trials.count
         self.gen = gen
         self.ctl = [None] * self.count
+        self.ctl_bits = [0] * self.count
         self.records = []
         self.packer = DumpPacker(harness.package, setup.fixed_fields())
+        self.seq = [0] * self.count
+        self.sync_corrections = 0
 
     def start(self, carr_rate, code_rate):
         for channel in range(self.count):
@@ -279,6 +303,8 @@ class Run:
                 raise RuntimeError(f"unexpected update {update}")
             seen.add(channel)
             self.ctl[channel] = update["ctl"]
+            self.sync_corrections += bool(update["ctl"]["epoch_delta"] or update["ctl"]["sec_delta"])
+            self.ctl_bits[channel] = update["ctl_bits"]
         if len(seen) != self.count:
             raise RuntimeError(f"{self.count - len(seen)} channels got no update")
         for channel, ctl in enumerate(self.ctl):
@@ -292,11 +318,17 @@ class Run:
         sums = self.trials.step()
         for channel in range(self.count):
             chunk, offset = divmod(int(boundary[channel]), dumpgen.CHUNK_SAMPLES)
-            bits = self.packer.pack(channel, self.gen, chunk, offset, self.ctl[channel], sums[channel])
+            bits = self.packer.pack(channel, self.gen, chunk, offset, self.ctl_bits[channel], sums[channel])
             self.harness.dump(channel % LANES, bits)
         updates, records = self.harness.go()
         if len(records) != self.count:
             raise RuntimeError(f"{len(records)} records for {self.count} dumps")
+        for record in records:
+            channel = record["ch"]
+            if record["seq"] != self.seq[channel] or record["gen"] != self.gen:
+                raise RuntimeError(f"channel {channel}: record seq {record['seq']} gen {record['gen']}, "
+                                   f"expected seq {self.seq[channel]} gen {self.gen}")
+            self.seq[channel] = (self.seq[channel] + 1) & 0xFFFF
         self._take(updates)
         return records
 
@@ -448,6 +480,7 @@ def altboc_jitter(binary, arguments):
     modes = run.modes()
     harness.close()
     errors = np.array(errors)
+    print(f"  updates carrying a synchronization correction: {run.sync_corrections}")
 
     slope, variance, power = setup.sc_moments(arguments.cn0)
     loop_gain = gain_value(setup.cfg["sdll_k1"]) * 32768.0 * slope / power / 2 ** 32
@@ -496,6 +529,7 @@ def pullin(binary, arguments, setup, name, prepare=None, frequency_offset=5.0, d
     modes = run.modes()
     events = harness.read("l", LOOP_EVENTS)
     harness.close()
+    print(f"  updates carrying a synchronization correction: {run.sync_corrections}")
 
     quarter = 0.25 / setup.spec.ratio
     on_peak = (modes == MODE_SUBCARRIER) & (worst < quarter)
@@ -553,28 +587,29 @@ def dr6_sideband(binary, arguments):
     return settled == arguments.trials and abs(bias) < 0.01
 
 
-def monitored_run(binary, arguments, aided, script, total_ms, coast_timeout, doppler_rate=2.0):
-    """Split channels with the lock monitor on; script(index, run, trials) acts before each integration."""
+def monitored_run(binary, arguments, count, aided, script, total_ms, coast_timeout, doppler_rate=2.0):
+    """Split channels with the lock monitor on; script(index, run, trials, setup) acts before each dump."""
     setup = altboc_setup(arguments.cn0, 0.02, 0.001)
     setup.set_carrier_loop(15.0, 0.005)
     setup.cfg["cn0_threshold"] = arguments.cn0_threshold
     rng = np.random.Generator(np.random.PCG64(arguments.seed + 23))
-    trials, carr, code = start_trials(setup, arguments.trials, rng.uniform(-0.05, 0.05, arguments.trials),
+    trials, carr, code = start_trials(setup, count, rng.uniform(-0.05, 0.05, count),
                                       arguments.cn0, arguments.seed, doppler_rate=doppler_rate)
     harness = Harness(binary, package())
     run = Run(harness, setup, trials)
     run.write_loop(LOOP_COAST, (arguments.pll_grace << 16) | coast_timeout)
     run.write_loop(LOOP_FLOCK, (arguments.flock_dumps << 16) | arguments.flock_threshold)
-    for channel in range(trials.count):
+    for channel in range(count):
         run.write_loop(aid_rate_address(channel), aid_word(trials.truth.doppler[channel], setup))
-        run.write_loop(aid_ctl_address(channel), 2 | int(aided))
+        run.write_loop(aid_ctl_address(channel), 2 | int(aided[channel]))
     run.start(carr, code)
 
-    history = {"mode": [], "fine": [], "cn0": [], "carr": [], "doppler": [], "locks": []}
+    history = {"mode": [], "fine": [], "cn0": [], "carr": [], "doppler": []}
+    locks = []
     for index in range(total_ms):
         script(index, run, trials, setup)
         records = run.step()
-        cn0 = np.zeros(trials.count)
+        cn0 = np.zeros(count)
         for record in records:
             cn0[record["ch"]] = record["cn0"]
         history["mode"].append(run.modes())
@@ -582,9 +617,10 @@ def monitored_run(binary, arguments, aided, script, total_ms, coast_timeout, dop
         history["cn0"].append(cn0)
         history["carr"].append(np.array([signed(ctl["carr_rate"], 32) for ctl in run.ctl]))
         history["doppler"].append(trials.truth.doppler + trials.truth.doppler_rate * trials.time)
-        history["locks"].append(harness.lock_events)
+        locks.append(harness.lock_events)
     events = harness.read("l", LOOP_EVENTS)
     history = {key: np.array(value) for key, value in history.items()}
+    history["locks"] = np.array(locks)
     history["coast_events"] = harness.coast_events
     history["coast_total"] = events >> 16
     history["quarter"] = 0.25 / setup.spec.ratio
@@ -593,9 +629,9 @@ def monitored_run(binary, arguments, aided, script, total_ms, coast_timeout, dop
     return history
 
 
-def update_aiding(run, trials, setup):
+def update_aiding(run, trials, setup, channels):
     doppler = trials.truth.doppler + trials.truth.doppler_rate * trials.time
-    for channel in range(trials.count):
+    for channel in channels:
         run.write_loop(aid_rate_address(channel), aid_word(doppler[channel], setup))
 
 
@@ -606,84 +642,96 @@ def first_index(condition, start):
     return np.where(found, np.argmax(hits, axis=0) + start, -1)
 
 
-def altboc_outage(binary, arguments):
-    """One-second outages with and without valid aiding, and one that ends in the coast timeout."""
-    track, outage = 600, 1000
-    passed = True
-    for name, aided, timeout, recover in (("aided", True, 2000, 600), ("unaided", False, 2000, 600),
-                                          ("timeout", False, 400, 1500)):
-        def script(index, run, trials, setup):
-            if index == track:
-                trials.cn0[:] = -np.inf
-            if index == track + outage:
-                trials.cn0[:] = arguments.cn0
-            if aided and index % 10 == 0:
-                update_aiding(run, trials, setup)
-
-        history = monitored_run(binary, arguments, aided, script, track + outage + recover, timeout)
-        mode, fine = history["mode"], history["fine"]
-        back = track + outage
-        locked = np.all(mode[track - 1] == MODE_SUBCARRIER)
-        coast_at = first_index(mode == MODE_COAST, track) - track
-        recovered_at = first_index(mode == MODE_SUBCARRIER, back) - back
-        final_peak = np.all(np.abs(fine[-100:]) < history["quarter"], axis=0) & (mode[-1] == MODE_SUBCARRIER)
-        drift = np.abs(fine[back - 1] - fine[track - 1])
-        noise_cn0 = np.quantile(history["cn0"][track + 100:back], [0.5, 0.999])
-        print(f"outage {name}: {fine.shape[1]} trials, {outage} ms without signal, coast limit {timeout} dumps")
-        print(f"  in subcarrier mode before: {locked}; coast after {coast_at.min()} to {coast_at.max()} dumps; "
-              f"C/N0 on noise reads {noise_cn0[0]:.1f} dB-Hz (99.9% below {noise_cn0[1]:.1f})")
-        print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
-              f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
-        print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}; "
-              f"coast timeouts: {history['coast_events']} interrupts, counter {history['coast_total']}")
-        ok = locked and np.all(coast_at >= 0) and np.all(recovered_at >= 0) and np.all(final_peak)
-        if name == "timeout":
-            code_only = first_index(mode == MODE_CODE_ONLY, track) - track
-            print(f"  code-only mode after {code_only.min()} to {code_only.max()} dumps of the outage")
-            ok = ok and history["coast_events"] >= fine.shape[1] and history["coast_total"] == history["coast_events"]
-            ok = ok and np.all(np.abs(code_only - coast_at - timeout) <= 1)
-        else:
-            ok = ok and history["coast_events"] == 0 and np.all(coast_at < 100) and drift.max() < 0.05
-        passed = passed and ok
-    return passed
+def check_outage(name, history, channels, track, outage, timeout):
+    mode, fine = history["mode"][:, channels], history["fine"][:, channels]
+    back = track + outage
+    locked = np.all(mode[track - 1] == MODE_SUBCARRIER)
+    coast_at = first_index(mode == MODE_COAST, track) - track
+    recovered_at = first_index(mode == MODE_SUBCARRIER, back) - back
+    final_peak = np.all(np.abs(fine[-100:]) < history["quarter"], axis=0) & (mode[-1] == MODE_SUBCARRIER)
+    drift = np.abs(fine[back - 1] - fine[track - 1])
+    noise_cn0 = np.quantile(history["cn0"][track + 100:back, channels], [0.5, 0.999])
+    print(f"outage {name}: {len(channels)} trials, {outage} ms without signal, coast limit {timeout} dumps")
+    print(f"  in subcarrier mode before: {locked}; coast after {coast_at.min()} to {coast_at.max()} dumps; "
+          f"C/N0 on noise reads {noise_cn0[0]:.1f} dB-Hz (99.9% below {noise_cn0[1]:.1f})")
+    print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
+          f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
+    print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}")
+    ok = locked and np.all(coast_at >= 0) and np.all(recovered_at >= 0) and np.all(final_peak)
+    if name == "timeout":
+        code_only = first_index(mode == MODE_CODE_ONLY, track) - track
+        print(f"  code-only mode {np.min(code_only - coast_at)} to {np.max(code_only - coast_at)} dumps "
+              f"after the coast began; coast timeouts: {history['coast_events']} interrupts, "
+              f"counter {history['coast_total']}")
+        ok = ok and history["coast_events"] >= len(channels) and history["coast_total"] == history["coast_events"]
+        return ok and np.all(np.abs(code_only - coast_at - timeout) <= 1)
+    return ok and np.all(coast_at < 100) and drift.max() < 0.05
 
 
-def altboc_aiding(binary, arguments):
-    """Aiding switched on and later off while the channels are locked: the carrier rate must not jump."""
-    on, off, total = 800, 1300, 1800
-
-    def script(index, run, trials, setup):
-        if index == on:
-            update_aiding(run, trials, setup)
-            for channel in range(trials.count):
-                run.write_loop(aid_ctl_address(channel), 3)
-        elif on < index < off and index % 10 == 0:
-            update_aiding(run, trials, setup)
-        elif index == off:
-            for channel in range(trials.count):
-                run.write_loop(aid_ctl_address(channel), 2)
-
-    history = monitored_run(binary, arguments, False, script, total, 2000)
-    mode, fine = history["mode"], history["fine"]
-    offset_hz = (history["carr"] - history["doppler"] / history["rate_hz"]) * history["rate_hz"]
+def check_aiding(history, channels, on, off):
+    mode, fine = history["mode"][:, channels], history["fine"][:, channels]
+    rate_hz = history["rate_hz"]
+    offset_hz = history["carr"][:, channels] * rate_hz - history["doppler"][:, channels]
     before = np.max(np.abs(offset_hz[on - 100:on]))
     during = np.max(np.abs(offset_hz[on:off]))
     after = np.max(np.abs(offset_hz[off:]))
     locked = np.all(mode[on - 1:] == MODE_SUBCARRIER)
-    lost = history["locks"][-1] - history["locks"][on - 1]
-    final_peak = np.all(np.abs(fine[on:]) < history["quarter"])
-    print(f"aiding switched on at {on} ms and off at {off} ms: {fine.shape[1]} trials, Doppler up to "
-          f"{np.max(np.abs(history['doppler'])):.0f} Hz")
+    peak = np.all(np.abs(fine[on:]) < history["quarter"])
+    print(f"aiding switched on at {on} ms and off at {off} ms: {len(channels)} trials, Doppler up to "
+          f"{np.max(np.abs(history['doppler'][:, channels])):.0f} Hz")
     print(f"  carrier rate minus Doppler: up to {before:.2f} Hz before, {during:.2f} Hz with aiding, "
           f"{after:.2f} Hz after")
-    print(f"  subcarrier mode throughout: {locked}; lock-loss interrupts {lost}; main peak throughout: {final_peak}")
-    return locked and lost == 0 and final_peak and during < 20.0 and after < 20.0
+    print(f"  subcarrier mode throughout: {locked}; main peak throughout: {peak}")
+    return locked and peak and during < 20.0 and after < 20.0
 
 
 def dr4(binary, arguments):
-    """The aiding and lock-monitor runs of the design review: outages, the coast timeout and aiding on."""
-    outages = altboc_outage(binary, arguments)
-    return altboc_aiding(binary, arguments) and outages
+    """Outages with and without valid aiding, a coast timeout, and aiding switched on and off while locked."""
+    track, outage, recover = 600, 1000, 600
+    count = arguments.trials
+    aided_group = np.arange(count)
+    unaided_group = np.arange(count, 2 * count)
+    switched_group = np.arange(2 * count, 3 * count)
+    on, off = 800, 1500
+    aided = np.zeros(3 * count, dtype=bool)
+    aided[aided_group] = True
+
+    def outages(index, run, trials, setup):
+        lost = np.concatenate((aided_group, unaided_group))
+        if index == track:
+            trials.cn0[lost] = -np.inf
+        if index == track + outage:
+            trials.cn0[lost] = arguments.cn0
+        if index % 10 == 0:
+            update_aiding(run, trials, setup, aided_group)
+        if index == on:
+            update_aiding(run, trials, setup, switched_group)
+            for channel in switched_group:
+                run.write_loop(aid_ctl_address(channel), 3)
+        elif on < index < off and index % 10 == 0:
+            update_aiding(run, trials, setup, switched_group)
+        elif index == off:
+            for channel in switched_group:
+                run.write_loop(aid_ctl_address(channel), 2)
+
+    history = monitored_run(binary, arguments, 3 * count, aided, outages, track + outage + recover, 2000)
+    passed = check_outage("aided", history, aided_group, track, outage, 2000)
+    passed = check_outage("unaided", history, unaided_group, track, outage, 2000) and passed
+    passed = check_aiding(history, switched_group, on, off) and passed
+    lost_lock = history["locks"][-1]
+    print(f"  lock-loss interrupts over the run: {lost_lock}; coast timeouts: {history['coast_events']}")
+    passed = passed and history["coast_events"] == 0
+
+    def timeout_outage(index, run, trials, setup):
+        if index == track:
+            trials.cn0[:] = -np.inf
+        if index == track + outage:
+            trials.cn0[:] = arguments.cn0
+
+    limit = 400
+    history = monitored_run(binary, arguments, count, np.zeros(count, dtype=bool), timeout_outage,
+                            track + outage + 1500, limit)
+    return check_outage("timeout", history, np.arange(count), track, outage, limit) and passed
 
 
 def report_jitter(name, errors, theory, arguments):
@@ -698,8 +746,7 @@ def report_jitter(name, errors, theory, arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "altboc_outage",
-                                                 "altboc_aiding", "dr4", "dr6_boc11",
+    parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "dr4", "dr6_boc11",
                                                  "dr6_sideband"])
     parser.add_argument("--doppler-span", type=float, default=3000.0, help="Doppler drawn within plus or minus, Hz")
     parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock threshold, dB-Hz")
