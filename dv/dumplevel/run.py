@@ -210,8 +210,6 @@ class Setup:
         self.samples = int(round(self.spec.sample_rate * self.ms * 1e-3))
         self.nominal = int(round(self.spec.chip_rate / self.spec.sample_rate * 2 ** 32))
         self.carrier_to_code = int(round(self.spec.chip_rate / self.spec.carrier * 2 ** 32))
-        self.dll_norm = dll_norm
-        self.dll_type = dll_type
         self.cfg = {
             "dll_type": dll_type, "dll_norm": dll_norm, "pll_type": 1, "loop_closed": 1,
             "dump_ms_log2": int(round(math.log2(self.ms))), "cn0_threshold": 30, "lobe_phase": self.lobe_phase,
@@ -264,6 +262,7 @@ class Setup:
         return {
             "split": 1 if self.kind == "split" else 0,
             "lobe_ratio": self.lobe_ratio,
+            "int_len": 1,
             "cfg": self.cfg,
         }
 
@@ -279,7 +278,6 @@ class Run:
         self.gen = gen
         self.ctl = [None] * self.count
         self.ctl_bits = [0] * self.count
-        self.records = []
         self.packer = DumpPacker(harness.package, setup.fixed_fields())
         self.seq = [0] * self.count
         self.sync_corrections = 0
