@@ -101,6 +101,7 @@ dumplevel-outage:
 
 dumplevel-lobes:
 	$(DUMPLEVEL) dr6_boc11 --trials 24 --ms 500 --budget 120
+	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --doppler-center -1750 --doppler-span 1250 --budget 120
 	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --budget 120
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units

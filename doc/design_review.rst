@@ -106,9 +106,10 @@ First review
        subcarrier loop lock half a period away and the side-peak check
        step it back to the main peak; at dump level
        ``dumplevel_lobes_boc11`` (sine-phased BOC(1,1)) and
-       ``dumplevel_lobes_sideband`` (sideband AltBOC with a 0.3-cycle path
-       phase and ``SB_CAL``, xfail for positive Doppler, see the known
-       issues) pull in 24 trials each from half a chip
+       ``dumplevel_lobes_sideband_receding`` (sideband AltBOC with a
+       0.3-cycle path phase and ``SB_CAL``) pull in 24 trials each from
+       half a chip; ``dumplevel_lobes_sideband`` (the same with Doppler up
+       to +3 kHz) fails for positive Doppler, see the known issues
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.

@@ -31,7 +31,8 @@ Failing tests
      - every trial with positive Doppler (10 of 24) loses the signal,
        because of the code rate limit of E5 sideband channels below; the
        14 with negative Doppler settle on the main peak with the fine delay
-       0.001 chip from the signal (``make dumplevel-lobes``)
+       0.001 chip from the signal, as do all 24 of
+       ``dumplevel_lobes_sideband_receding`` (``make dumplevel-lobes``)
 
 Weaknesses
 ----------

@@ -739,7 +739,9 @@ out. For single-lobe channels the same form gives the thesis's closed form
    * - ``dumplevel-lobes``
      - sine-phased BOC(1,1) (lobe phase half a cycle, 4 ms) and sideband
        AltBOC(15,10) with the E5a path 0.3 cycle from the E5b path and
-       ``SB_CAL`` set, 24 trials each from half a chip off
+       ``SB_CAL`` set, 24 trials each from half a chip off; the sideband
+       run once with Doppler from -3 to -0.5 kHz and once from -3 to
+       +3 kHz (the second fails, see the known issues)
      - every trial on the main peak, mean fine delay within 0.01 chip
 
 The monitored runs set the code lock threshold to 37 dB-Hz, because the

@@ -367,10 +367,10 @@ def altboc_setup(cn0_dbhz, sdll_loop, narrow_loop, wide_loop=0.02, signal="altbo
 
 
 def start_trials(setup, count, code_error, cn0_dbhz, seed, doppler_span=3000.0, frequency_offset=5.0,
-                 doppler_rate=0.0):
+                 doppler_rate=0.0, doppler_center=0.0):
     rng = np.random.Generator(np.random.PCG64(seed))
     generator = dumpgen.DumpGenerator(setup.spec, setup.offsets, seed)
-    doppler = rng.uniform(-doppler_span, doppler_span, count)
+    doppler = doppler_center + rng.uniform(-doppler_span, doppler_span, count)
     truth = dumpgen.Truth(code_error=np.asarray(code_error, dtype=float).copy(),
                           phase_error=rng.uniform(0, 1, count), doppler=doppler,
                           doppler_rate=np.full(count, doppler_rate))
@@ -502,11 +502,13 @@ def pullin_errors(count, seed, ratio=1.5):
     return np.concatenate((side, spread))
 
 
-def pullin(binary, arguments, setup, name, prepare=None, frequency_offset=5.0, doppler_span=3000.0):
+def pullin(binary, arguments, setup, name, prepare=None, frequency_offset=5.0, doppler_span=3000.0,
+           doppler_center=0.0):
     """Start every trial off by up to half a chip and count those that end on the main peak."""
     start = pullin_errors(arguments.trials, arguments.seed + 11, setup.spec.ratio)
     trials, carr, code = start_trials(setup, arguments.trials, start, arguments.cn0, arguments.seed,
-                                      doppler_span=doppler_span, frequency_offset=frequency_offset)
+                                      doppler_span=doppler_span, frequency_offset=frequency_offset,
+                                      doppler_center=doppler_center)
     harness = Harness(binary, package())
     run = Run(harness, setup, trials)
     if prepare:
@@ -581,7 +583,8 @@ def dr6_sideband(binary, arguments):
     setup = altboc_setup(arguments.cn0, 0.02, 0.001, signal="sideband")
     settled, bias = pullin(binary, arguments, setup,
                            f"sideband AltBOC(15,10), path phase {SIDEBAND_PATH_PHASE} cycle",
-                           prepare=sideband, doppler_span=arguments.doppler_span)
+                           prepare=sideband, doppler_span=arguments.doppler_span,
+                           doppler_center=arguments.doppler_center)
     return settled == arguments.trials and abs(bias) < 0.01
 
 
@@ -747,6 +750,7 @@ def main():
     parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "dr4", "dr6_boc11",
                                                  "dr6_sideband"])
     parser.add_argument("--doppler-span", type=float, default=3000.0, help="Doppler drawn within plus or minus, Hz")
+    parser.add_argument("--doppler-center", type=float, default=0.0, help="centre of the Doppler span, Hz")
     parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock threshold, dB-Hz")
     parser.add_argument("--flock-threshold", type=int, default=4000, help="frequency lock bound, 2^-16 cycle")
     parser.add_argument("--flock-dumps", type=int, default=8)
