@@ -668,8 +668,9 @@ rotation, the two lobes then have the mean and noise of the split sums in
 the BOC-by-BPSK split correlator paper (section III, equations 16 to 18).
 Amplitude and noise include the gain of the front end's 4-bit quantizer and
 of the lane's wipeoff table, so the sums have the lane's scale at the given
-C/N0. The cross-correlation between a lobe's data and pilot codes is left
-out.
+C/N0. At 45 dB-Hz a lobe's pilot prompt has an SNR of 11.93 dB, against the
+11.90 dB that the lane model gives on samples (see "Correlation loss"). The
+cross-correlation between a lobe's data and pilot codes is left out.
 
 The harness (``dv/dumplevel/dl_harness.sv``) holds ``rb_comb``, ``rb_loop``
 and ``rb_sync`` on the update path, with their checkers, and is compiled by
