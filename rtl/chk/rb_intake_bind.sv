@@ -48,9 +48,14 @@ bind rb_intake_fe rb_intake_fe_chk u_intake_fe_chk (
     .e5_out_sample(e5_out_sample)
 );
 
-bind rb_intake_regs rb_intake_regs_chk u_intake_regs_chk (
+bind rb_intake_regs rb_intake_regs_chk #(
+    .COPY_W($bits(copy_q))
+) u_intake_regs_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .hold      (hold_q),
+    .copy      (copy_q),
+    .count     (count_q),
     .req_valid (reg_bus.req_valid),
     .req_ready (reg_bus.req_ready),
     .resp_valid(reg_bus.resp_valid),

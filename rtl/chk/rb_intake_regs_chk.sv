@@ -1,11 +1,16 @@
-module rb_intake_regs_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        req_valid,
-    input logic        req_ready,
-    input logic        resp_valid,
-    input logic        resp_err,
-    input logic [31:0] resp_rdata
+module rb_intake_regs_chk #(
+    parameter int unsigned COPY_W = 816
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              hold,
+    input logic [COPY_W-1:0] copy,
+    input logic [      15:0] count,
+    input logic              req_valid,
+    input logic              req_ready,
+    input logic              resp_valid,
+    input logic              resp_err,
+    input logic [      31:0] resp_rdata
 );
 
   a_closed_in_reset :
@@ -23,5 +28,18 @@ module rb_intake_regs_chk (
   a_error_no_data :
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid && resp_err |-> resp_rdata == '0)
   else $error("intake: register error answer carries data");
+
+  // the status copy and its count stand still while held
+  a_hold_freezes :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      hold
+  ) |-> $stable(
+      copy
+  ) && $stable(
+      count
+  ))
+  else $error("intake: status copy changed while held");
 
 endmodule
