@@ -9,8 +9,8 @@ module dl_harness;
 
   typedef logic [$bits(dump_t)-1:0] dump_bits_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #1.222 clk = !clk;
@@ -157,16 +157,22 @@ module dl_harness;
       end
     end
 
-    a_lane_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      dump_port[lane].valid && !dump_port[lane].ready |=> dump_port[lane].valid
-        && $stable(dump_port[lane].dump));
+    logic  held;
+    dump_t held_dump;
+
+    always @(posedge clk) begin
+      held <= rst_n && dump_port[lane].valid && !dump_port[lane].ready;
+      held_dump <= dump_port[lane].dump;
+      if (held) begin
+        a_lane_hold : assert (dump_port[lane].valid && dump_port[lane].dump == held_dump);
+      end
+    end
   end
 
   // start initializations
   typedef struct packed {
-    logic [CH_W-1:0] ch;
-    logic [GEN_W-1:0] gen;
+    logic [CH_W-1:0]   ch;
+    logic [GEN_W-1:0]  gen;
     logic [RATE_W-1:0] carr_rate;
     logic [RATE_W-1:0] code_rate;
   } init_req_t;
@@ -218,9 +224,9 @@ module dl_harness;
     while (update_seen.size() < expect_updates || record_seen.size() < expect_records) begin
       @(posedge clk);
       if (cycle - start > BatchLimitCycles) begin
-        $display("test failed: batch stuck after %0d cycles, %0d of %0d updates, %0d of %0d records",
-                 cycle - start, update_seen.size(), expect_updates, record_seen.size(),
-                 expect_records);
+        $display(
+            "test failed: batch stuck after %0d cycles, %0d of %0d updates, %0d of %0d records",
+            cycle - start, update_seen.size(), expect_updates, record_seen.size(), expect_records);
         $finish;
       end
     end
@@ -280,8 +286,8 @@ module dl_harness;
         dumps++;
       end else if (command == "W" || command == "X") begin
         void'($sscanf(line.substr(4, line.len() - 1), "%h %h", field_addr, field_data));
-        reg_access(line.substr(2, 2) == "l", command == "W", field_addr[REG_ADDR_W-1:0],
-                   field_data, field_data);
+        reg_access(line.substr(2, 2) == "l", command == "W", field_addr[REG_ADDR_W-1:0], field_data,
+                   field_data);
         if (command == "X") begin
           $fwrite(StdOut, "V %h\n", field_data);
           $fflush(StdOut);
