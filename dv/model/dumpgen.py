@@ -235,7 +235,6 @@ class Trials:
         if start_sample is None:
             start_sample = rng.integers(0, 1 << 20, self.count) + (1 << 24)
         self.boundary = np.asarray(start_sample, dtype=np.int64)
-        self.replica_phase = rng.uniform(0.0, 1.0, self.count)
         self.old_carr_rate = self.carr_rate.copy()
         self.old_code_rate = self.code_rate.copy()
         self.time = 0.0
@@ -257,7 +256,7 @@ class Trials:
         return code, carrier
 
     def step(self, data_bits=None):
-        """Sums of the next integration, shape (trials, lobes, taps, 2), and its boundary sample."""
+        """Sums of the next integration, shape (trials, lobes, taps, 2); the boundary moves past it."""
         count = self.samples
         held = CHUNK_SAMPLES - (self.boundary % CHUNK_SAMPLES)
         held = np.minimum(held, count)
@@ -280,8 +279,6 @@ class Trials:
         self.truth.code_error = self.truth.code_error + advance(true_code, old_code, new_code, count)
         self.truth.phase_error = self.truth.phase_error + advance(true_carrier, old_carrier, new_carrier, count)
         self.truth.phase_error -= np.round(self.truth.phase_error)
-        self.replica_phase = (self.replica_phase + old_code * np.minimum(held, count)
-                              + new_code * (count - np.minimum(held, count)))
         self.boundary = self.boundary + count
         self.time += self.ms * 1e-3
         self.old_code_rate = self.code_rate.copy()
