@@ -19,9 +19,12 @@ the channel's state word.
    * - 1
      - state word registered, generation compared
    * - 2
-     - histogram bin, total, win test, position and symbol sums; record
-       beats and the new state word registered
-   * - 3 on
+     - bit position of the boundary, a nine-step restoring remainder
+   * - 3
+     - histogram bin, total, win test, grid remainder, move decision and
+       symbol sums; record beats, the update and the new state word
+       registered
+   * - 4 on
      - update and record offered; the state is written when both have been
        accepted
 
@@ -31,10 +34,11 @@ bounded and no bin is ever searched. The state word (248 bits used) lives in
 an ``rb_ram_sp`` of 128 words of 256 bits, four 128x64 macros, and a reset
 flop per channel marks state written by a start initialization since reset.
 
-The loop answers one set per 20 cycles and the unit needs four cycles per
+The loop answers one set per 20 cycles and the unit needs five cycles per
 update when the scheduler and the record port accept at once, so it never
-limits the update rate. The scheduler sees each update three cycles later
-than it did without the unit.
+limits the update rate. The scheduler sees each update four cycles later
+than it did without the unit. The two remainders (of a 9-bit and a 5-bit
+value by at most 32) are small restoring dividers, not divide operators.
 
 Secondary-code synchronization is not built. The unit would need each
 channel's secondary-code base and length and the lane's secondary index at

@@ -4,9 +4,10 @@ Synchronization unit
 The synchronization unit (``rb_sync``) is placed on the update path between
 the loop unit and the scheduler. It watches every discriminator set that the
 loop takes, pairs it with the loop's update for that set, finds the data bit
-edges of each channel from the signs of its prompt, and writes the channel's
-bit-aligned soft symbols and its synchronization events as symbol records.
-Updates pass through it in order, one for one.
+edges of each channel from the signs of its prompt, moves the lane's epoch
+count so that longer integrations start on bit edges, and writes the
+channel's bit-aligned soft symbols and its synchronization events as symbol
+records. Updates pass through it in order, one for one.
 
 Ports
 ~~~~~
@@ -81,7 +82,8 @@ and otherwise a start initialization. An update that answers a start
 initialization clears the channel's state and stores the update's generation.
 A set whose generation differs from the stored one, or of a channel that has
 had no start initialization since reset, changes nothing. Every update leaves
-towards the scheduler unchanged.
+towards the scheduler unchanged, except for an epoch move (below), which
+changes only its ``sync_toggle`` and ``epoch_delta``.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -93,23 +95,46 @@ prompt sign, and a histogram of 32 bins of 5 bits with their total ``T``
 (8 bits). The sign of a dump is 1 when ``sym_p`` is negative.
 
 For every paired set of the channel's generation, while the channel is not
-locked and ``N`` is at least 2:
+locked and ``N`` is at least 2, a set with ``int_len`` other than 1 only drops
+the previous sign. Otherwise:
 
 1. If a previous sign exists and differs from this one, ``h[pos]`` rises by
    one, saturating at 31, and ``T`` rises by one, saturating at 255.
 2. The bin wins when, after step 1, ``h[pos] >= W`` and ``2 * h[pos] > T``.
-   The channel is then locked, this dump is the first of a bit, and an event
-   record is written.
+   The channel is then locked, this dump is the first of a bit (``pos``
+   becomes 1, the bit position of its boundary), and an event record is
+   written.
 3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` (and from any
    value of ``N`` or more) to 0, and the sign is stored as the previous sign.
 
 Once locked, the histogram is no longer updated. The unit sums ``sym_p`` and
-``sym_dp`` over the dumps of each bit, starting with the dump that won. When
-``N`` dumps have been summed, a symbol record is written (when
-``symbols_on`` is 1) and the sums restart. The lock holds until the next
-start initialization. The bit edge lies on a dump boundary, so the lane's
-epoch count needs no correction and the unit leaves ``sync_toggle``,
-``epoch_delta`` and ``sec_delta`` as the loop wrote them.
+``sym_dp`` over the dumps of each bit, starting with the dump that won, and
+follows the bit position of every boundary. For a paired set of a locked
+channel, with ``L = int_len`` (0 taken as 1):
+
+1. ``E = L - delta`` when a move is pending and the set has
+   ``sync_applied`` set, else ``E = L``. The boundary's bit position is
+   ``p = (pos + E) mod N`` and becomes ``pos``. The move is no longer
+   pending after a set with ``sync_applied``.
+2. The sums take the set's ``sym_p`` and ``sym_dp``.
+3. If ``p`` = 0 the boundary is a bit edge. A symbol record with the sums is
+   written when ``symbols_on`` is 1 (and only then does ``seq`` advance), and
+   the sums restart.
+4. Otherwise, if ``L`` is greater than 1, no move is pending and
+   ``r = p mod min(L, N)`` is not 0, the unit moves the epoch count: the
+   update leaves with ``sync_toggle`` inverted and ``epoch_delta = r``, the
+   move is pending with ``delta = r``, and the sums restart.
+
+The lane applies the move at the start of the chunk after the boundary, when
+its epoch count is 0 (a chunk is shorter than any epoch), so the next
+boundary comes ``L - r`` epochs later and lies on the grid of ``min(L, N)``
+epochs that starts at a bit edge. Every later boundary stays on that grid
+when ``N`` is a multiple of ``L`` or ``L`` a multiple of ``N``, which is the
+configuration the unit supports. Software lengthens a locked channel's
+integrations by a commit of ``int_len``. A start initialization clears a
+pending move with the rest of the state, and the update that carried the
+move, being of the old generation, is dropped by the scheduler. The unit
+never writes ``sec_delta``.
 
 Symbol records
 ~~~~~~~~~~~~~~
@@ -155,10 +180,10 @@ Order and timing
 ~~~~~~~~~~~~~~~~
 
 The unit takes an update from the loop when it holds none, and offers it to
-the scheduler three cycles later, together with its record if it has one.
+the scheduler four cycles later, together with its record if it has one.
 It takes the next update only after the scheduler, and the record port when
 there is a record, have accepted. The loop answers one set per 20 cycles, so
-the unit adds three cycles to each update and never limits the rate.
+the unit adds four cycles to each update and never limits the rate.
 
 Reset
 ~~~~~

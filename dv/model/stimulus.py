@@ -64,7 +64,7 @@ def dump_value(job, result, loop_cfg=None):
     if not result.boundary:
         return None
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
-            "split": job.cfg.split, "lobe_ratio": job.cfg.lobe_ratio,
+            "split": job.cfg.split, "lobe_ratio": job.cfg.lobe_ratio, "int_len": job.cfg.int_len,
             "saturated": result.dump_saturated,
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": result.dump_sec_idx, "code_idx": result.boundary_idx,

@@ -41,8 +41,27 @@ module rb_sync_chk
     if (loop_valid && loop_ready) taken_q <= loop_update;
   end
 
+  // the unit only moves the epoch count: the toggle flips with a nonzero epoch delta
+  nco_update_t passed;
+  nco_update_t taken_masked;
+
+  always_comb begin
+    passed = update_data;
+    taken_masked = taken_q;
+    passed.ctl.sync_toggle = 1'b0;
+    passed.ctl.epoch_delta = '0;
+    taken_masked.ctl.sync_toggle = 1'b0;
+    taken_masked.ctl.epoch_delta = '0;
+  end
+
   a_update_unchanged :
-  assert property (update_valid |-> holding_q && update_data == taken_q);
+  assert property (update_valid |-> holding_q && passed == taken_masked);
+  a_move_has_delta :
+  assert property (update_valid && update_data.ctl.sync_toggle != taken_q.ctl.sync_toggle |->
+                   update_data.ctl.epoch_delta != '0);
+  a_no_delta_without_move :
+  assert property (update_valid && update_data.ctl.sync_toggle == taken_q.ctl.sync_toggle |->
+                   update_data.ctl.epoch_delta == taken_q.ctl.epoch_delta);
   a_take_when_empty :
   assert property (loop_valid && loop_ready |-> !holding_q);
   a_update_hold :

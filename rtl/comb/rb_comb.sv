@@ -392,6 +392,8 @@ module rb_comb
     disc.disc.chunk = head_dump.chunk;
     disc.disc.offset = head_dump.offset;
     disc.disc.split = head_dump.split;
+    disc.disc.sync_applied = head_dump.sync_applied;
+    disc.disc.int_len = head_dump.int_len;
     disc.disc.null_disc = 1'b0;
     disc.disc.prev_valid = head_result.prev_valid;
     disc.disc.code_lock = head_result.code_lock;

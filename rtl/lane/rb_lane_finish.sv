@@ -113,6 +113,7 @@ module rb_lane_finish
     dump.gen = job.gen;
     dump.split = job.cfg.lane.split;
     dump.lobe_ratio = job.cfg.lane.lobe_ratio;
+    dump.int_len = job.cfg.lane.int_len;
     dump.saturated = saturated;
     dump.overrun = overrun_in || overrun_pre;
     dump.sync_applied = sync_pending_in;

@@ -21,7 +21,8 @@ module rb_sync
 
   typedef struct packed {
     logic [SEQ_W-1:0]          seq;
-    logic [5:0]                count;
+    logic                      moving;
+    logic [4:0]                delta;
     logic signed [SumW-1:0]    sum_data;
     logic signed [SumW-1:0]    sum_pilot;
     logic                      locked;
@@ -39,6 +40,8 @@ module rb_sync
     logic [IndexW-1:0]        index;
     logic signed [DISC_W-1:0] sym_p;
     logic signed [DISC_W-1:0] sym_dp;
+    logic                     sync_applied;
+    logic [EPOCH_W-1:0]       int_len;
   } set_t;
 
   // sets taken by the loop
@@ -66,17 +69,20 @@ module rb_sync
           gen: disc.disc.gen,
           index: {disc.disc.chunk, disc.disc.offset},
           sym_p: disc.disc.sym_p,
-          sym_dp: disc.disc.sym_dp
+          sym_dp: disc.disc.sym_dp,
+          sync_applied: disc.disc.sync_applied,
+          int_len: disc.disc.int_len
       };
     end
   end
 
   // take one update at a time
-  typedef enum logic [1:0] {
-    SYNC_IDLE  = 2'd0,
-    SYNC_READ  = 2'd1,
-    SYNC_STEP  = 2'd2,
-    SYNC_OFFER = 2'd3
+  typedef enum logic [2:0] {
+    SYNC_IDLE  = 3'd0,
+    SYNC_READ  = 3'd1,
+    SYNC_POS   = 3'd2,
+    SYNC_STEP  = 3'd3,
+    SYNC_OFFER = 3'd4
   } sync_phase_t;
 
   sync_phase_t phase_q;
@@ -114,7 +120,8 @@ module rb_sync
     end else begin
       unique case (phase_q)
         SYNC_IDLE: if (update_taken) phase_q <= SYNC_READ;
-        SYNC_READ: phase_q <= SYNC_STEP;
+        SYNC_READ: phase_q <= SYNC_POS;
+        SYNC_POS:  phase_q <= SYNC_STEP;
         SYNC_STEP: phase_q <= SYNC_OFFER;
         default:   if (release_update) phase_q <= SYNC_IDLE;
       endcase
@@ -165,8 +172,35 @@ module rb_sync
     end
   end
 
-  // bit synchronization step
+  // remainder by restoring subtraction, modulus 1 to 32
+  function automatic logic [4:0] remainder(input logic [8:0] value, input logic [5:0] modulus);
+    logic [9:0] rest;
+    rest = '0;
+    for (int index = 8; index >= 0; index--) begin
+      rest = {rest[8:0], value[index]};
+      if (rest >= 10'(modulus)) rest = rest - 10'(modulus);
+    end
+    return rest[4:0];
+  endfunction
+
+  // position stage: the bit position of this dump's boundary
   logic [5:0] epochs;
+  logic [EPOCH_W-1:0] length;
+  logic [8:0] advance;
+  logic [4:0] boundary_q;
+
+  always_comb begin
+    epochs  = bit_epochs_q > 6'd32 ? 6'd32 : bit_epochs_q;
+    length  = set_q.int_len == '0 ? EPOCH_W'(1) : set_q.int_len;
+    advance = 9'(state_q.pos) + 9'(length);
+    if (state_q.moving && set_q.sync_applied) advance = advance - 9'(state_q.delta);
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == SYNC_POS) boundary_q <= remainder(advance, epochs < 6'd2 ? 6'd1 : epochs);
+  end
+
+  // bit synchronization step
   logic [BinW-1:0] win_count;
   logic enabled;
   logic [4:0] position;
@@ -175,13 +209,15 @@ module rb_sync
   logic [BinW-1:0] bin_next;
   logic [7:0] total_next;
   logic win;
-  logic [5:0] count_next;
+  logic [5:0] grid;
+  logic [4:0] misalign;
+  logic moving_next;
   sync_state_t state_step;
   logic event_step;
   logic symbol_step;
+  logic move_step;
 
   always_comb begin
-    epochs = bit_epochs_q > 6'd32 ? 6'd32 : bit_epochs_q;
     win_count = bit_win_q == '0 ? BinW'(1) : bit_win_q;
     enabled = epochs >= 6'd2;
     position = 6'(state_q.pos) >= epochs ? '0 : state_q.pos;
@@ -191,14 +227,19 @@ module rb_sync
         state_q.histogram[position];
     total_next = change && state_q.total != '1 ? state_q.total + 1'b1 : state_q.total;
     win = 8'(bin_next) >= 8'(win_count) && {3'b0, bin_next, 1'b0} > {1'b0, total_next};
-    count_next = state_q.count + 1'b1;
+    grid = 9'(length) < 9'(epochs) ? 6'(length) : epochs;
+    misalign = remainder(9'(boundary_q), grid == '0 ? 6'd1 : grid);
+    moving_next = state_q.moving && !set_q.sync_applied;
 
     state_step = state_q;
     event_step = 1'b0;
     symbol_step = 1'b0;
+    move_step = 1'b0;
     if (!from_set_q) begin
       state_step = '0;
       state_step.gen = held_update_q.gen;
+    end else if (current_q && enabled && !state_q.locked && length != EPOCH_W'(1)) begin
+      state_step.prev_valid = 1'b0;
     end else if (current_q && enabled && !state_q.locked) begin
       state_step.histogram[position] = bin_next;
       state_step.total = total_next;
@@ -207,7 +248,7 @@ module rb_sync
         state_step.locked = 1'b1;
         state_step.sum_pilot = SumW'(set_q.sym_p);
         state_step.sum_data = SumW'(set_q.sym_dp);
-        state_step.count = 6'd1;
+        state_step.pos = 5'd1;
         state_step.seq = state_q.seq + 1'b1;
       end else begin
         state_step.pos = position == 5'(epochs - 6'd1) ? '0 : position + 1'b1;
@@ -215,15 +256,21 @@ module rb_sync
         state_step.prev_valid = 1'b1;
       end
     end else if (current_q && enabled) begin
+      state_step.pos = boundary_q;
+      state_step.moving = moving_next;
       state_step.sum_pilot = state_q.sum_pilot + SumW'(set_q.sym_p);
       state_step.sum_data = state_q.sum_data + SumW'(set_q.sym_dp);
-      state_step.count = count_next;
-      if (count_next >= epochs) begin
+      if (boundary_q == '0) begin
         symbol_step = symbols_on_q;
         state_step.sum_pilot = '0;
         state_step.sum_data = '0;
-        state_step.count = '0;
         if (symbols_on_q) state_step.seq = state_q.seq + 1'b1;
+      end else if (length != EPOCH_W'(1) && !moving_next && misalign != '0) begin
+        move_step = 1'b1;
+        state_step.moving = 1'b1;
+        state_step.delta = misalign;
+        state_step.sum_pilot = '0;
+        state_step.sum_data = '0;
       end
     end
   end
@@ -231,6 +278,7 @@ module rb_sync
   // record of the step
   logic record_pending_q;
   logic [1:0][BEAT_W-1:0] record_beats_q;
+  nco_update_t out_update_q;
 
   always_ff @(posedge clk) begin
     if (phase_q == SYNC_STEP) begin
@@ -256,6 +304,11 @@ module rb_sync
       record_beats_q[0] <= {22'd0, set_q.index, header};
       record_beats_q[1] <= detail;
       state_next_q <= state_step;
+      out_update_q <= held_update_q;
+      if (move_step) begin
+        out_update_q.ctl.sync_toggle <= !held_update_q.ctl.sync_toggle;
+        out_update_q.ctl.epoch_delta <= EPOCH_W'(misalign);
+      end
     end
   end
 
@@ -274,7 +327,7 @@ module rb_sync
   logic update_sent_q;
 
   assign update.valid = rst_n && phase_q == SYNC_OFFER && !update_sent_q;
-  assign update.update = held_update_q;
+  assign update.update = out_update_q;
 
   assign record.valid = rst_n && phase_q == SYNC_OFFER && record_pending_q;
   assign record.last = beat_q;

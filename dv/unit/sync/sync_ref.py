@@ -8,16 +8,15 @@ import random
 BINS = 32
 
 
-def wrap(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 def pack(fields):
     word = 0
     for value, width in fields:
         word = (word << width) | (value & ((1 << width) - 1))
     return word
+
+
+def header(ch, gen, seq, flags):
+    return pack([(flags, 8), (0, 18), (seq, 16), (2, 4), (gen, 2), (0, 1), (ch, 7), (0, 4), (3, 4)])
 
 
 class Channel:
@@ -28,7 +27,8 @@ class Channel:
     def clear(self, gen):
         self.gen = gen
         self.seq = 0
-        self.count = 0
+        self.moving = False
+        self.delta = 0
         self.sum_p = 0
         self.sum_dp = 0
         self.locked = False
@@ -37,10 +37,6 @@ class Channel:
         self.pos = 0
         self.total = 0
         self.hist = [0] * BINS
-
-
-def header(ch, gen, seq, flags):
-    return pack([(flags, 8), (0, 18), (seq, 16), (2, 4), (gen, 2), (0, 1), (ch, 7), (0, 4), (3, 4)])
 
 
 class Sync:
@@ -53,22 +49,26 @@ class Sync:
         self.channels = {}
         self.events = 0
         self.ties = 0
+        self.moves = 0
 
     def init(self, ch, gen):
         state = self.channels.setdefault(ch, Channel())
         state.seen = True
         state.clear(gen)
-        return None
 
-    def dump(self, ch, gen, index, sym_p, sym_dp):
+    def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied):
+        """Returns the record beats (or None) and the epoch delta of a move (or None)."""
         state = self.channels.setdefault(ch, Channel())
         if not state.seen or state.gen != gen or self.epochs < 2:
-            return None
+            return None, None
+        length = int_len or 1
         if not state.locked:
+            if length != 1:
+                state.prev_valid = False
+                return None, None
             pos = 0 if state.pos >= self.epochs else state.pos
             sign = int(sym_p < 0)
-            change = state.prev_valid and sign != state.prev_sign
-            if change:
+            if state.prev_valid and sign != state.prev_sign:
                 state.hist[pos] = min(31, state.hist[pos] + 1)
                 state.total = min(255, state.total + 1)
             if state.hist[pos] >= self.win and 2 * state.hist[pos] == state.total:
@@ -79,89 +79,141 @@ class Sync:
                          pack([(state.total, 8), (0, 19), (state.hist[pos], 5), (0, 19),
                                (pos, 5)])]
                 state.seq = (state.seq + 1) & 0xFFFF
-                state.sum_p, state.sum_dp, state.count = sym_p, sym_dp, 1
+                state.sum_p, state.sum_dp, state.pos = sym_p, sym_dp, 1
                 self.events += 1
-                return beats
+                return beats, None
             state.pos = 0 if pos == self.epochs - 1 else pos + 1
             state.prev_sign = sign
             state.prev_valid = True
-            return None
+            return None, None
+        advance = state.pos + length
+        if state.moving and sync_applied:
+            advance -= state.delta
+        boundary = advance % self.epochs
+        grid = min(length, self.epochs)
+        misalign = boundary % grid
+        moving = state.moving and not sync_applied
+        state.pos = boundary
+        state.moving = moving
         state.sum_p += sym_p
         state.sum_dp += sym_dp
-        state.count += 1
-        if state.count < self.epochs:
-            return None
-        beats = None
-        if self.symbols_on:
-            beats = [pack([(0, 22), (index, 42), (header(ch, gen, state.seq, 2), 64)]),
-                     pack([(self.epochs, 8), (state.sum_dp, 24), (state.sum_p, 24)])]
-            state.seq = (state.seq + 1) & 0xFFFF
-        state.sum_p = state.sum_dp = state.count = 0
-        return beats
+        if boundary == 0:
+            beats = None
+            if self.symbols_on:
+                beats = [pack([(0, 22), (index, 42), (header(ch, gen, state.seq, 2), 64)]),
+                         pack([(self.epochs, 8), (state.sum_dp, 24), (state.sum_p, 24)])]
+                state.seq = (state.seq + 1) & 0xFFFF
+            state.sum_p = state.sum_dp = 0
+            return beats, None
+        if length != 1 and not moving and misalign != 0:
+            state.moving = True
+            state.delta = misalign
+            state.sum_p = state.sum_dp = 0
+            self.moves += 1
+            return None, misalign
+        return None, None
 
 
-class Signal:
-    """Prompt values of a channel: data bits of N dumps with a random edge, and noise."""
+class Lane:
+    """One channel's integration grid and signal: data bits of N epochs, edges at offset."""
 
     def __init__(self, rng, epochs, noise):
         self.rng = rng
         self.epochs = max(epochs, 1)
-        self.position = rng.randrange(self.epochs)
-        self.amplitude = rng.uniform(2000, 9000)
+        self.offset = rng.randrange(self.epochs)
+        self.amplitude = rng.uniform(500, 1500)
         self.noise = self.amplitude * noise
-        self.bit = 1
-        self.data_bit = 1
+        self.epoch = 0
+        self.bits = {}
+        self.length = 1
+        self.counter = 0
+        self.pending = None
+        self.applied = 0
 
-    def values(self):
+    def bit(self, epoch, data):
+        key = ((epoch - self.offset) // self.epochs, data)
+        if key not in self.bits:
+            self.bits[key] = self.rng.choice([1, -1])
+        return self.bits[key]
+
+    def next_dump(self):
+        """Integrates to the next boundary; the boundary's epoch and the two prompt values."""
         rng = self.rng
-        if self.position == 0:
-            self.bit = rng.choice([1, -1])
-            self.data_bit = rng.choice([1, -1])
-        self.position = (self.position + 1) % self.epochs
-
-        def level(bit):
-            return max(-32768, min(32767, int(round(bit * self.amplitude +
-                                                    rng.gauss(0, self.noise)))))
-        return level(self.bit), level(self.data_bit)
+        self.applied = 0
+        if self.pending is not None:
+            # the move lands at the chunk start right after the boundary
+            self.counter = (self.counter + self.pending) % self.length
+            self.pending = None
+            self.applied = 1
+        pilot = data = 0.0
+        while True:
+            pilot += self.bit(self.epoch, 0) * self.amplitude + rng.gauss(0, self.noise)
+            data += self.bit(self.epoch, 1) * self.amplitude + rng.gauss(0, self.noise)
+            self.epoch += 1
+            self.counter += 1
+            if self.counter >= self.length:
+                self.counter = 0
+                break
+        return (max(-32768, min(32767, int(round(pilot)))),
+                max(-32768, min(32767, int(round(data)))))
 
 
 def build(name, seed):
     rng = random.Random(seed)
     settings = dict(lock=(20, 4, 1), noisy=(20, 12, 1), short=(2, 3, 1), disabled=(0, 8, 1),
-                    quiet=(10, 4, 0), restart=(20, 3, 1), marginal=(8, 2, 1))[name]
+                    quiet=(10, 4, 0), restart=(20, 3, 1), marginal=(8, 2, 1),
+                    move=(20, 3, 1), move_short=(8, 3, 1))[name]
     sync = Sync(*settings)
+    epochs = settings[0]
     channels = rng.sample(range(128), 6)
     gens = {ch: rng.randint(0, 3) for ch in channels}
     noise = dict(noisy=0.9, marginal=0.55).get(name, 0.25)
-    signals = {ch: Signal(rng, settings[0], noise) for ch in channels}
+    lanes = {ch: Lane(rng, epochs, noise) for ch in channels}
+    lengths = dict(move=[4, 5, 10, 20, 20, 40], move_short=[2, 4, 8, 16, 2, 4])
     chunks = {ch: rng.getrandbits(28) for ch in channels}
     requests = []
     records = []
+    toggle_at = None
 
     def init(ch):
-        requests.append((0, ch, gens[ch], 0, 0, 0, rng.getrandbits(100)))
+        requests.append((0, ch, gens[ch], 0, 0, 0, 0, 0, rng.getrandbits(100), 0))
         sync.init(ch, gens[ch])
+        lanes[ch].pending = None
 
     def dump(ch, gen=None):
+        lane = lanes[ch]
         gen = gens[ch] if gen is None else gen
-        sym_p, sym_dp = signals[ch].values()
+        sym_p, sym_dp = lane.next_dump()
         chunks[ch] += rng.randint(1, 3)
-        offset = rng.getrandbits(10)
-        requests.append((1, ch, gen, sym_p, sym_dp, chunks[ch] * 1024 + offset,
-                         rng.getrandbits(100)))
-        beats = sync.dump(ch, gen, chunks[ch] * 1024 + offset, sym_p, sym_dp)
+        index = chunks[ch] * 1024 + rng.getrandbits(10)
+        beats, move = sync.dump(ch, gen, index, sym_p, sym_dp, lane.length, lane.applied)
+        requests.append((1, ch, gen, sym_p, sym_dp, index, lane.length, lane.applied,
+                         rng.getrandbits(100), 0 if move is None else move))
         if beats:
             records.append(beats[0] | beats[1] << 128)
+        if move is not None:
+            lane.pending = move
+        state = sync.channels[ch]
+        if state.locked and lane.length > 1 and gen == gens[ch]:
+            # the unit's bit position must be the lane's true one
+            if state.pos != (lane.epoch - lane.offset) % epochs:
+                raise SystemExit("channel %d: unit at bit position %d, lane at %d" % (
+                    ch, state.pos, (lane.epoch - lane.offset) % epochs))
+            if lane.applied:
+                grid = min(lane.length, epochs)
+                if (lane.epoch - lane.offset) % epochs % grid:
+                    raise SystemExit("channel %d: boundaries not on the bit grid after a move" % ch)
+                hits["aligned"] = hits.get("aligned", 0) + 1
 
+    hits = {}
     # a set of a channel with no start yet changes nothing
     dump(channels[0])
     for ch in channels:
         init(ch)
-    rounds = dict(short=120, restart=700).get(name, 400)
-    # symbol records are turned on half way, after every channel of the case locked
-    toggle_at = None
+    rounds = dict(short=120, restart=700, move=700, move_short=400).get(name, 400)
     for index in range(rounds):
         if name == "quiet" and index == rounds // 2:
+            # symbol records are turned on half way
             toggle_at = len(requests)
             sync.symbols_on = 1
         for ch in rng.sample(channels, len(channels)):
@@ -172,13 +224,20 @@ def build(name, seed):
                 # a set formed before the start arrives afterwards, as from the combiner
                 dump(ch, stale)
                 continue
+            if name in lengths and sync.channels[ch].locked and lanes[ch].length == 1:
+                # software lengthens the locked channel's integrations; the epoch count is 0
+                # after every one-epoch boundary, so the new grid starts at the last boundary
+                lanes[ch].length = lengths[name][channels.index(ch)]
             dump(ch)
-    if name in ("lock", "restart", "short", "quiet") and sync.events < len(channels) - 1:
+    if name in ("lock", "restart", "short", "quiet", "move") and \
+            sync.events < len(channels) - 1:
         raise SystemExit("case %s: only %d channels locked" % (name, sync.events))
     if name == "restart" and sync.events < len(channels) + 1:
         raise SystemExit("case restart: no restarted channel locked again")
     if name == "marginal" and not sync.ties:
         raise SystemExit("case marginal: no bin met the win count with exactly half the changes")
+    if name in lengths and hits.get("aligned", 0) < 4:
+        raise SystemExit("case %s: only %d moves landed" % (name, hits.get("aligned", 0)))
     return settings, requests, records, toggle_at
 
 
@@ -194,9 +253,10 @@ def main():
         out.write("%d %d %d %d %d %d\n" % (settings + (len(requests), len(records),
                                                        -1 if toggle_at is None else toggle_at)))
     with open(os.path.join(args.out, "requests.hex"), "w") as out:
-        for kind, ch, gen, sym_p, sym_dp, index, noise in requests:
-            out.write("%x %x %x %x %x %x %x\n" % (kind, ch, gen, sym_p & 0xFFFF,
-                                                  sym_dp & 0xFFFF, index, noise))
+        for kind, ch, gen, sym_p, sym_dp, index, length, applied, noise, move in requests:
+            out.write("%x %x %x %x %x %x %x %x %x %x\n" % (
+                kind, ch, gen, sym_p & 0xFFFF, sym_dp & 0xFFFF, index, length, applied, noise,
+                move))
     with open(os.path.join(args.out, "records.hex"), "w") as out:
         for record in records:
             out.write("%064x\n" % record)

@@ -3,7 +3,7 @@ module tb_sync;
   import rb_pkg::*;
 
   localparam int RecordBits = SYM_BEATS * BEAT_W;
-  localparam int OfferCycles = 3;
+  localparam int OfferCycles = 4;
 
   typedef logic [RecordBits-1:0] record_bits_t;
 
@@ -47,6 +47,9 @@ module tb_sync;
   logic [15:0] request_sym_dp[];
   logic [41:0] request_index[];
   logic [99:0] request_noise[];
+  logic [EPOCH_W-1:0] request_length[];
+  logic request_applied[];
+  logic [EPOCH_W-1:0] request_move[];
   record_bits_t expect_record[];
 
   int errors = 0;
@@ -91,20 +94,26 @@ module tb_sync;
     request_sym_dp = new[request_count];
     request_index = new[request_count];
     request_noise = new[request_count];
+    request_length = new[request_count];
+    request_applied = new[request_count];
+    request_move = new[request_count];
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h",
               request_kind[index],
               request_ch[index],
               request_gen[index],
               request_sym_p[index],
               request_sym_dp[index],
               request_index[index],
-              request_noise[index]
-          ) != 7) begin
+              request_length[index],
+              request_applied[index],
+              request_noise[index],
+              request_move[index]
+          ) != 10) begin
         $fatal(1, "short requests file");
       end
     end
@@ -134,6 +143,8 @@ module tb_sync;
       set.offset = request_index[index][9:0];
       set.sym_p = request_sym_p[index];
       set.sym_dp = request_sym_dp[index];
+      set.int_len = request_length[index];
+      set.sync_applied = request_applied[index];
       disc_link.disc  <= set;
       disc_link.valid <= 1'b1;
       repeat ($urandom_range(0, 2)) @(posedge clk);
@@ -149,7 +160,15 @@ module tb_sync;
       repeat ($urandom_range(1, 3)) @(posedge clk);
       disc_link.valid <= 1'b0;
     end
-    update_expect.push_back(value);
+    if (request_move[index] != '0) begin
+      nco_update_t moved;
+      moved = value;
+      moved.ctl.sync_toggle = !value.ctl.sync_toggle;
+      moved.ctl.epoch_delta = request_move[index];
+      update_expect.push_back(moved);
+    end else begin
+      update_expect.push_back(value);
+    end
     loop_port.valid  <= 1'b1;
     loop_port.update <= value;
     do @(posedge clk); while (!loop_port.ready);
