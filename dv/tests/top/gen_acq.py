@@ -481,9 +481,10 @@ def case_acq_load():
 
 
 def case_acq_resets():
-    """A front-end reset during the snapshot ends the search with LOST; a core reset in the
-    search phase ends it without a record and clears the engine; a search after both, on the
-    new stream numbering, matches the model."""
+    """A front-end reset during the snapshot ends the search with LOST, and one in the search
+    phase leaves the search to finish; a core reset in the search phase ends it without a
+    record and clears the engine; a search after these, on the new stream numbering, matches
+    the model."""
     case = AcqCase("acq_resets")
     s0 = 4096
     scenario = acq.scenario_l1(start=s0)
@@ -492,7 +493,9 @@ def case_acq_resets():
     cfg = scenario.cfg(truth, ch=6, slot=4)
     case.load_code(cfg.slot, truth.code_bits)
     count = s0 + 32 * cfg.words * cfg.decim
-    case.add_stream(STREAM_L1, scenario.stream, scenario.signals, stream_chunks(count))
+    # two searches run from the one lined-up file position, and samples run on while each
+    # works on its snapshot
+    case.add_stream(STREAM_L1, scenario.stream, scenario.signals, 2 * stream_chunks(count) + 40)
     status = reg_acq(acq.REG_STATUS)
 
     script = case.script
@@ -518,10 +521,22 @@ def case_acq_resets():
     script.poll(REG_FE_STATUS, 1, 1, 0x4000)
     script.add("align", "%x" % CHUNK)
 
-    script.note("core reset in the search phase")
+    script.note("front-end reset in the search phase, which the search outlives")
     case.hold(STREAM_L1, s0)
     script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
     case.release(STREAM_L1)
+    script.poll(status, acq.STATUS_BUSY | acq.STATUS_SEARCH, 0x7, 0x200000)
+    script.add("reset_fe", "8")
+    result = case.expect(cfg, truth.code_bits, STREAM_L1, s0)
+    require_found(case, scenario, truth, result)
+    case.await_acq()
+    script.rd(status, 2 << 16 | acq.STATUS_SNAP_VALID, 0xFFFF000F)
+    script.poll(REG_FE_STATUS, 1, 1, 0x4000)
+
+    # this search ends without a record, so its first sample need not be known and the
+    # file is not lined up with the stream after the reset above
+    script.note("core reset in the search phase")
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
     script.poll(status, acq.STATUS_BUSY | acq.STATUS_SEARCH, 0x7, 0x200000)
     script.add("reset_core", "8", "0")
     script.add("samples", "l1", "0")
