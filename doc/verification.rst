@@ -300,8 +300,9 @@ arrive.
      - aborts in the snapshot and search phases, refused writes while busy,
        two searches of the stored snapshot, and refused starts
    * - ``top_acq_resets``
-     - a front-end reset during the snapshot (``LOST``), a core reset in
-       the search phase (no record), and a search after both
+     - a front-end reset during the snapshot (``LOST``), one in the search
+       phase (the search finishes), a core reset in the search phase (no
+       record), and a search after them
 
 The unit cases ``random --seed N`` of the generator draw every register
 field at random within the ranges that the START checks accept. The model's
