@@ -552,8 +552,11 @@ written update within 8,184 cycles of the lane offering it, with a wide
 margin. The worst case is a dump from every lane at once. Each lane offers at
 most one dump per job of at least 256 cycles, and the last of ``LANES``
 simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
-eight lanes) when the record port and the update port accept at once. That
-is less than a job, so no queue carries over from one burst to the next.
+eight lanes) when the record port and the update port accept at once. The
+synchronization unit between the update port and the scheduler passes each
+update on 4 cycles later and takes one update at a time, so the last update
+is written within ``68 + 20 * LANES`` cycles (228). That is less than a job,
+so no queue carries over from one burst to the next.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
