@@ -235,8 +235,10 @@ Second review
      - serious
      - The loop-owned word carries a toggle with epoch and secondary-index
        deltas, which the lane applies at the start of the next chunk.
-     - ``lane_sync_toggle`` applies the deltas; the synchronization that
-       produces them is not built
+     - ``lane_sync_toggle`` applies the deltas; ``top_track_sync`` has the
+       synchronization unit find a running channel's bit edge and move its
+       epoch count after a commit of four-epoch integrations, every record
+       checked bit for bit
    * - R3
      - An AltBOC channel starts half a chip off. The coherent split prompt
        is then zero, so a C/N0 formed from it shows no signal, the monitor
