@@ -134,7 +134,7 @@ lie in registers CFG8 to CFG15.
      - 15:0
      - ``sc_half_period``
      - half a subcarrier period, unsigned, unit 2^-16 chip (AltBOC(15,10)
-       21,845, BOC(1,1) 32,768); 0 turns the side-peak check off
+       21,845, BOC(1,1) 32,768), 0 turning the side-peak check off
    * - CFG15
      - 31:16
      - ``dll_k2``
@@ -203,7 +203,7 @@ Global loop registers, byte offsets from ``0x05000``:
      - 15:0 ``sp_total``, 31:16 ``coast_total``
      - 0
      - side-peak steps and coast timeouts of all channels, each saturating
-       at 65,535; a write with any strobe set clears both
+       at 65,535. A write with any strobe set clears both
 
 Per-channel loop registers, byte offsets from the channel block
 (``0x10000 + 0x100 * c``):
@@ -229,8 +229,8 @@ Per-channel loop registers, byte offsets from the channel block
      - RW
      - 0 ``aid_valid``, 1 ``monitor``
      - 0
-     - aiding applied while ``aid_valid`` is 1; the lock monitor runs while
-       ``monitor`` is 1
+     - aiding is applied while ``aid_valid`` is 1, and the lock monitor
+       runs while ``monitor`` is 1
    * - 0xC8
      - LOOP_STATUS
      - RO
@@ -238,8 +238,8 @@ Per-channel loop registers, byte offsets from the channel block
        31:16 ``count``
      - 0
      - the channel's loop state after its last closed update or start
-       initialization; 0 for a channel with no start initialization since
-       reset
+       initialization, or 0 for a channel with no start initialization
+       since reset
 
 The aiding rate is held in a single-port RAM without write mask. A write with
 some strobes low is performed as a read followed by a write of the merged
@@ -271,8 +271,8 @@ Loop state
      - frequency-rate integrator, unit 2^-48 cycle per sample per dump
    * - ``w``
      - 48 signed
-     - frequency integrator, unit 2^-48 cycle per sample; while aiding is
-       applied it holds only the residual
+     - frequency integrator, unit 2^-48 cycle per sample, which holds only
+       the residual while aiding is applied
    * - ``gen``
      - 2
      - generation of the last start initialization
@@ -573,8 +573,8 @@ taken, or two cycles for an AID_RATE write with some strobes low.
      - Outcome
    * - AID_RATE or AID_CTL write and a discriminator set of the channel
        taken in the same cycle
-     - the write is taken in a later cycle; the update uses the old value
-       and the next update the new one
+     - the write is taken in a later cycle, so the update uses the old
+       value and the next update the new one
    * - global register write while an update is in progress
      - the update keeps the values sampled when its set was taken
    * - LOOP_EVENTS write and a side-peak step or coast timeout in the same
