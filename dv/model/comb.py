@@ -235,6 +235,8 @@ class Combiner:
                "sp_disc": side_peak_discriminator(ops), "cn0": 0, "phase_lock": 0,
                "code_lock": 0, "prev_valid": 0, "null_disc": 0, "split": split,
                "sync_applied": dump.get("sync_applied", 0) & 1, "int_len": dump.get("int_len", 1),
+               "sec_base": dump.get("sec_base", 0), "sec_len": dump.get("sec_len", 0),
+               "sec_idx": (dump.get("sec_idx") or [0])[0],
                "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
 
         p, shift_p = scaled(list(ops["X"]))

@@ -1,11 +1,12 @@
 """Bit-exact synchronization unit: bit edges from prompt signs, epoch moves, soft symbols and
 symbol records.
 
-API: ``Sync(channels)`` holds the SYNC_BIT settings (``bit_epochs``, ``bit_win``,
-``symbols_on``) and the per-channel state. ``start(ch, gen)`` is the update that answers a
+API: ``Sync(channels, codes)`` holds the SYNC_BIT settings (``bit_epochs``, ``bit_win``,
+``symbols_on``, ``sec_on``), the per-channel state and the code store whose secondary memory
+the secondary-code search reads. ``start(ch, gen)`` is the update that answers a
 start initialization. ``observe(disc, update)`` takes a discriminator set with the update that
-answers it, changes the update's ``sync_toggle`` and ``epoch_delta`` when it moves the epoch
-count, and returns the symbol records it writes, each as a list of two 128-bit beats.
+answers it, changes the update's ``sync_toggle`` with ``epoch_delta`` or ``sec_delta[0]`` when
+it moves the epoch count or the secondary index, and returns the symbol records it writes, each as a list of two 128-bit beats.
 """
 
 from dataclasses import dataclass, field
@@ -29,6 +30,10 @@ class SyncState:
     pending: bool = False
     delta: int = 0
     seq: int = 0
+    sec_locked: bool = False
+    hypothesis: int = 0
+    agree: int = 0
+    tried: int = 0
 
 
 def record(ch, gen, seq, flags, sample, payload):
@@ -37,11 +42,13 @@ def record(ch, gen, seq, flags, sample, payload):
 
 
 class Sync:
-    def __init__(self, channels=128):
+    def __init__(self, channels=128, codes=None):
         self.state = [SyncState() for _ in range(channels)]
+        self.codes = codes
         self.bit_epochs = 0
         self.bit_win = 8
         self.symbols_on = 0
+        self.sec_on = 0
 
     def start(self, channel, gen):
         self.state[channel] = SyncState(started=True, gen=gen)
@@ -56,6 +63,12 @@ class Sync:
         sym_p = disc["sym_p"]
         sym_dp = disc["sym_dp"]
         records = []
+
+        length = disc.get("sec_len", 0)
+        index = disc.get("sec_idx", 0)
+        if self.sec_on & 1 and not state.sec_locked and disc.get("int_len", 1) == 1 \
+                and length >= 2 and index < length:
+            return self.search(state, disc, update, length, index, sample)
 
         if not state.locked:
             if epochs < 2:
@@ -105,3 +118,29 @@ class Sync:
             state.pending, state.delta = True, move
             state.sum_p = state.sum_dp = 0
         return records
+
+    def search(self, state, disc, update, length, index, sample):
+        """One set of the secondary-code search on the lobe 0 pilot code."""
+        memory = self.codes.secondary[disc["ch"]]
+        base = disc.get("sec_base", 0)
+        shifted = index + state.hypothesis
+        if shifted >= length:
+            shifted -= length
+        sign = int(disc["sym_p"] < 0)
+        if sign ^ int(memory[base + index]) == int(memory[base + shifted]):
+            state.agree += 1
+        state.tried += 1
+        if state.tried < length:
+            return []
+        if state.agree >= length - (length >> 3):
+            state.sec_locked = True
+            update["ctl"]["sync_toggle"] ^= 1
+            update["ctl"]["sec_delta"][0] = state.hypothesis
+            flags = 0b101 | (int(state.locked) << 1)
+            payload = state.hypothesis | (state.agree << 16) | (length << 32)
+            beats = record(disc["ch"], disc["gen"], state.seq, flags, sample, payload)
+            state.seq += 1
+            return [beats]
+        state.hypothesis = state.hypothesis + 1 if state.hypothesis + 1 < length else 0
+        state.agree = state.tried = 0
+        return []

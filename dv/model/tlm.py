@@ -68,8 +68,9 @@ def dump_of(job, result, loop_cfg):
              for tap in range(6)] for lobe in range(2)]
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
             "split": job.cfg.split, "band": job.band, "lobe_ratio": job.cfg.lobe_ratio,
-            "int_len": job.cfg.int_len,
-            "int_len": job.cfg.int_len,
+            "int_len": job.cfg.int_len, "sec_base": job.cfg.sec_base[0],
+            "sec_len": job.cfg.sec_len[0], "sec_base": job.cfg.sec_base[0],
+            "sec_len": job.cfg.sec_len[0],
             "saturated": list(result.dump_saturated),
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,
@@ -111,7 +112,7 @@ class Block:
         self.combiner = Combiner(channels)
         self.combiner.e5_mode = e5_mode
         self.loop = Loop(channels, self.combiner)
-        self.sync = Sync(channels)
+        self.sync = Sync(channels, codes)
         self.channels = {}
         self.e5_mode = e5_mode
         self.if_rates = if_rates or {stream: 0 for stream in RING_DEPTH}

@@ -1,5 +1,6 @@
 import unittest
 
+from dv.model.codes import CodeStore
 from dv.model.sync import Sync
 
 
@@ -114,6 +115,68 @@ class BitSync(unittest.TestCase):
         self.sync.state[3].pos = 6
         self.feed([100])
         self.assertEqual(self.sync.state[3].pos, 0)
+
+
+class SecondarySync(unittest.TestCase):
+    CODE = [0, 0, 0, 1, 0, 1, 1, 1]
+
+    def setUp(self):
+        codes = CodeStore()
+        codes.load_secondary(3, 40, self.CODE)
+        self.sync = Sync(codes=codes)
+        self.sync.sec_on = 1
+        self.sync.bit_epochs = 4
+        self.sync.start(3, 1)
+
+    def run_search(self, true_shift, dumps):
+        length = len(self.CODE)
+        outcomes = []
+        for step in range(dumps):
+            index = step % length
+            chip = self.CODE[(index + true_shift) % length]
+            value = 100 if chip == self.CODE[index] else -100
+            candidate = dict(disc(value, chunk=step), sec_base=40, sec_len=length, sec_idx=index)
+            update = {"ctl": {"sync_toggle": 0, "epoch_delta": 0, "sec_delta": [0, 0, 0, 0]}}
+            outcomes.append((update, self.sync.observe(candidate, update)))
+        return outcomes
+
+    def test_search_finds_the_shift(self):
+        outcomes = self.run_search(3, 32)
+        found = [step for step, (_, records) in enumerate(outcomes) if records]
+        self.assertEqual(found, [31])
+        update, records = outcomes[31]
+        self.assertEqual(update["ctl"], {"sync_toggle": 1, "epoch_delta": 0,
+                                         "sec_delta": [3, 0, 0, 0]})
+        event = fields(records[0])
+        self.assertEqual((event["flags"], event["seq"], event["sample"]), (5, 0, 31 * 1024 + 5))
+        payload = records[0][1]
+        self.assertEqual((payload & 0x7FF, payload >> 16 & 0xFFF, payload >> 32 & 0xFFF),
+                         (3, 8, 8))
+        # the search sets leave bit synchronization alone until the lock
+        self.assertEqual((self.sync.state[3].total, self.sync.state[3].prev_valid), (0, False))
+        self.sync.observe(disc(100, chunk=32), None)
+        self.assertTrue(self.sync.state[3].prev_valid)
+
+    def test_every_other_shift_is_refused(self):
+        length = len(self.CODE)
+        for shift in range(1, length):
+            differ = sum(self.CODE[i] != self.CODE[(i + shift) % length] for i in range(length))
+            self.assertGreater(differ, length >> 3)
+        outcomes = self.run_search(0, 8)
+        self.assertEqual(outcomes[7][0]["ctl"]["sec_delta"], [0, 0, 0, 0])
+        self.assertEqual(outcomes[7][0]["ctl"]["sync_toggle"], 1)
+
+    def test_conditions(self):
+        candidate = dict(disc(100), sec_base=40, sec_len=8, sec_idx=8)
+        self.sync.observe(candidate, None)
+        self.assertEqual(self.sync.state[3].tried, 0)
+        candidate.update(sec_idx=2, int_len=2)
+        self.sync.observe(candidate, None)
+        self.assertEqual(self.sync.state[3].tried, 0)
+        self.sync.sec_on = 0
+        candidate.update(int_len=1)
+        self.sync.observe(candidate, None)
+        self.assertEqual(self.sync.state[3].tried, 0)
 
 
 if __name__ == "__main__":
