@@ -408,7 +408,7 @@ class Single:
     """A single-lobe L1 BPSK channel with its loops closed, for the lock monitor and aiding."""
 
     def __init__(self, case, ch, slot, seed, start_chunk, doppler=-1100.0, cn0=55.0,
-                 bit_epochs=0):
+                 bit_epochs=0, secondary=None):
         self.ch, self.start_chunk, self.band, self.e5_mode = ch, start_chunk, 0, 0
         code_len, chip_rate = 511, 5.11e6
         bits = random_code(code_len, seed)
@@ -416,14 +416,17 @@ class Single:
         case.codes.set_slot(slot, CodeSlot(source=0, ram_base=slot * 16384, length=code_len))
         self.cfg = LaneCfg(int_len=1, code_len=code_len, el_off=256, vel_off=512,
                            pilot_slot0=slot)
+        if secondary is not None:
+            case.codes.load_secondary(ch, 24, secondary)
+            self.cfg.sec_base, self.cfg.sec_len = [24, 0, 0, 0], [len(secondary), 0, 0, 0]
         stream = signals.l1_stream(seed=seed)
         self.streams = {STREAM_L1: stream}
         self.rate = stream.rate
         self.period = code_len / chip_rate
         self.doppler = doppler
-        self.signal = signals.bpsk_signal(bits, chip_rate=chip_rate, carrier=signals.F_L1,
-                                          doppler=doppler, code_phase=code_len * 2 + 61.5,
-                                          cn0_dbhz=cn0)
+        self.signal = signals.bpsk_signal(bits, secondary_bits=secondary, chip_rate=chip_rate,
+                                          carrier=signals.F_L1, doppler=doppler,
+                                          code_phase=code_len * 2 + 61.5, cn0_dbhz=cn0)
         if bit_epochs:
             component = self.signal.lobes[0].components[0]
             component.data = bits_to_signs(signals.random_bits(4096, seed))
@@ -696,6 +699,71 @@ def case_sync():
     return case
 
 
+def case_secondary():
+    """Secondary-code synchronization of an open-loop L1 pilot started with its secondary
+    index three chips off: the search tries one shift per code period, takes the shift that
+    the prompt signs confirm, and the lane's secondary index moves onto the code, after which
+    every prompt has the same sign."""
+    case = Case("track_secondary")
+    length, shift = 10, 3
+    for seed in range(1, 40):
+        bits = random_code(length, 500 + seed)
+        if all(sum(bits[i] != bits[(i + k) % length] for i in range(length)) > length >> 3
+               for k in range(1, length)):
+            break
+    channel_spec = Single(case, 2, 0, 997, 3, doppler=-700.0, secondary=bits)
+    channel_spec.loop_cfg["loop_closed"] = 0
+    truth = channel_spec.nco["sec_idx"][0]
+    channel_spec.nco["sec_idx"][0] = (truth - shift) % length
+    # the code phase starts on the signal, so the prompts show the secondary chips alone
+    phase = ((channel_spec.nco["code_idx"] << 32) | channel_spec.nco["code_frac"]) \
+        - (1 << 32) // 10
+    channel_spec.nco["code_idx"], channel_spec.nco["code_frac"] = phase >> 32, phase & MASK32
+    channel_spec.state["carr_rate"] = signals.rate_word(channel_spec.doppler, channel_spec.rate)
+    dumps = (shift + 2) * length + 4
+    settings = LoopSettings()
+    chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
+    case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
+                    channel_spec.start_chunk + chunks + 4)
+    begin(case, channel_spec, settings)
+    script = case.script
+    base = 0x12_3470_0000
+    script.note("symbol ring")
+    script.wr(reg_ring(RING_SYM, RING_BASE_LO), base & 0xFFFFF000)
+    script.wr(reg_ring(RING_SYM, RING_BASE_HI), base >> 32)
+    script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
+    script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
+    script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
+    script.wr(COMB_SYNC_BIT, 1 << 17)
+    script.rd(COMB_SYNC_BIT, 1 << 17)
+    case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
+               channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
+
+    def sync_settings(model):
+        model.sync.sec_on = 1
+
+    block, channel = follow(case, channel_spec, settings, chunks, dumps, {0: sync_settings})
+    moves = [index for index in range(1, len(channel.updates))
+             if channel.updates[index]["ctl"]["sync_toggle"]
+             != channel.updates[index - 1]["ctl"]["sync_toggle"]]
+    signs = [disc["sym_p"] > 0 for disc in channel.discs[moves[0]:dumps]] if moves else []
+    if len(moves) != 1 or channel.updates[moves[0]]["ctl"]["sec_delta"][0] != shift \
+            or len(channel.symbols) != 1 or len(set(signs)) != 1:
+        raise SystemExit("%s: moves %s, %d records, signs after %s"
+                         % (case.name, moves, len(channel.symbols), signs))
+    print("%s: secondary shift %d found at update %d, %d prompts of one sign after it"
+          % (case.name, shift, moves[0], len(signs)))
+    case.symbols = [(beats[0] | beats[1] << 128, 0) for beats in channel.symbols]
+    script.add("symbols", "%x" % 0x800000, "1")
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    case.stop(channel_spec.ch)
+    script.poll(reg_chan(channel_spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    script.add("symbols_final")
+    closing_checks(case)
+    return case
+
+
 def write_symbols(case, out, banner):
     symbols = getattr(case, "symbols", [])
     with open(os.path.join(out, "sym_records.txt"), "w") as handle:
@@ -749,6 +817,7 @@ def case_side_step():
 
 
 CASES = {
+    "secondary": case_secondary,
     "side_step": case_side_step,
     "sync": case_sync,
     "aid_collide": case_aid_collide,
