@@ -237,8 +237,9 @@ Second review
        deltas, which the lane applies at the start of the next chunk.
      - ``lane_sync_toggle`` applies the deltas; ``top_track_sync`` has the
        synchronization unit find a running channel's bit edge and move its
-       epoch count after a commit of four-epoch integrations, every record
-       checked bit for bit
+       epoch count after a commit of four-epoch integrations, and
+       ``top_track_secondary`` move a pilot's secondary index onto its code,
+       every record checked bit for bit
    * - R3
      - An AltBOC channel starts half a chip off. The coherent split prompt
        is then zero, so a C/N0 formed from it shows no signal, the monitor

@@ -221,6 +221,10 @@ structure at five times its rates, so that a dump takes 0.2 ms.
        event record and soft-symbol records on the symbol ring, then a
        commit of four-epoch integrations while a lane holds the channel and
        the epoch move that puts them on the bits
+   * - ``top_track_secondary``
+     - secondary-code search of an open-loop L1 pilot started three
+       secondary chips off, its event record and the move of the lane's
+       secondary index
    * - ``top_track_outage``, ``top_track_outage_aided``
      - a monitored L1 channel through a 36-dump outage, with aiding
        switched on while locked or without aiding, the coast limit and
