@@ -135,10 +135,15 @@ module rb_acq_spectrum
   logic first_5_q;
   cplx_t product_5_q;
   cplx_t signal_lane;
-  logic [SumW:0] round_bias;
+  logic [SumW:0] round_bias_q;
 
   assign signal_lane = signal_rdata[pos_1_q[LaneW-1:0]*$bits(cplx_t)+:$bits(cplx_t)];
-  assign round_bias  = cfg.product_shift == '0 ? '0 : (SumW + 1)'(1) << (cfg.product_shift - 1'b1);
+
+  // the rounding bias is decoded a cycle ahead of its add, which is safe
+  // because the configuration is held from the start to the end of a search
+  always_ff @(posedge clk) begin
+    round_bias_q <= cfg.product_shift == '0 ? '0 : (SumW + 1)'(1) << (cfg.product_shift - 1'b1);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -178,8 +183,8 @@ module rb_acq_spectrum
     im_3_q <= SumW'(ir_2_q) - SumW'(ri_2_q);
     pos_4_q <= pos_3_q;
     first_4_q <= first_3_q;
-    re_4_q <= (SumW + 1)'(re_3_q) + $signed(round_bias);
-    im_4_q <= (SumW + 1)'(im_3_q) + $signed(round_bias);
+    re_4_q <= (SumW + 1)'(re_3_q) + $signed(round_bias_q);
+    im_4_q <= (SumW + 1)'(im_3_q) + $signed(round_bias_q);
     pos_5_q <= pos_4_q;
     first_5_q <= first_4_q;
     product_5_q.re <= sat16(re_4_q >>> cfg.product_shift);
