@@ -43,6 +43,8 @@ module rb_lane
   logic               setup_busy;
   logic               setup_done;
   lane_setup_t        setup_result;
+  // set-up copy of the job, which keeps the slot select off the set-up multiply
+  job_t               setup_job;
 
   assign job.ready = rst_n && live && !slot_held[accept_slot] && !setup_start && !setup_busy;
   assign accept = job.valid && job.ready;
@@ -50,6 +52,7 @@ module rb_lane
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_job[accept_slot] <= job.job;
+      setup_job <= job.job;
     end
     if (setup_done) begin
       slot_setup[setup_slot] <= setup_result;
@@ -74,7 +77,7 @@ module rb_lane
       .clk   (clk),
       .rst_n (rst_n),
       .start (setup_start),
-      .job   (slot_job[setup_slot]),
+      .job   (setup_job),
       .busy  (setup_busy),
       .done  (setup_done),
       .result(setup_result)

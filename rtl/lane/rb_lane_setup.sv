@@ -60,6 +60,8 @@ module rb_lane_setup
   // shared multiplier, one 16x16 product a step
   logic [15:0] mul_a;
   logic [15:0] mul_b;
+  logic [15:0] mul_a_q;
+  logic [15:0] mul_b_q;
   logic [31:0] product;
 
   always_comb begin
@@ -113,11 +115,14 @@ module rb_lane_setup
     endcase
   end
 
+  // the operands are registered so that the step decode stays off the multiply
   always_ff @(posedge clk) begin
-    product <= mul_a * mul_b;
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+    product <= mul_a_q * mul_b_q;
   end
 
-  // product accumulation, one step behind the multiplier
+  // product accumulation, two steps behind the operand select
   logic [PHASE_W-1:0] lobe_rate;
   logic [PHASE_W-1:0] lobe_phase;
   logic [PHASE_W-1:0] offset_lo;
@@ -126,17 +131,17 @@ module rb_lane_setup
   always_ff @(posedge clk) begin
     if (busy) begin
       unique case (step)
-        5'd1: lobe_rate <= {11'd0, product[31:11]};
-        5'd2: lobe_rate <= lobe_rate + {product[26:0], 5'd0};
-        5'd3: lobe_phase <= {11'd0, product[31:11]};
-        5'd4: lobe_phase <= lobe_phase + {product[26:0], 5'd0};
-        5'd5: lobe_phase <= lobe_phase + {product[10:0], 21'd0};
-        5'd6: offset_lo <= {6'd0, product[31:6]};
-        5'd7, 5'd8: offset_lo <= offset_lo + {product[21:0], 10'd0};
-        5'd9, 5'd10: offset_lo <= offset_lo + {product[5:0], 26'd0};
-        5'd11: offset_hi <= {6'd0, product[31:6]};
-        5'd12, 5'd13: offset_hi <= offset_hi + {product[21:0], 10'd0};
-        5'd14, 5'd15: offset_hi <= offset_hi + {product[5:0], 26'd0};
+        5'd2: lobe_rate <= {11'd0, product[31:11]};
+        5'd3: lobe_rate <= lobe_rate + {product[26:0], 5'd0};
+        5'd4: lobe_phase <= {11'd0, product[31:11]};
+        5'd5: lobe_phase <= lobe_phase + {product[26:0], 5'd0};
+        5'd6: lobe_phase <= lobe_phase + {product[10:0], 21'd0};
+        5'd7: offset_lo <= {6'd0, product[31:6]};
+        5'd8, 5'd9: offset_lo <= offset_lo + {product[21:0], 10'd0};
+        5'd10, 5'd11: offset_lo <= offset_lo + {product[5:0], 26'd0};
+        5'd12: offset_hi <= {6'd0, product[31:6]};
+        5'd13, 5'd14: offset_hi <= offset_hi + {product[21:0], 10'd0};
+        5'd15, 5'd16: offset_hi <= offset_hi + {product[5:0], 26'd0};
         default: ;
       endcase
     end
@@ -158,18 +163,20 @@ module rb_lane_setup
         {rate_hi_carry, rate_hi[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_hi[31:16]};
       end
       if (step == 5'd16) begin
-        base_lo <= theta + offset_lo;
-        base_hi <= theta + offset_hi;
         rate_lo[31:16] <= carr_rate[31:16] + job.if_rate_lo[47:32] + 16'(rate_lo_carry);
         rate_hi[31:16] <= carr_rate[31:16] + job.if_rate_hi[47:32] + 16'(rate_hi_carry);
       end
       if (step == 5'd17) begin
+        base_lo <= theta + offset_lo;
+        base_hi <= theta + offset_hi;
+      end
+      if (step == 5'd18) begin
         result.phi0_lo     <= job.cfg.lane.split ? base_lo - lobe_phase : base_lo;
         result.phi0_hi     <= base_hi + lobe_phase;
         result.phi_rate_lo <= job.cfg.lane.split ? rate_lo - lobe_rate : rate_lo;
         result.phi_rate_hi <= rate_hi + lobe_rate;
       end
-      if (step == 5'd18) begin
+      if (step == 5'd19) begin
         result.phi_rate3_lo <= {result.phi_rate_lo[30:0], 1'b0} + result.phi_rate_lo;
         result.phi_rate3_hi <= {result.phi_rate_hi[30:0], 1'b0} + result.phi_rate_hi;
       end
