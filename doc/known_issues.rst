@@ -12,12 +12,11 @@ Features not yet built
 
    * - Item
      - Reason
-   * - secondary-code synchronization
-     - not built; ``rb_sync`` has bit synchronization, the epoch move and
-       symbol records, but never writes ``sec_delta``. The discriminator set
-       carries neither the channel's secondary-code base and length nor the
-       lane's secondary index, and the secondary memory has no read port for
-       it (``rb_sec_rd_if``)
+   * - secondary-code synchronization of data codes and of lobe 1
+     - ``rb_sync`` searches and moves only the lobe 0 pilot code (code 0);
+       the data codes and lobe 1's codes keep their indices, and a pilot
+       tracked with a Costas PLL (sign ambiguous) is not supported. No
+       top-level test turns ``sec_on`` on yet
 
 Failing tests
 -------------

@@ -30,8 +30,8 @@ the channel's state word.
 
 The histogram is a 160-bit field of the state word. The step reads and
 writes one 5-bit bin selected by the position, so the work per update is
-bounded and no bin is ever searched. The state word (248 bits used) lives in
-an ``rb_ram_sp`` of 128 words of 256 bits, four 128x64 macros, and a reset
+bounded and no bin is ever searched. The state word (284 bits used) lives in
+an ``rb_ram_sp`` of 128 words of 320 bits, five 128x64 macros, and a reset
 flop per channel marks state written by a start initialization since reset.
 
 The loop answers one set per 20 cycles and the unit needs five cycles per
@@ -40,6 +40,7 @@ limits the update rate. The scheduler sees each update four cycles later
 than it did without the unit. The two remainders (of a 9-bit and a 5-bit
 value by at most 32) are small restoring dividers, not divide operators.
 
-Secondary-code synchronization is not built. The unit would need each
-channel's secondary-code base and length and the lane's secondary index at
-the dump, none of which reach the discriminator set today.
+The secondary-code search adds four phases between the position stage and
+the step: a read of the word that holds the chip at the lane's index, its
+answer, and the same for the hypothesis. Its counters take 36 bits of the
+state word.

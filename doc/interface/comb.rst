@@ -614,9 +614,10 @@ Discriminator set
 
 The discriminator set passed to the loop (``disc_t``) carries the channel,
 generation, chunk and offset of the dump, the values of beat 1, the dump's
-``split``, ``sync_applied`` and ``int_len`` (which the lane copies from the
-channel configuration), ``sp_disc``, ``sym_p`` and ``sym_dp``, and the dump's
-``ctl`` and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
+``split``, ``sync_applied``, ``int_len`` and the lobe 0 pilot's secondary
+code (``sec_base`` and ``sec_len``, which the lane copies from the channel
+configuration, and the dump's ``sec_idx[0]``), ``sp_disc``, ``sym_p`` and
+``sym_dp``, and the dump's ``ctl`` and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
 combined.
 
 AltBOC spacing

@@ -5,9 +5,10 @@ The synchronization unit (``rb_sync``) is placed on the update path between
 the loop unit and the scheduler. It watches every discriminator set that the
 loop takes, pairs it with the loop's update for that set, finds the data bit
 edges of each channel from the signs of its prompt, moves the lane's epoch
-count so that longer integrations start on bit edges, and writes the
-channel's bit-aligned soft symbols and its synchronization events as symbol
-records. Updates pass through it in order, one for one.
+count so that longer integrations start on bit edges, finds the phase of a
+pilot's secondary code and moves the lane's secondary index onto it, and
+writes the channel's bit-aligned soft symbols and its synchronization events
+as symbol records. Updates pass through it in order, one for one.
 
 Ports
 ~~~~~
@@ -34,7 +35,11 @@ Ports
    * - ``record``
      - out
      - symbol records to the host DMA (``rb_record_if``), ring ``RING_SYM``
-   * - ``bit_epochs``, ``bit_win``, ``symbols_on``
+   * - ``sec_rd``
+     - out
+     - word reads of the secondary memory in ``rb_code``
+       (``rb_sec_rd_if``)
+   * - ``bit_epochs``, ``bit_win``, ``symbols_on``, ``sec_on``
      - in
      - settings from the combiner register ``SYNC_BIT``
 
@@ -67,6 +72,11 @@ The settings lie in the combiner's register range.
      - ``symbols_on``
      - 0
      - write symbol records
+   * - ``0x04004``
+     - 17
+     - ``sec_on``
+     - 0
+     - search the secondary-code phase of pilots
 
 Other bits of ``SYNC_BIT`` read as zero. The settings are sampled for each
 update when the unit takes it.
@@ -136,6 +146,52 @@ pending move with the rest of the state, and the update that carried the
 move, being of the old generation, is dropped by the scheduler. The unit
 never writes ``sec_delta``.
 
+Secondary-code synchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search runs on the lobe 0 pilot code (code 0) of a channel whose pilot
+carries no data and whose carrier is tracked with a four-quadrant PLL, so
+that the wiped prompt is positive once the secondary code is aligned. The
+discriminator set carries the code's ``sec_base`` and ``sec_len`` and the
+lane's index ``x`` of the integrated epoch (``sec_idx``). The search applies
+to a paired set of the channel's generation when ``sec_on`` is 1, the
+channel is not yet secondary-locked, ``int_len`` is 1, ``sec_len`` is at
+least 2 and ``x < sec_len``. Such a set does not enter bit synchronization.
+
+Per channel the unit keeps a hypothesis ``h`` (11 bits), an agreement count
+``A`` and a dump count ``n`` (12 bits each), all 0 after a start. For each
+set of the search:
+
+1. ``y = x + h``, less ``sec_len`` when it reaches ``sec_len``. The unit
+   reads chip ``c_x`` at bit ``sec_base + x`` and chip ``c_y`` at bit
+   ``sec_base + y`` of the channel's secondary memory.
+2. The set agrees when ``s xor c_x`` equals ``c_y``, where ``s`` is 1 for a
+   negative ``sym_p``. This undoes the lane's wipeoff with the chip at its
+   own index and compares with the chip that hypothesis ``h`` predicts.
+3. ``A`` rises by one for an agreeing set and ``n`` rises by one.
+4. When ``n`` reaches ``sec_len``: if ``A >= sec_len - (sec_len >> 3)`` the
+   channel is secondary-locked. The update then leaves with ``sync_toggle``
+   inverted and ``sec_delta[0] = h``, and an event record is written.
+   Otherwise ``h`` advances by one (to 0 after ``sec_len - 1``) and ``A`` and
+   ``n`` restart.
+
+Each hypothesis takes ``sec_len`` dumps, so the search ends within
+``sec_len^2`` dumps (625 ms for a 25-chip code at 1 ms). The work per dump is
+two word reads and one comparison, whatever the length. Any length up to the
+2,048 bits of the memory is handled, but codes of more than about 100 chips
+take longer than a second per hypothesis. The code must differ from each of
+its other cyclic shifts in more than an eighth of its chips, which holds for
+the standard secondary codes, or an early hypothesis can win. The other
+secondary indices are not moved. A start clears the search, and the update of
+a lock that meets a start is dropped by the scheduler as stale.
+
+The reads go through ``sec_rd``: the unit presents the channel and the word
+(bits 10 to 8 of the bit address) and ``rb_code`` takes the read in a cycle
+in which no lane, acquisition port or host write uses the secondary memory,
+and returns the 256-bit word two cycles later. The bit is selected by bits 7
+to 0 of the address. The search therefore adds at least six cycles to the
+set's update.
+
 Symbol records
 ~~~~~~~~~~~~~~
 
@@ -173,14 +229,17 @@ from 0 after each start initialization.
      - ``N``
      - ``T``
 
-Flags bit 1 is 1 in every record of a locked channel. All other bits are
-zero. An event record is always written, whatever ``symbols_on`` says.
+A secondary-lock event has flags bits 0 and 2 set and carries ``h`` in beat 1
+bits 10:0, ``A`` in bits 27:16 and ``sec_len`` in bits 43:32. Flags bit 1 is 1
+in every record of a bit-locked channel. All other bits are zero. An event
+record is always written, whatever ``symbols_on`` says.
 
 Order and timing
 ~~~~~~~~~~~~~~~~
 
 The unit takes an update from the loop when it holds none, and offers it to
-the scheduler four cycles later, together with its record if it has one.
+the scheduler four cycles later (later while a secondary-code search waits
+for its reads), together with its record if it has one.
 It takes the next update only after the scheduler, and the record port when
 there is a record, have accepted. The loop answers one set per 20 cycles, so
 the unit adds four cycles to each update and never limits the rate.

@@ -65,6 +65,7 @@ def dump_value(job, result, loop_cfg=None):
         return None
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
             "split": job.cfg.split, "lobe_ratio": job.cfg.lobe_ratio, "int_len": job.cfg.int_len,
+            "sec_base": job.cfg.sec_base[0], "sec_len": job.cfg.sec_len[0],
             "saturated": result.dump_saturated,
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": result.dump_sec_idx, "code_idx": result.boundary_idx,

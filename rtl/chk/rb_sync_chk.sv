@@ -41,7 +41,7 @@ module rb_sync_chk
     if (loop_valid && loop_ready) taken_q <= loop_update;
   end
 
-  // the unit only moves the epoch count: the toggle flips with a nonzero epoch delta
+  // the unit only moves the epoch count or the pilot's secondary index, with the toggle
   nco_update_t passed;
   nco_update_t taken_masked;
 
@@ -50,18 +50,18 @@ module rb_sync_chk
     taken_masked = taken_q;
     passed.ctl.sync_toggle = 1'b0;
     passed.ctl.epoch_delta = '0;
+    passed.ctl.sec_delta[CODE_LOBE0_PILOT] = '0;
     taken_masked.ctl.sync_toggle = 1'b0;
     taken_masked.ctl.epoch_delta = '0;
+    taken_masked.ctl.sec_delta[CODE_LOBE0_PILOT] = '0;
   end
 
   a_update_unchanged :
   assert property (update_valid |-> holding_q && passed == taken_masked);
-  a_move_has_delta :
-  assert property (update_valid && update_data.ctl.sync_toggle != taken_q.ctl.sync_toggle |->
-                   update_data.ctl.epoch_delta != '0);
   a_no_delta_without_move :
   assert property (update_valid && update_data.ctl.sync_toggle == taken_q.ctl.sync_toggle |->
-                   update_data.ctl.epoch_delta == taken_q.ctl.epoch_delta);
+                   update_data.ctl.epoch_delta == taken_q.ctl.epoch_delta &&
+                   update_data.ctl.sec_delta == taken_q.ctl.sec_delta);
   a_take_when_empty :
   assert property (loop_valid && loop_ready |-> !holding_q);
   a_update_hold :

@@ -7,7 +7,8 @@ module rb_code
     input logic             clk,
     input logic             rst_n,
           rb_chip_if.code   chip  [LANES+1],
-          rb_mem_wr_if.code mem_wr
+          rb_mem_wr_if.code mem_wr,
+          rb_sec_rd_if.code sec_rd
 );
 
   localparam int ChipPorts = LANES + 1;
@@ -317,15 +318,30 @@ module rb_code
       .grant  (sec_grant)
   );
 
+  // the synchronization unit's word reads take the cycles that no lane, acquisition or host uses
+  logic sync_take;
+  logic sync_d1_q;
+  logic sync_d2_q;
+
+  assign sec_rd.ready = open_ports && !host_sec && !(|sec_request);
+  assign sync_take = sec_rd.valid && sec_rd.ready;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sec_en_q <= 1'b0;
-      sec_we_q <= 1'b0;
+      sec_en_q  <= 1'b0;
+      sec_we_q  <= 1'b0;
+      sync_d1_q <= 1'b0;
+      sync_d2_q <= 1'b0;
     end else begin
-      sec_en_q <= host_sec || |sec_grant;
-      sec_we_q <= host_sec;
+      sec_en_q  <= host_sec || |sec_grant || sync_take;
+      sec_we_q  <= host_sec;
+      sync_d1_q <= sync_take;
+      sync_d2_q <= sync_d1_q;
     end
   end
+
+  assign sec_rd.resp_valid = sync_d2_q;
+  assign sec_rd.resp_data  = sec_rdata;
 
   always_ff @(posedge clk) begin
     logic [SecWordWidth-1:0] word;
@@ -338,7 +354,9 @@ module rb_code
         offset = offset | sec_request_offset[port];
       end
     end
-    sec_addr_q <= SecAddrWidth'(host_sec ? host_addr_q[SecWordWidth-1:0] : word);
+    if (host_sec) sec_addr_q <= SecAddrWidth'(host_addr_q[SecWordWidth-1:0]);
+    else if (sync_take) sec_addr_q <= SecAddrWidth'({sec_rd.ch, sec_rd.word});
+    else sec_addr_q <= SecAddrWidth'(word);
     sec_offset_d1_q <= offset;
     sec_offset_d2_q <= sec_offset_d1_q;
   end

@@ -13,7 +13,8 @@ module rb_comb
     input e5_mode_t e5_mode,
     output logic [5:0] sync_bit_epochs,
     output logic [4:0] sync_bit_win,
-    output logic sync_symbols_on
+    output logic sync_symbols_on,
+    output logic sync_sec_on
 );
 
   localparam int Slots = 4;
@@ -32,6 +33,7 @@ module rb_comb
   logic [5:0] bit_epochs_q;
   logic [4:0] bit_win_q;
   logic symbols_on_q;
+  logic sec_on_q;
   logic reg_answer_q;
   logic reg_error_q;
   logic [31:0] reg_rdata_q;
@@ -41,7 +43,7 @@ module rb_comb
 
   assign cal_hit = regs.req_addr == RegSidebandCal;
   assign sync_hit = regs.req_addr == RegSyncBit;
-  assign sync_word = {15'd0, symbols_on_q, 3'd0, bit_win_q, 2'd0, bit_epochs_q};
+  assign sync_word = {14'd0, sec_on_q, symbols_on_q, 3'd0, bit_win_q, 2'd0, bit_epochs_q};
   assign regs.req_ready = rst_n;
 
   always_ff @(posedge clk) begin
@@ -50,6 +52,7 @@ module rb_comb
       bit_epochs_q <= '0;
       bit_win_q <= BitWinReset;
       symbols_on_q <= 1'b0;
+      sec_on_q <= 1'b0;
       reg_answer_q <= 1'b0;
       reg_error_q <= 1'b0;
       reg_rdata_q <= '0;
@@ -68,7 +71,10 @@ module rb_comb
         if (sync_hit && regs.req_write) begin
           if (regs.req_wstrb[0]) bit_epochs_q <= regs.req_wdata[5:0];
           if (regs.req_wstrb[1]) bit_win_q <= regs.req_wdata[12:8];
-          if (regs.req_wstrb[2]) symbols_on_q <= regs.req_wdata[16];
+          if (regs.req_wstrb[2]) begin
+            symbols_on_q <= regs.req_wdata[16];
+            sec_on_q <= regs.req_wdata[17];
+          end
         end
       end
     end
@@ -77,6 +83,7 @@ module rb_comb
   assign sync_bit_epochs = bit_epochs_q;
   assign sync_bit_win = bit_win_q;
   assign sync_symbols_on = symbols_on_q;
+  assign sync_sec_on = sec_on_q;
 
   assign regs.resp_valid = reg_answer_q;
   assign regs.resp_err = reg_error_q;
@@ -394,6 +401,9 @@ module rb_comb
     disc.disc.split = head_dump.split;
     disc.disc.sync_applied = head_dump.sync_applied;
     disc.disc.int_len = head_dump.int_len;
+    disc.disc.sec_base = head_dump.sec_base;
+    disc.disc.sec_len = head_dump.sec_len;
+    disc.disc.sec_idx = head_dump.sec_idx[CODE_LOBE0_PILOT];
     disc.disc.null_disc = 1'b0;
     disc.disc.prev_valid = head_result.prev_valid;
     disc.disc.code_lock = head_result.code_lock;

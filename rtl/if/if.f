@@ -12,4 +12,5 @@ rb_record_if.sv
 rb_reg_if.sv
 rb_ring_rd_if.sv
 rb_ring_status_if.sv
+rb_sec_rd_if.sv
 rb_writeback_if.sv

@@ -114,6 +114,8 @@ module rb_lane_finish
     dump.split = job.cfg.lane.split;
     dump.lobe_ratio = job.cfg.lane.lobe_ratio;
     dump.int_len = job.cfg.lane.int_len;
+    dump.sec_base = job.cfg.lane.sec[CODE_LOBE0_PILOT].base;
+    dump.sec_len = job.cfg.lane.sec[CODE_LOBE0_PILOT].len;
     dump.saturated = saturated;
     dump.overrun = overrun_in || overrun_pre;
     dump.sync_applied = sync_pending_in;

@@ -368,6 +368,8 @@ package rb_pkg;
     logic                               sync_applied;
     logic [LOBE_RATIO_W-1:0]            lobe_ratio;
     logic [EPOCH_W-1:0]                 int_len;
+    logic [SEC_IDX_W-1:0]               sec_base;
+    logic [SEC_LEN_W-1:0]               sec_len;
     logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
     logic [CHIP_IDX_W-1:0]              code_idx;
     logic [CHIP_FRAC_W-1:0]             code_frac;
@@ -382,7 +384,8 @@ package rb_pkg;
 
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
-  // shifted right by 9 + dump_ms_log2 and saturated; sync_applied and int_len from the dump
+  // shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len and the lobe 0
+  // pilot secondary code (base, length, index of the integrated epoch) from the dump
   typedef struct packed {
     logic [CH_W-1:0]          ch;
     logic [GEN_W-1:0]         gen;
@@ -391,6 +394,9 @@ package rb_pkg;
     logic                     split;
     logic                     sync_applied;
     logic [EPOCH_W-1:0]       int_len;
+    logic [SEC_IDX_W-1:0]     sec_base;
+    logic [SEC_LEN_W-1:0]     sec_len;
+    logic [SEC_IDX_W-1:0]     sec_idx;
     logic                     null_disc;
     logic                     prev_valid;
     logic                     code_lock;

@@ -7,19 +7,25 @@ module rb_sync
     rb_nco_update_if.sched loop_update,
     rb_nco_update_if.loop update,
     rb_record_if.source record,
+    rb_sec_rd_if.sync sec_rd,
     input logic [5:0] bit_epochs,
     input logic [4:0] bit_win,
-    input logic symbols_on
+    input logic symbols_on,
+    input logic sec_on
 );
 
   localparam int Bins = 32;
   localparam int BinW = 5;
   localparam int SumW = 24;
-  localparam int StateWidth = 256;
+  localparam int StateWidth = 320;
   localparam int StateDepth = MAX_CHANNELS;
   localparam int IndexW = 42;
 
   typedef struct packed {
+    logic                      sec_locked;
+    logic [SEC_IDX_W-1:0]      sec_hyp;
+    logic [SEC_LEN_W-1:0]      sec_agree;
+    logic [SEC_LEN_W-1:0]      sec_count;
     logic [SEQ_W-1:0]          seq;
     logic                      moving;
     logic [4:0]                delta;
@@ -42,6 +48,9 @@ module rb_sync
     logic signed [DISC_W-1:0] sym_dp;
     logic                     sync_applied;
     logic [EPOCH_W-1:0]       int_len;
+    logic [SEC_IDX_W-1:0]     sec_base;
+    logic [SEC_LEN_W-1:0]     sec_len;
+    logic [SEC_IDX_W-1:0]     sec_idx;
   } set_t;
 
   // sets taken by the loop
@@ -71,21 +80,29 @@ module rb_sync
           sym_p: disc.disc.sym_p,
           sym_dp: disc.disc.sym_dp,
           sync_applied: disc.disc.sync_applied,
-          int_len: disc.disc.int_len
+          int_len: disc.disc.int_len,
+          sec_base: disc.disc.sec_base,
+          sec_len: disc.disc.sec_len,
+          sec_idx: disc.disc.sec_idx
       };
     end
   end
 
   // take one update at a time
-  typedef enum logic [2:0] {
-    SYNC_IDLE  = 3'd0,
-    SYNC_READ  = 3'd1,
-    SYNC_POS   = 3'd2,
-    SYNC_STEP  = 3'd3,
-    SYNC_OFFER = 3'd4
+  typedef enum logic [3:0] {
+    SYNC_IDLE      = 4'd0,
+    SYNC_READ      = 4'd1,
+    SYNC_POS       = 4'd2,
+    SYNC_ASK_LANE  = 4'd3,
+    SYNC_WAIT_LANE = 4'd4,
+    SYNC_ASK_HYP   = 4'd5,
+    SYNC_WAIT_HYP  = 4'd6,
+    SYNC_STEP      = 4'd7,
+    SYNC_OFFER     = 4'd8
   } sync_phase_t;
 
   sync_phase_t phase_q;
+  logic search;
   nco_update_t held_update_q;
   logic from_set_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -102,6 +119,7 @@ module rb_sync
   logic [5:0] bit_epochs_q;
   logic [4:0] bit_win_q;
   logic symbols_on_q;
+  logic sec_on_q;
 
   always_ff @(posedge clk) begin
     if (update_taken) begin
@@ -111,6 +129,7 @@ module rb_sync
       bit_epochs_q <= bit_epochs;
       bit_win_q <= bit_win;
       symbols_on_q <= symbols_on;
+      sec_on_q <= sec_on;
     end
   end
 
@@ -119,11 +138,15 @@ module rb_sync
       phase_q <= SYNC_IDLE;
     end else begin
       unique case (phase_q)
-        SYNC_IDLE: if (update_taken) phase_q <= SYNC_READ;
-        SYNC_READ: phase_q <= SYNC_POS;
-        SYNC_POS:  phase_q <= SYNC_STEP;
-        SYNC_STEP: phase_q <= SYNC_OFFER;
-        default:   if (release_update) phase_q <= SYNC_IDLE;
+        SYNC_IDLE:      if (update_taken) phase_q <= SYNC_READ;
+        SYNC_READ:      phase_q <= SYNC_POS;
+        SYNC_POS:       phase_q <= search ? SYNC_ASK_LANE : SYNC_STEP;
+        SYNC_ASK_LANE:  if (sec_rd.ready) phase_q <= SYNC_WAIT_LANE;
+        SYNC_WAIT_LANE: if (sec_rd.resp_valid) phase_q <= SYNC_ASK_HYP;
+        SYNC_ASK_HYP:   if (sec_rd.ready) phase_q <= SYNC_WAIT_HYP;
+        SYNC_WAIT_HYP:  if (sec_rd.resp_valid) phase_q <= SYNC_STEP;
+        SYNC_STEP:      phase_q <= SYNC_OFFER;
+        default:        if (release_update) phase_q <= SYNC_IDLE;
       endcase
     end
   end
@@ -200,6 +223,42 @@ module rb_sync
     if (phase_q == SYNC_POS) boundary_q <= remainder(advance, epochs < 6'd2 ? 6'd1 : epochs);
   end
 
+  // secondary-code search: the chips at the lane's index and at the hypothesis
+  logic search_q;
+  logic [SEC_LEN_W:0] hyp_index;
+  // base plus index stays below the 2,048 bits of a channel, which the commit check ensures
+  logic [SEC_IDX_W-1:0] lane_bit_q;
+  logic [SEC_IDX_W-1:0] hyp_bit_q;
+  logic lane_chip_q;
+  logic hyp_chip_q;
+
+  always_comb begin
+    search = from_set_q && current_q && sec_on_q && !state_q.sec_locked &&
+        set_q.int_len == EPOCH_W'(1) && set_q.sec_len >= SEC_LEN_W'(2) &&
+        SEC_LEN_W'(set_q.sec_idx) < set_q.sec_len;
+    hyp_index = (SEC_LEN_W + 1)'(set_q.sec_idx) + (SEC_LEN_W + 1)'(state_q.sec_hyp);
+    if (hyp_index >= (SEC_LEN_W + 1)'(set_q.sec_len)) begin
+      hyp_index = hyp_index - (SEC_LEN_W + 1)'(set_q.sec_len);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == SYNC_POS) begin
+      search_q   <= search;
+      lane_bit_q <= set_q.sec_base + set_q.sec_idx;
+      hyp_bit_q  <= set_q.sec_base + SEC_IDX_W'(hyp_index);
+    end
+    if (phase_q == SYNC_WAIT_LANE && sec_rd.resp_valid) begin
+      lane_chip_q <= sec_rd.resp_data[lane_bit_q[7:0]];
+    end
+    if (phase_q == SYNC_WAIT_HYP && sec_rd.resp_valid)
+      hyp_chip_q <= sec_rd.resp_data[hyp_bit_q[7:0]];
+  end
+
+  assign sec_rd.valid = rst_n && (phase_q == SYNC_ASK_LANE || phase_q == SYNC_ASK_HYP);
+  assign sec_rd.ch = held_update_q.ch;
+  assign sec_rd.word = phase_q == SYNC_ASK_HYP ? hyp_bit_q[10:8] : lane_bit_q[10:8];
+
   // bit synchronization step
   logic [BinW-1:0] win_count;
   logic enabled;
@@ -216,6 +275,11 @@ module rb_sync
   logic event_step;
   logic symbol_step;
   logic move_step;
+  logic sec_event;
+  logic agree;
+  logic [SEC_LEN_W-1:0] agree_next;
+  logic [SEC_LEN_W-1:0] sec_count_next;
+  logic [SEC_LEN_W-1:0] tolerance;
 
   always_comb begin
     win_count = bit_win_q == '0 ? BinW'(1) : bit_win_q;
@@ -231,13 +295,34 @@ module rb_sync
     misalign = remainder(9'(boundary_q), grid == '0 ? 6'd1 : grid);
     moving_next = state_q.moving && !set_q.sync_applied;
 
+    agree = (sign ^ lane_chip_q) == hyp_chip_q;
+    agree_next = state_q.sec_agree + SEC_LEN_W'(agree);
+    sec_count_next = state_q.sec_count + 1'b1;
+    tolerance = set_q.sec_len >> 3;
+
     state_step = state_q;
     event_step = 1'b0;
     symbol_step = 1'b0;
     move_step = 1'b0;
+    sec_event = 1'b0;
     if (!from_set_q) begin
       state_step = '0;
       state_step.gen = held_update_q.gen;
+    end else if (search_q) begin
+      state_step.sec_agree = agree_next;
+      state_step.sec_count = sec_count_next;
+      if (sec_count_next >= set_q.sec_len) begin
+        if (agree_next >= set_q.sec_len - tolerance) begin
+          sec_event = 1'b1;
+          state_step.sec_locked = 1'b1;
+          state_step.seq = state_q.seq + 1'b1;
+        end else begin
+          state_step.sec_hyp = SEC_LEN_W'(state_q.sec_hyp) + 1'b1 >= set_q.sec_len ? '0 :
+              state_q.sec_hyp + 1'b1;
+          state_step.sec_agree = '0;
+          state_step.sec_count = '0;
+        end
+      end
     end else if (current_q && enabled && !state_q.locked && length != EPOCH_W'(1)) begin
       state_step.prev_valid = 1'b0;
     end else if (current_q && enabled && !state_q.locked) begin
@@ -290,9 +375,13 @@ module rb_sync
       header.gen = held_update_q.gen;
       header.length_beats = 4'(SYM_BEATS);
       header.seq = state_q.seq;
-      header.flags = {6'd0, state_step.locked, event_step};
+      header.flags = {5'd0, sec_event, state_step.locked, event_step || sec_event};
       detail = '0;
-      if (event_step) begin
+      if (sec_event) begin
+        detail[10:0]  = state_q.sec_hyp;
+        detail[27:16] = agree_next;
+        detail[43:32] = set_q.sec_len;
+      end else if (event_step) begin
         detail[4:0]   = position;
         detail[28:24] = bin_next;
         detail[55:48] = total_next;
@@ -309,6 +398,10 @@ module rb_sync
         out_update_q.ctl.sync_toggle <= !held_update_q.ctl.sync_toggle;
         out_update_q.ctl.epoch_delta <= EPOCH_W'(misalign);
       end
+      if (sec_event) begin
+        out_update_q.ctl.sync_toggle <= !held_update_q.ctl.sync_toggle;
+        out_update_q.ctl.sec_delta[CODE_LOBE0_PILOT] <= SEC_LEN_W'(state_q.sec_hyp);
+      end
     end
   end
 
@@ -316,7 +409,7 @@ module rb_sync
     if (!rst_n) begin
       record_pending_q <= 1'b0;
     end else if (phase_q == SYNC_STEP) begin
-      record_pending_q <= event_step || symbol_step;
+      record_pending_q <= event_step || symbol_step || sec_event;
     end else if (record.valid && record.ready && record.last) begin
       record_pending_q <= 1'b0;
     end

@@ -102,6 +102,8 @@ module rb_top
   logic [5:0] sync_bit_epochs;
   logic [4:0] sync_bit_win;
   logic sync_symbols_on;
+  logic sync_sec_on;
+  rb_sec_rd_if sec_rd ();
   rb_init_if loop_init ();
   rb_record_if records[N_HOST_RINGS] ();
   rb_reg_if unit_reg[N_REG_UNITS] ();
@@ -251,7 +253,8 @@ module rb_top
       .clk   (core_clk),
       .rst_n (core_rst_sync_n),
       .chip  (chip),
-      .mem_wr(mem_wr)
+      .mem_wr(mem_wr),
+      .sec_rd(sec_rd)
   );
 
   // combiner and loops
@@ -268,7 +271,8 @@ module rb_top
       .e5_mode        (e5_mode),
       .sync_bit_epochs(sync_bit_epochs),
       .sync_bit_win   (sync_bit_win),
-      .sync_symbols_on(sync_symbols_on)
+      .sync_symbols_on(sync_symbols_on),
+      .sync_sec_on    (sync_sec_on)
   );
 
   rb_loop u_loop (
@@ -314,9 +318,11 @@ module rb_top
       .loop_update(loop_update),
       .update     (nco_update),
       .record     (records[RING_SYM]),
+      .sec_rd     (sec_rd),
       .bit_epochs (sync_bit_epochs),
       .bit_win    (sync_bit_win),
-      .symbols_on (sync_symbols_on)
+      .symbols_on (sync_symbols_on),
+      .sec_on     (sync_sec_on)
   );
 
   // Each unit register port below answers every access with an error one cycle after taking it,

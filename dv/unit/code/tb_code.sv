@@ -38,6 +38,13 @@ module tb_code
   rb_chip_if chip[Ports] ();
   rb_mem_wr_if mem_wr ();
 
+  // the synchronization unit's read port stays idle here
+  rb_sec_rd_if sec_rd ();
+
+  assign sec_rd.valid = 1'b0;
+  assign sec_rd.ch = '0;
+  assign sec_rd.word = '0;
+
   rb_code #(
       .LANES   (Lanes),
       .CHANNELS(Channels)
@@ -45,7 +52,8 @@ module tb_code
       .clk   (clk),
       .rst_n (rst_n),
       .chip  (chip),
-      .mem_wr(mem_wr)
+      .mem_wr(mem_wr),
+      .sec_rd(sec_rd)
   );
 
   // reference contents

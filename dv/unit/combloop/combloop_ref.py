@@ -385,6 +385,7 @@ def dump_word(dump):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
               (dump["split"], 1), (dump["saturated"], 2), (dump["overrun"], 1),
               (dump["sync_applied"], 1), (dump["lobe_ratio"], 16), (dump["int_len"], 8),
+              (dump["sec_base"], 11), (dump["sec_len"], 12),
               (dump["sec_idx"], 44), (dump["code_idx"], 14),
               (dump["code_frac"], 32)] + ctl_fields(dump["ctl"]) + cfg_fields(dump["cfg"])
     return (pack(fields) << 768) | sums_word(dump["sums"]), width(fields) + 768
@@ -392,7 +393,9 @@ def dump_word(dump):
 
 def disc_word(dump, disc):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
-              (dump["split"], 1), (dump["sync_applied"], 1), (dump["int_len"], 8), (0, 1),
+              (dump["split"], 1), (dump["sync_applied"], 1), (dump["int_len"], 8),
+              (dump["sec_base"], 11), (dump["sec_len"], 12), (dump["sec_idx"] & 0x7FF, 11),
+              (0, 1),
               (disc["prev_valid"], 1), (disc["code_lock"], 1),
               (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_dp"], 16),
               (disc["sym_p"], 16), (disc["sp"], 16), (disc["sc"], 16), (disc["code"], 16),
@@ -655,7 +658,8 @@ class Case:
                     sec_idx=rng.getrandbits(44), code_idx=rng.getrandbits(14),
                     code_frac=rng.getrandbits(32), ctl=ctl or random_ctl(rng), cfg=cfg,
                     lobe_ratio=rng.getrandbits(16) if lobe_ratio is None else lobe_ratio,
-                    int_len=1 + len(self.dumps) % 255,
+                    int_len=1 + len(self.dumps) % 255, sec_base=(len(self.dumps) * 37) % 2048,
+                    sec_len=(len(self.dumps) * 11) % 4096,
                     sideband=int(ch >= self.l1_channels and self.e5_mode == 1),
                     sums=signal.sums())
         disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump, self.sideband_cal)
@@ -686,7 +690,7 @@ class Case:
             sums = [lobe, [(0, 0)] * 6]
             trial_cfg = dict(cfg, pll_k1=13 << 11)
             dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums,
-                        lobe_ratio=0, int_len=1)
+                        lobe_ratio=0, int_len=1, sec_base=0, sec_len=0)
             disc = comb_dump(copy.deepcopy(self.comb[ch]), dump)
             state = copy.deepcopy(self.loop[ch])
             loop_update(state, dump, disc)

@@ -37,6 +37,7 @@ module tb_combloop;
   logic [5:0] sync_bit_epochs;
   logic [4:0] sync_bit_win;
   logic sync_symbols_on;
+  logic sync_sec_on;
 
   rb_comb #(
       .LANES      (Lanes),
@@ -51,7 +52,8 @@ module tb_combloop;
       .e5_mode        (e5_mode),
       .sync_bit_epochs(sync_bit_epochs),
       .sync_bit_win   (sync_bit_win),
-      .sync_symbols_on(sync_symbols_on)
+      .sync_symbols_on(sync_symbols_on),
+      .sync_sec_on    (sync_sec_on)
   );
 
   rb_loop u_loop (
@@ -327,8 +329,8 @@ module tb_combloop;
     if (error || rdata != 32'h0000_0800) fail($sformatf("SYNC_BIT after reset %h", rdata));
     reg_access(1'b1, 16'h0001, 32'hffff_ffff, rdata, error);
     reg_access(1'b0, 16'h0001, '0, rdata, error);
-    if (error || rdata != 32'h0001_1f3f) fail($sformatf("SYNC_BIT read %h", rdata));
-    if (sync_bit_epochs != 6'h3f || sync_bit_win != 5'h1f || !sync_symbols_on) begin
+    if (error || rdata != 32'h0003_1f3f) fail($sformatf("SYNC_BIT read %h", rdata));
+    if (sync_bit_epochs != 6'h3f || sync_bit_win != 5'h1f || !sync_symbols_on || !sync_sec_on) begin
       fail("SYNC_BIT fields not at the outputs");
     end
     reg_access(1'b1, 16'h0001, 32'h0000_0800, rdata, error);

@@ -98,19 +98,19 @@ def pack_writeback(job, result):
 def pack_dump(job, result, loop_cfg):
     p = Packer()
     if not result.boundary:
-        return "0" * ((1350 + 3) // 4)
+        return "0" * ((1373 + 3) // 4)
     _, sec_old, _ = model.aligned_state(job)
     p.put(job.ch, 7).put(job.gen, 2).put(result.dump_chunk, 32).put(result.offset, 10)
     p.put(job.cfg.split, 1).put(result.dump_saturated[1], 1).put(result.dump_saturated[0], 1)
     p.put(result.dump_overrun, 1).put(result.sync_applied, 1).put(job.cfg.lobe_ratio, 16)
-    p.put(job.cfg.int_len, 8)
+    p.put(job.cfg.int_len, 8).put(job.cfg.sec_base[0], 11).put(job.cfg.sec_len[0], 12)
     for j in (3, 2, 1, 0):
         p.put(sec_old[j], 11)
     p.put(result.boundary_idx, 14).put(result.boundary_frac, 32)
     pack_ctl(p, job.ctl)
     p.put(loop_cfg, 256)
     pack_sums(p, result.dump_sums)
-    assert p.width == 1350
+    assert p.width == 1373
     return p.hex()
 
 

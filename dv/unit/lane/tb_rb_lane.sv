@@ -67,6 +67,13 @@ module tb_rb_lane #(
   rb_mem_wr_if mem_port ();
 
   if (USE_CODE) begin : g_code
+    // the synchronization unit's read port stays idle here
+    rb_sec_rd_if sec_rd ();
+
+    assign sec_rd.valid = 1'b0;
+    assign sec_rd.ch = '0;
+    assign sec_rd.word = '0;
+
     rb_code #(
         .LANES   (1),
         .CHANNELS(80)
@@ -74,7 +81,8 @@ module tb_rb_lane #(
         .clk   (clk),
         .rst_n (rst_n),
         .chip  (code_ports),
-        .mem_wr(mem_port.code)
+        .mem_wr(mem_port.code),
+        .sec_rd(sec_rd)
     );
 
     assign code_ports[0].req_valid = chip_port.req_valid;
@@ -476,7 +484,9 @@ module tb_rb_lane #(
   always_ff @(posedge clk) begin
     wb_wait <= wb_port.valid && !(wb_port.ready) ? wb_wait + 1 : 0;
     wb_port.ready <= rst_n && wb_port.valid && wb_wait >= wb_hold &&
-        (stall_percent == 0 || $urandom_range(0, 99) >= stall_percent);
+        (stall_percent == 0 || $urandom_range(
+        0, 99
+    ) >= stall_percent);
     dump_port.ready <= rst_n && (stall_percent == 0 || $urandom_range(0, 99) >= stall_percent);
   end
 

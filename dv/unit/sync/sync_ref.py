@@ -37,12 +37,19 @@ class Channel:
         self.pos = 0
         self.total = 0
         self.hist = [0] * BINS
+        self.sec_locked = False
+        self.sec_hyp = 0
+        self.sec_agree = 0
+        self.sec_count = 0
 
 
 class Sync:
     """The synchronization unit as the specification gives it."""
 
-    def __init__(self, bit_epochs, bit_win, symbols_on):
+    def __init__(self, bit_epochs, bit_win, symbols_on, sec_on=0):
+        self.sec_on = sec_on
+        self.secondary = {}
+        self.sec_events = 0
         self.epochs = min(bit_epochs, 32)
         self.win = bit_win or 1
         self.symbols_on = symbols_on
@@ -56,10 +63,45 @@ class Sync:
         state.seen = True
         state.clear(gen)
 
-    def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied):
-        """Returns the record beats (or None) and the epoch delta of a move (or None)."""
+    def chip(self, ch, bit):
+        return self.secondary.get(ch, [0] * 2048)[bit]
+
+    def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied, sec=(0, 0, 0)):
+        """Returns the record beats (or None), the epoch delta of a move (or None) and the
+        secondary-index delta of a secondary lock (or None)."""
         state = self.channels.setdefault(ch, Channel())
-        if not state.seen or state.gen != gen or self.epochs < 2:
+        if not state.seen or state.gen != gen:
+            return None, None, None
+        base, sec_len, sec_idx = sec
+        if self.sec_on and not state.sec_locked and int_len == 1 and sec_len >= 2 and \
+                sec_idx < sec_len:
+            lane_chip = self.chip(ch, base + sec_idx)
+            hyp_index = sec_idx + state.sec_hyp
+            if hyp_index >= sec_len:
+                hyp_index -= sec_len
+            agree = int((int(sym_p < 0) ^ lane_chip) == self.chip(ch, base + hyp_index))
+            state.sec_agree = (state.sec_agree + agree) & 0xFFF
+            state.sec_count = (state.sec_count + 1) & 0xFFF
+            if state.sec_count < sec_len:
+                return None, None, None
+            tolerance = sec_len >> 3
+            if state.sec_agree >= sec_len - tolerance:
+                state.sec_locked = True
+                flags = 5 | int(state.locked) << 1
+                beats = [pack([(0, 22), (index, 42), (header(ch, gen, state.seq, flags), 64)]),
+                         pack([(sec_len, 12), (0, 4), (state.sec_agree, 12), (0, 5),
+                               (state.sec_hyp, 11)])]
+                state.seq = (state.seq + 1) & 0xFFFF
+                self.sec_events += 1
+                return beats, None, state.sec_hyp
+            state.sec_hyp = 0 if state.sec_hyp + 1 >= sec_len else state.sec_hyp + 1
+            state.sec_agree = state.sec_count = 0
+            return None, None, None
+        beats, move = self.bit_step(state, ch, gen, index, sym_p, sym_dp, int_len, sync_applied)
+        return beats, move, None
+
+    def bit_step(self, state, ch, gen, index, sym_p, sym_dp, int_len, sync_applied):
+        if self.epochs < 2:
             return None, None
         length = int_len or 1
         if not state.locked:
@@ -129,8 +171,33 @@ class Lane:
         self.counter = 0
         self.pending = None
         self.applied = 0
+        self.sec_len = 0
+        self.sec_pending = None
+        self.sec_idx = 0
+
+    def secondary(self, rng, length, base):
+        """A pilot with a secondary code whose lane index lags the signal's by a random error."""
+        self.sec_len = length
+        self.sec_base = base
+        # a code whose every other shift differs from it in more than an eighth of its chips
+        while True:
+            self.sec_code = [rng.getrandbits(1) for _ in range(length)]
+            if all(sum(a == b for a, b in zip(self.sec_code, self.sec_code[shift:] +
+                                              self.sec_code[:shift])) < length - (length >> 3)
+                   for shift in range(1, length)):
+                break
+        self.sec_phase = rng.randrange(length)
+        self.sec_error = rng.randrange(length)
+        self.sec_shift = 0
+
+    def sec_indices(self, epoch):
+        true_index = (epoch + self.sec_phase) % self.sec_len
+        return true_index, (true_index - self.sec_error + self.sec_shift) % self.sec_len
 
     def bit(self, epoch, data):
+        if self.sec_len and data == 0:
+            true_index, lane_index = self.sec_indices(epoch)
+            return (1 - 2 * self.sec_code[true_index]) * (1 - 2 * self.sec_code[lane_index])
         key = ((epoch - self.offset) // self.epochs, data)
         if key not in self.bits:
             self.bits[key] = self.rng.choice([1, -1])
@@ -145,6 +212,12 @@ class Lane:
             self.counter = (self.counter + self.pending) % self.length
             self.pending = None
             self.applied = 1
+        if self.sec_pending is not None:
+            self.sec_shift += self.sec_pending
+            self.sec_pending = None
+            self.applied = 1
+        if self.sec_len:
+            self.sec_idx = self.sec_indices(self.epoch)[1]
         pilot = data = 0.0
         while True:
             pilot += self.bit(self.epoch, 0) * self.amplitude + rng.gauss(0, self.noise)
@@ -162,8 +235,10 @@ def build(name, seed):
     rng = random.Random(seed)
     settings = dict(lock=(20, 4, 1), noisy=(20, 12, 1), short=(2, 3, 1), disabled=(0, 8, 1),
                     quiet=(10, 4, 0), restart=(20, 3, 1), marginal=(8, 2, 1),
-                    move=(20, 3, 1), move_short=(8, 3, 1))[name]
-    sync = Sync(*settings)
+                    move=(20, 3, 1), move_short=(8, 3, 1), secondary=(0, 8, 1),
+                    secondary_bits=(20, 3, 1))[name]
+    sec_on = int(name.startswith("secondary"))
+    sync = Sync(*settings, sec_on=sec_on)
     epochs = settings[0]
     channels = rng.sample(range(128), 6)
     gens = {ch: rng.randint(0, 3) for ch in channels}
@@ -171,14 +246,27 @@ def build(name, seed):
     lanes = {ch: Lane(rng, epochs, noise) for ch in channels}
     lengths = dict(move=[4, 5, 10, 20, 20, 40], move_short=[2, 4, 8, 16, 2, 4])
     chunks = {ch: rng.getrandbits(28) for ch in channels}
+    if sec_on:
+        # pilots with secondary codes of 4 to 25 chips anywhere in the channel's memory; one
+        # channel without a code, one with int_len 2, which the search leaves alone
+        for position, ch in enumerate(channels):
+            length = [25, 20, 4, 16, 0, 8][position]
+            if length:
+                lanes[ch].secondary(rng, length, rng.randrange(2048 - length + 1))
+                memory = [rng.getrandbits(1) for _ in range(2048)]
+                memory[lanes[ch].sec_base:lanes[ch].sec_base + length] = lanes[ch].sec_code
+                sync.secondary[ch] = memory
+        lanes[channels[3]].length = 2
     requests = []
     records = []
     toggle_at = None
 
     def init(ch):
-        requests.append((0, ch, gens[ch], 0, 0, 0, 0, 0, rng.getrandbits(100), 0))
+        requests.append((0, ch, gens[ch], 0, 0, 0, 0, 0, rng.getrandbits(100), 0, 0, 0, 0, 0,
+                         0))
         sync.init(ch, gens[ch])
         lanes[ch].pending = None
+        lanes[ch].sec_pending = None
 
     def dump(ch, gen=None):
         lane = lanes[ch]
@@ -186,13 +274,21 @@ def build(name, seed):
         sym_p, sym_dp = lane.next_dump()
         chunks[ch] += rng.randint(1, 3)
         index = chunks[ch] * 1024 + rng.getrandbits(10)
-        beats, move = sync.dump(ch, gen, index, sym_p, sym_dp, lane.length, lane.applied)
+        sec = (lane.sec_base, lane.sec_len, lane.sec_idx) if lane.sec_len else (0, 0, 0)
+        beats, move, sec_move = sync.dump(ch, gen, index, sym_p, sym_dp, lane.length,
+                                          lane.applied, sec)
         requests.append((1, ch, gen, sym_p, sym_dp, index, lane.length, lane.applied,
-                         rng.getrandbits(100), 0 if move is None else move))
+                         rng.getrandbits(100), 0 if move is None else move) + sec +
+                        (0 if sec_move is None else 1, sec_move or 0))
         if beats:
             records.append(beats[0] | beats[1] << 128)
         if move is not None:
             lane.pending = move
+        if sec_move is not None:
+            lane.sec_pending = sec_move
+            if gen == gens[ch] and (lane.sec_shift + sec_move - lane.sec_error) % lane.sec_len:
+                raise SystemExit("channel %d: secondary lock at %d, the error is %d" % (
+                    ch, sec_move, lane.sec_error))
         state = sync.channels[ch]
         if state.locked and lane.length > 1 and gen == gens[ch]:
             # the unit's bit position must be the lane's true one
@@ -236,9 +332,12 @@ def build(name, seed):
         raise SystemExit("case restart: no restarted channel locked again")
     if name == "marginal" and not sync.ties:
         raise SystemExit("case marginal: no bin met the win count with exactly half the changes")
+    if sec_on and sync.sec_events < 4:
+        raise SystemExit("case %s: only %d secondary locks" % (name, sync.sec_events))
     if name in lengths and hits.get("aligned", 0) < 4:
         raise SystemExit("case %s: only %d moves landed" % (name, hits.get("aligned", 0)))
-    return settings, requests, records, toggle_at
+    memory = {ch: bits for ch, bits in sync.secondary.items()}
+    return settings + (sec_on,), requests, records, toggle_at, memory
 
 
 def main():
@@ -247,16 +346,23 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    settings, requests, records, toggle_at = build(args.case, args.seed)
+    settings, requests, records, toggle_at, memory = build(args.case, args.seed)
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "settings.txt"), "w") as out:
-        out.write("%d %d %d %d %d %d\n" % (settings + (len(requests), len(records),
-                                                       -1 if toggle_at is None else toggle_at)))
+        out.write("%d %d %d %d %d %d %d\n" % (settings + (len(requests), len(records),
+                                                          -1 if toggle_at is None else toggle_at)))
+    with open(os.path.join(args.out, "secondary.hex"), "w") as out:
+        for ch in range(128):
+            bits = memory.get(ch, [0] * 2048)
+            for word in range(8):
+                value = sum(bit << index for index, bit in enumerate(bits[256 * word:256 * word + 256]))
+                out.write("%064x\n" % value)
     with open(os.path.join(args.out, "requests.hex"), "w") as out:
-        for kind, ch, gen, sym_p, sym_dp, index, length, applied, noise, move in requests:
-            out.write("%x %x %x %x %x %x %x %x %x %x\n" % (
+        for (kind, ch, gen, sym_p, sym_dp, index, length, applied, noise, move, base, sec_len,
+             sec_idx, sec_lock, sec_move) in requests:
+            out.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                 kind, ch, gen, sym_p & 0xFFFF, sym_dp & 0xFFFF, index, length, applied, noise,
-                move))
+                move, base, sec_len, sec_idx, sec_lock, sec_move))
     with open(os.path.join(args.out, "records.hex"), "w") as out:
         for record in records:
             out.write("%064x\n" % record)

@@ -20,9 +20,11 @@ module tb_sync;
   rb_nco_update_if loop_port ();
   rb_nco_update_if sched_port ();
   rb_record_if record_port ();
+  rb_sec_rd_if sec_port ();
   logic [5:0] bit_epochs;
   logic [4:0] bit_win;
   logic symbols_on;
+  logic sec_on;
 
   rb_sync u_sync (
       .clk        (clk),
@@ -31,9 +33,11 @@ module tb_sync;
       .loop_update(loop_port),
       .update     (sched_port),
       .record     (record_port),
+      .sec_rd     (sec_port),
       .bit_epochs (bit_epochs),
       .bit_win    (bit_win),
-      .symbols_on (symbols_on)
+      .symbols_on (symbols_on),
+      .sec_on     (sec_on)
   );
 
   // case files
@@ -50,6 +54,13 @@ module tb_sync;
   logic [EPOCH_W-1:0] request_length[];
   logic request_applied[];
   logic [EPOCH_W-1:0] request_move[];
+  logic [SEC_IDX_W-1:0] request_sec_base[];
+  logic [SEC_LEN_W-1:0] request_sec_len[];
+  logic [SEC_IDX_W-1:0] request_sec_idx[];
+  logic request_sec_lock[];
+  logic [SEC_LEN_W-1:0] request_sec_move[];
+  logic [CODE_WORD_W-1:0] secondary[MAX_CHANNELS*8];
+  int sec_stall = 0;
   record_bits_t expect_record[];
 
   int errors = 0;
@@ -72,20 +83,32 @@ module tb_sync;
     int epochs;
     int win;
     int symbols;
+    int sec;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("RECORD_STALL=%d", record_stall));
     void'($value$plusargs("UPDATE_STALL=%d", update_stall));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open settings");
     if ($fscanf(
-            fd, "%d %d %d %d %d %d", epochs, win, symbols, request_count, record_count, toggle_at
-        ) != 6) begin
+            fd,
+            "%d %d %d %d %d %d %d",
+            epochs,
+            win,
+            symbols,
+            sec,
+            request_count,
+            record_count,
+            toggle_at
+        ) != 7) begin
       $fatal(1, "bad settings");
     end
     $fclose(fd);
     bit_epochs = 6'(epochs);
     bit_win = 5'(win);
     symbols_on = symbols != 0;
+    sec_on = sec != 0;
+    void'($value$plusargs("SEC_STALL=%d", sec_stall));
+    $readmemh({case_dir, "/secondary.hex"}, secondary);
 
     request_kind = new[request_count];
     request_ch = new[request_count];
@@ -97,12 +120,17 @@ module tb_sync;
     request_length = new[request_count];
     request_applied = new[request_count];
     request_move = new[request_count];
+    request_sec_base = new[request_count];
+    request_sec_len = new[request_count];
+    request_sec_idx = new[request_count];
+    request_sec_lock = new[request_count];
+    request_sec_move = new[request_count];
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               request_kind[index],
               request_ch[index],
               request_gen[index],
@@ -112,8 +140,13 @@ module tb_sync;
               request_length[index],
               request_applied[index],
               request_noise[index],
-              request_move[index]
-          ) != 10) begin
+              request_move[index],
+              request_sec_base[index],
+              request_sec_len[index],
+              request_sec_idx[index],
+              request_sec_lock[index],
+              request_sec_move[index]
+          ) != 15) begin
         $fatal(1, "short requests file");
       end
     end
@@ -145,6 +178,9 @@ module tb_sync;
       set.sym_dp = request_sym_dp[index];
       set.int_len = request_length[index];
       set.sync_applied = request_applied[index];
+      set.sec_base = request_sec_base[index];
+      set.sec_len = request_sec_len[index];
+      set.sec_idx = request_sec_idx[index];
       disc_link.disc  <= set;
       disc_link.valid <= 1'b1;
       repeat ($urandom_range(0, 2)) @(posedge clk);
@@ -165,6 +201,12 @@ module tb_sync;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
       moved.ctl.epoch_delta = request_move[index];
+      update_expect.push_back(moved);
+    end else if (request_sec_lock[index]) begin
+      nco_update_t moved;
+      moved = value;
+      moved.ctl.sync_toggle = !value.ctl.sync_toggle;
+      moved.ctl.sec_delta[CODE_LOBE0_PILOT] = request_sec_move[index];
       update_expect.push_back(moved);
     end else begin
       update_expect.push_back(value);
@@ -219,6 +261,21 @@ module tb_sync;
       end
     end
   end
+
+  // secondary memory, answered two cycles after a read is taken
+  logic [CODE_WORD_W-1:0] sec_word_q[2];
+  logic sec_taken_q[2];
+
+  always @(posedge clk) begin
+    sec_port.ready <= rst_n && ($urandom_range(99) >= sec_stall);
+    sec_taken_q[0] <= sec_port.valid && sec_port.ready;
+    sec_word_q[0]  <= secondary[8*int'(sec_port.ch)+int'(sec_port.word)];
+    sec_taken_q[1] <= sec_taken_q[0];
+    sec_word_q[1]  <= sec_word_q[0];
+  end
+
+  assign sec_port.resp_valid = sec_taken_q[1];
+  assign sec_port.resp_data  = sec_word_q[1];
 
   // nothing leaves while in reset
   always @(posedge clk) begin
