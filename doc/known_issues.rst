@@ -15,8 +15,7 @@ Features not yet built
    * - secondary-code synchronization of data codes and of lobe 1
      - ``rb_sync`` searches and moves only the lobe 0 pilot code (code 0);
        the data codes and lobe 1's codes keep their indices, and a pilot
-       tracked with a Costas PLL (sign ambiguous) is not supported. No
-       top-level test turns ``sec_on`` on yet
+       tracked with a Costas PLL (sign ambiguous) is not supported
 
 Failing tests
 -------------
