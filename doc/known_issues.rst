@@ -50,12 +50,15 @@ Weaknesses
        CORDICs and four dividers for every dump, single-lobe or split; the
        side-peak and subcarrier groups could share the code group's
        multipliers at the cost of a longer take interval
-   * - repeated coast timeouts without signal
-     - settling in code-only mode looks only at the filtered code
-       discriminator, so a channel whose coast timed out settles on noise,
-       coasts and times out again: 15 timeouts and interrupts for 12
-       channels in a one-second outage with a 400-dump limit
-       (``make dumplevel-outage``)
+   * - code lock threshold with 1 ms integrations
+     - a split channel's C/N0 estimate reads about 41.5 dB-Hz at 45 dB-Hz
+       (38.7 dB-Hz at the lowest one dump in a thousand), and on noise
+       alone, in code-only mode after a coast timeout, up to 38.6 dB-Hz.
+       With a code lock threshold of 37 dB-Hz a channel that timed out can
+       settle on noise and time out again (15 timeouts for 12 channels in a
+       one-second outage); at 39 dB-Hz each outage gives one timeout, but
+       channels at 45 dB-Hz drop into coast now and then. The dump-level
+       outage runs use 37 dB-Hz (``make dumplevel-outage``)
    * - static code offset of first-order DLLs
      - the carrier aiding term and the gain terms of the code rate round
        toward minus infinity, about one unit of 2^-32 chip a sample in all,
