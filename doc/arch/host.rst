@@ -2,14 +2,17 @@ Host unit microarchitecture
 ---------------------------
 
 rb_host is split into a register side (rb_host_regs with rb_host_axil,
-rb_host_global, rb_host_cmd and rb_host_cfg_check) and a DMA side
+rb_host_global, rb_host_cmd, rb_host_shadow, rb_host_stage and
+rb_host_cfg_check) and a DMA side
 (rb_host_dma with one rb_host_ring per record input). The two sides meet
 only through the ring configuration and status signals. rb_host_axil holds
 the AXI4-Lite address and data registers and picks the next access.
 rb_host_global holds the global and ring registers and their read data, and
 answers a write a cycle after performing it. rb_host_cmd keeps the last
-command and its answer, each channel's error code, the refusal count and the
-interrupt bits.
+command and its answer, each channel's error code and STATUS word, the
+refusal count and the interrupt bits. rb_host_shadow holds the shadow RAM
+and clears it after reset, and rb_host_stage the staging register of the
+memory windows.
 
 Register side
 ~~~~~~~~~~~~~

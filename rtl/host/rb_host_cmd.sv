@@ -18,10 +18,13 @@ module rb_host_cmd
     input logic     commit_refuse,
     input cfg_err_t commit_error,
 
-    // the channel of the access under way
-    input  logic     [CH_W-1:0] chan,
-    output cfg_err_t            chan_error,
-    output logic                chan_outstanding,
+    // the channel of the access under way and its STATUS or NEXT_CHUNK register
+    input  logic [   CH_W-1:0] chan,
+    output logic               chan_outstanding,
+    input  logic [  GEN_W+4:0] status_flags,
+    input  logic [CHUNK_W-1:0] next_chunk,
+    input  logic               next_chunk_read,
+    output logic [       31:0] status_word,
 
     // interrupt events and control
     input logic [       N_IRQ-1:0] irq_event,
@@ -44,6 +47,7 @@ module rb_host_cmd
   localparam int unsigned ChanIndexW = $clog2(CHANNELS);
 
   cfg_err_t chan_error_q[CHANNELS];
+  cfg_err_t chan_error;
   logic answer_refuse;
   logic answer_taken;
   logic [1:0] refused_inc_q;
@@ -92,6 +96,10 @@ module rb_host_cmd
 
   assign chan_error = chan < CH_W'(CHANNELS) ? chan_error_q[ChanIndexW'(chan)] : CFG_OK;
   assign chan_outstanding = cmd_outstanding && cmd_chan == chan;
+
+  // status flags: generation, start, commit and update pending, busy, active
+  assign status_word = next_chunk_read ? 32'(next_chunk) :
+      {16'h0, chan_error, 3'b000, chan_outstanding, 1'b0, status_flags};
 
   // refusal count and interrupts
   always_ff @(posedge clk) begin

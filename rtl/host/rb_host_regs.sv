@@ -192,13 +192,8 @@ module rb_host_regs
   endfunction
 
   // shadow RAM and its clear after reset
-  logic ram_en;
-  logic ram_we;
-  logic [RowW-1:0] ram_addr;
-  logic [RowWordW-1:0] ram_wdata;
   logic [RowWordW-1:0] ram_rdata;
   logic clear_done_q;
-  logic [RowW-1:0] clear_row_q;
   logic [RowWordW-1:0] row_q;
   logic [1:0][RowWordW-1:0] rows_q;
   logic row_index_q;
@@ -214,47 +209,19 @@ module rb_host_regs
     merged_row[32*word_index+:32] = merge_bytes(row_q[32*word_index+:32], acc_data_q, acc_strb_q);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_done_q <= 1'b0;
-      clear_row_q  <= '0;
-    end else if (!clear_done_q) begin
-      clear_row_q <= clear_row_q + RowW'(1);
-      if (clear_row_q == RowW'(ShadowRows - 1)) clear_done_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = RowW'({chan_q, row_base});
-    ram_wdata = merged_row;
-    if (!clear_done_q) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = clear_row_q;
-      ram_wdata = '0;
-    end else if (state_q == ST_RAM_READ) begin
-      ram_en = 1'b1;
-    end else if (state_q == ST_RAM_WRITE) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
-    end else if (state_q == ST_ROWS_READ) begin
-      ram_en   = 1'b1;
-      ram_addr = RowW'({chan_q, op_q == CTL_START, row_index_q});
-    end
-  end
-
-  rb_ram_sp #(
-      .DEPTH(ShadowRows),
-      .WIDTH(RowWordW)
+  rb_host_shadow #(
+      .ROWS(ShadowRows)
   ) u_shadow (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (state_q == ST_RAM_READ),
+      .write     (state_q == ST_RAM_WRITE),
+      .rows_read (state_q == ST_ROWS_READ),
+      .addr      (RowW'({chan_q, row_base})),
+      .rows_addr (RowW'({chan_q, op_q == CTL_START, row_index_q})),
+      .wdata     (merged_row),
+      .rdata     (ram_rdata),
+      .clear_done(clear_done_q)
   );
 
   // commit checks
@@ -288,16 +255,22 @@ module rb_host_regs
   // channel status answer
   logic [31:0] chan_status_word;
   logic chan_outstanding;
-  cfg_err_t chan_error;
 
-  // staging register
-  logic [7:0][31:0] stage_q;
-  mem_target_t stage_target_q;
-  logic [11:0] stage_addr_q;
-  logic mem_valid_q;
+  // staging register of the memory windows
+  rb_host_stage u_stage (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write       (state_q == ST_EXEC && kind_q == KIND_WINDOW),
+      .target      (target_q),
+      .word_addr   (word_addr_q),
+      .word_index  (word_index),
+      .data        (acc_data_q),
+      .write_strobe(acc_strb_q),
+      .mem_wr      (mem_wr)
+  );
 
   // response
-  logic [1:0] resp_code_q;
+  logic [ 1:0] resp_code_q;
   logic [31:0] resp_data_q;
 
   // the state register is reset, so the responses need no gating with rst_n, which would put the
@@ -391,10 +364,6 @@ module rb_host_regs
       local_refuse <= 1'b0;
       ctl_valid_q <= 1'b0;
       status_req_q <= 1'b0;
-      stage_q <= '0;
-      stage_target_q <= MEM_CODE_RAM;
-      stage_addr_q <= '0;
-      mem_valid_q <= 1'b0;
     end else begin
       local_refuse <= 1'b0;
       status_req_q <= 1'b0;
@@ -499,18 +468,7 @@ module rb_host_regs
             end
 
             KIND_WINDOW: begin
-              if (stage_target_q != target_q || stage_addr_q != word_addr_q) begin
-                stage_q <= '0;
-                stage_q[word_index] <= merge_bytes(32'h0, acc_data_q, acc_strb_q);
-              end else begin
-                stage_q[word_index] <= merge_bytes(stage_q[word_index], acc_data_q, acc_strb_q);
-              end
-              stage_target_q <= target_q;
-              stage_addr_q   <= word_addr_q;
-              if (word_index == 3'd7) begin
-                mem_valid_q <= 1'b1;
-                state_q <= ST_MEM_SEND;
-              end
+              if (word_index == 3'd7) state_q <= ST_MEM_SEND;
             end
 
             default: begin
@@ -617,8 +575,6 @@ module rb_host_regs
 
         ST_MEM_SEND: begin
           if (mem_wr.ready) begin
-            mem_valid_q <= 1'b0;
-            stage_q <= '0;
             resp_code_q <= AXI_OKAY;
             resp_data_q <= '0;
             state_q <= ST_RESP;
@@ -653,47 +609,43 @@ module rb_host_regs
   rb_host_cmd #(
       .CHANNELS(Channels)
   ) u_cmd (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctl_taken       (ctl_valid_q && ctl.req_ready),
-      .ctl_op          (op_q),
-      .ctl_ch          (chan_q),
-      .answer_valid    (ctl.resp_valid),
-      .answer_err      (ctl.resp_err),
-      .e5_refuse       (e5_refuse),
-      .commit_refuse   (local_refuse),
-      .commit_error    (check_error),
-      .chan            (chan_q),
-      .chan_error      (chan_error),
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl_taken(ctl_valid_q && ctl.req_ready),
+      .ctl_op(op_q),
+      .ctl_ch(chan_q),
+      .answer_valid(ctl.resp_valid),
+      .answer_err(ctl.resp_err),
+      .e5_refuse(e5_refuse),
+      .commit_refuse(local_refuse),
+      .commit_error(check_error),
+      .chan(chan_q),
       .chan_outstanding(chan_outstanding),
-      .irq_event       (irq_event),
-      .ring_advance    (ring_advance),
-      .ring_drop       (ring_drop),
-      .ring_error      (ring_error),
-      .irq_clear       (irq_clear),
-      .irq_enable      (irq_enable_q),
-      .cmd_outstanding (cmd_outstanding_q),
-      .cmd_op          (cmd_op_q),
-      .cmd_chan        (cmd_chan_q),
-      .cmd_error       (cmd_error_q),
-      .refused_count   (refused_count_q),
-      .irq_raw         (irq_raw_q),
-      .irq             (irq)
+      .status_flags({
+        chan_status.gen,
+        chan_status.start_pending,
+        chan_status.commit_pending,
+        chan_status.update_pending,
+        chan_status.busy,
+        chan_status.active
+      }),
+      .next_chunk(chan_status.next_chunk),
+      .next_chunk_read(acc_addr_q[4]),
+      .status_word(chan_status_word),
+      .irq_event(irq_event),
+      .ring_advance(ring_advance),
+      .ring_drop(ring_drop),
+      .ring_error(ring_error),
+      .irq_clear(irq_clear),
+      .irq_enable(irq_enable_q),
+      .cmd_outstanding(cmd_outstanding_q),
+      .cmd_op(cmd_op_q),
+      .cmd_chan(cmd_chan_q),
+      .cmd_error(cmd_error_q),
+      .refused_count(refused_count_q),
+      .irq_raw(irq_raw_q),
+      .irq(irq)
   );
-
-  assign chan_status_word = acc_addr_q[4] ? 32'(chan_status.next_chunk) : {
-    16'h0,
-    chan_error,
-    3'b000,
-    chan_outstanding,
-    1'b0,
-    chan_status.gen,
-    chan_status.start_pending,
-    chan_status.commit_pending,
-    chan_status.update_pending,
-    chan_status.busy,
-    chan_status.active
-  };
 
   // partner ports
   assign ctl.req_valid = ctl_valid_q;
@@ -721,9 +673,5 @@ module rb_host_regs
   assign unit_req_wdata = acc_data_q;
   assign unit_req_wstrb = acc_strb_q;
 
-  assign mem_wr.valid = mem_valid_q;
-  assign mem_wr.target = stage_target_q;
-  assign mem_wr.addr = stage_addr_q;
-  assign mem_wr.data = stage_q;
 
 endmodule
