@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 28
 cover: mode cover
-cover: depth 28
+cover: depth 26
 
 [engines]
 smtbmc bitwuzla

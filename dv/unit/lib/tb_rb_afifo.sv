@@ -149,6 +149,12 @@ module tb_rb_afifo;
     return 1'b0;
   endfunction
 
+  // the property of the formal proof: until the first reset in mid-traffic every word
+  // leaves once, in order, and never ahead of the writer
+  assert property (@(posedge rclk) disable iff (!rrst_n || reset_start.size() > 1)
+      r_valid && r_ready |-> int'(r_data) == last_read + 1 && int'(r_data) < next_word)
+  else fail("word out of order, repeated or ahead of the writer");
+
   // reader and scoreboard
   always @(posedge rclk) begin
     int word;
