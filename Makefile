@@ -59,7 +59,7 @@ synth:
 	$(SYNTH_RECIPE)
 
 # formal: bounded proofs at small sizes; a task that does not pass fails the target
-FORMAL_TASKS := sched:bmc sched:cover
+FORMAL_TASKS := sched:bmc sched:cover afifo:bmc afifo:cover
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -113,12 +113,13 @@ Checks not yet run
        a loaded machine before any test ran, and then runs every test again,
        far past the CI aim. It runs outside CI, and its figure for the
        current design has not been measured
-   * - formal proofs beyond the scheduler
-     - ``make formal`` (in CI) holds one bounded proof, exclusive channel
+   * - formal proofs beyond the scheduler and the sample FIFO
+     - ``make formal`` (in CI) holds two bounded proofs: exclusive channel
        ownership in the scheduler at two lanes and four channels to a depth
-       of 28 cycles. Ordering, nothing lost or duplicated in the sample
-       FIFOs and record rings, and progress bounds have no proof yet; their
-       concurrent assertions run in every simulation
+       of 28 cycles, and in-order, once-only delivery through the sample
+       FIFO to a depth of 48 steps. Record order and accounting in the host
+       rings and progress bounds have no proof yet; their concurrent
+       assertions run in every simulation
    * - layout (``make pnr``), equivalence of the netlists, gate-level
        simulation
      - not set up yet

@@ -656,6 +656,15 @@ staleness window that a full-size comparison tree has, because at four
 channels the tree is too shallow for a stale pick to reach a free lane
 before the job register frees.
 
+The sample FIFO proof takes ``rb_afifo`` at a depth of four words with two
+free-running clocks, a writer that sends its own count and a reader that
+expects its own. It proves to a depth of 48 steps of the two clocks that
+every word leaves once, in order, and never ahead of the writer, and that
+no more than four words are held. Its cover task reaches the fifth word at
+step 45, and a copy with the full check removed fails at step 38. The same
+property is a concurrent assertion in ``tb_rb_afifo``, which holds until the
+first reset in mid-traffic, where the testbench's scoreboard takes over.
+
 Dump-level runs
 ---------------
 

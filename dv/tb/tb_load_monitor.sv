@@ -90,7 +90,9 @@ module tb_load_monitor #(
     longint unsigned latency;
     update = tb_top.dut.u_sched.nco_update.update;
     if (rst_n && tb_top.dut.u_sched.nco_update.valid && tb_top.dut.u_sched.nco_update.ready &&
-        boundary_job.exists(int'(update.ch))) begin
+        boundary_job.exists(
+            int'(update.ch)
+        )) begin
       latency = cycle - boundary_job[int'(update.ch)];
       boundary_job.delete(int'(update.ch));
       answered++;

@@ -10,21 +10,21 @@ module rb_sched_formal
     input logic clk,
 
     // free stimulus: host commands, loop answers, ring progress, lane timing
-    input logic                                req_valid,
-    input ctl_op_t                             req_op,
-    input logic    [                 CH_W-1:0] req_ch,
-    input chan_cfg_t                           req_cfg,
-    input start_t                              req_start,
-    input logic                                update_valid,
-    input nco_update_t                         update,
-    input logic                                init_ready,
-    input logic    [    N_STREAMS-1:0][SCOUNT_W-1:0] written,
-    input logic    [    N_STREAMS-1:0]               running,
-    input logic    [      N_BANDS-1:0]               restart,
-    input logic                                enable,
-    input logic    [                LANES-1:0] lane_accept,
-    input logic    [                LANES-1:0] lane_finish,
-    input writeback_t                          lane_state [LANES]
+    input logic                                      req_valid,
+    input ctl_op_t                                   req_op,
+    input logic        [     CH_W-1:0]               req_ch,
+    input chan_cfg_t                                 req_cfg,
+    input start_t                                    req_start,
+    input logic                                      update_valid,
+    input nco_update_t                               update,
+    input logic                                      init_ready,
+    input logic        [N_STREAMS-1:0][SCOUNT_W-1:0] written,
+    input logic        [N_STREAMS-1:0]               running,
+    input logic        [  N_BANDS-1:0]               restart,
+    input logic                                      enable,
+    input logic        [    LANES-1:0]               lane_accept,
+    input logic        [    LANES-1:0]               lane_finish,
+    input writeback_t                                lane_state  [LANES]
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
@@ -96,7 +96,7 @@ module rb_sched_formal
 
   // lanes: each holds one job from its handshake until its writeback lands
   logic [LANES-1:0] held;
-  logic [CH_W-1:0] held_ch[LANES];
+  logic [ CH_W-1:0] held_ch[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     writeback_t state;
@@ -125,7 +125,7 @@ module rb_sched_formal
 
   // exclusive ownership: a job never goes to one lane while another lane holds its channel
   logic [LANES-1:0] fire;
-  logic [CH_W-1:0] fire_ch[LANES];
+  logic [ CH_W-1:0] fire_ch[LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fire
     assign fire[lane] = job[lane].valid && job[lane].ready;
