@@ -79,6 +79,11 @@ Detector pipeline
    * - 33
      - state write and slot result
 
+The code, subcarrier and side-peak groups with their three dividers form
+``rb_comb_ratio``, and the C/N0 chain from the mean filter to the limits forms
+``rb_comb_cn0``; ``rb_comb_calc`` keeps the operands, the prompt groups, the
+phase lock divider, the CORDICs and the per-channel state.
+
 Every stage holds at most one carry-propagate add of up to 35 bits or one
 16 x 16 (at most 20 x 17) multiply, except stage 6, whose four-term sums of
 the code, side-peak and phase lock groups are one carry-save level in front

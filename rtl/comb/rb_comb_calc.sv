@@ -46,7 +46,6 @@ module rb_comb_calc
 
   // stage numbers
   localparam int StageCordicIn = 3;
-  localparam int StageDivIn = 6;
   localparam int StageQuotient = 24;
   localparam int StageCordicOut = 21;
   localparam int StageRead = 20;
@@ -55,9 +54,7 @@ module rb_comb_calc
   localparam int StateDepth = 128;
   localparam int StateWidth = 128;
   localparam int WarmDumps = 16;
-  localparam int CodeOps = 8;
   localparam int LobeOps = 4;
-  localparam int SubcarrierOps = 4;
   localparam int SideOps = 8;
 
   typedef struct packed {
@@ -223,166 +220,105 @@ module rb_comb_calc
   assign sym_prompt = sym_prompt_q;
   assign sym_data   = sym_data_q;
 
-  // stage 2: operand groups and block shifts
-  logic signed [33:0] code_op[CodeOps];
-  logic signed [33:0] code_op2_q[CodeOps];
+  // code, subcarrier and side-peak discriminators, stages 2 to 24
+  logic signed [DISC_W-1:0] code_quotient;
+  logic signed [DISC_W-1:0] code_raw;
+  logic signed [DISC_W-1:0] sub_quotient;
+  logic signed [DISC_W-1:0] side_quotient;
+
+  rb_comb_ratio u_ratio (
+      .clk          (clk),
+      .dot          (ctx_q[1].dot),
+      .norm         (ctx_q[1].norm),
+      .ms_log2      (ctx_q[1].ms_log2),
+      .diff         (diff_q),
+      .early        (early_op_q),
+      .late         (late_op_q),
+      .lobe_prompt  (lobe_op_q),
+      .prompt       (prompt_op_q),
+      .quadrature   (quad_op_q),
+      .side         (side_op_q),
+      .code_quotient(code_quotient),
+      .code_raw     (code_raw),
+      .sub_quotient (sub_quotient),
+      .side_quotient(side_quotient)
+  );
+
+  // stage 2: prompt groups and block shifts
   logic signed [33:0] prompt_op2_q[2];
   logic signed [33:0] lobe_op2_q[LobeOps];
-  logic signed [33:0] sub_op2_q[SubcarrierOps];
-  logic signed [33:0] side_op2_q[SideOps];
-  logic [4:0] code_shift_q;
   logic [4:0] prompt_shift_q;
   logic [4:0] lobe_shift_q;
-  logic [4:0] sub_shift_q;
-  logic [4:0] side_shift_q;
-  logic [33:0] code_mask;
   logic [33:0] prompt_mask;
   logic [33:0] lobe_mask;
-  logic [33:0] sub_mask;
-  logic [33:0] side_mask;
 
   always_comb begin
-    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
-      for (int part = 0; part < 2; part++) begin
-        if (ctx_q[1].dot) begin
-          code_op[2*lobe+part]   = diff_q[lobe][part];
-          code_op[2*lobe+part+4] = lobe_op_q[lobe][part];
-        end else begin
-          code_op[2*lobe+part]   = early_op_q[lobe][part];
-          code_op[2*lobe+part+4] = late_op_q[lobe][part];
-        end
-      end
-    end
-    code_mask = '0;
-    for (int index = 0; index < CodeOps; index++) code_mask |= ones_magnitude(code_op[index]);
     prompt_mask = ones_magnitude(prompt_op_q[0]) | ones_magnitude(prompt_op_q[1]);
-    lobe_mask = '0;
-    sub_mask = prompt_mask | ones_magnitude(quad_op_q[0]) | ones_magnitude(quad_op_q[1]);
+    lobe_mask   = '0;
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       lobe_mask |= ones_magnitude(lobe_op_q[lobe][0]) | ones_magnitude(lobe_op_q[lobe][1]);
     end
-    side_mask = '0;
-    for (int index = 0; index < SideOps; index++) side_mask |= ones_magnitude(side_op_q[index]);
   end
 
   always_ff @(posedge clk) begin
-    code_op2_q   <= code_op;
     prompt_op2_q <= prompt_op_q;
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       lobe_op2_q[2*lobe]   <= lobe_op_q[lobe][0];
       lobe_op2_q[2*lobe+1] <= lobe_op_q[lobe][1];
     end
-    sub_op2_q[0] <= prompt_op_q[0];
-    sub_op2_q[1] <= prompt_op_q[1];
-    sub_op2_q[2] <= quad_op_q[0];
-    sub_op2_q[3] <= quad_op_q[1];
-    side_op2_q   <= side_op_q;
-    if (!ctx_q[1].norm) code_shift_q <= 5'd9 + 5'(ctx_q[1].ms_log2);
-    else code_shift_q <= block_shift(code_mask);
     prompt_shift_q <= block_shift(prompt_mask);
     lobe_shift_q   <= block_shift(lobe_mask);
-    sub_shift_q    <= block_shift(sub_mask);
-    side_shift_q   <= block_shift(side_mask);
   end
 
   // stage 3: scaled operands
-  logic signed [15:0] code_s_q[CodeOps];
   logic signed [15:0] prompt_s_q[2];
   logic signed [15:0] lobe_s_q[LobeOps];
-  logic signed [15:0] sub_s_q[SubcarrierOps];
-  logic signed [15:0] side_s_q[SideOps];
   logic [4:0] prompt_shift3_q;
   logic [4:0] lobe_shift3_q;
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index < CodeOps; index++) begin
-      code_s_q[index] <= sat16(code_op2_q[index] >>> code_shift_q);
-    end
     for (int index = 0; index < 2; index++) begin
       prompt_s_q[index] <= sat16(prompt_op2_q[index] >>> prompt_shift_q);
     end
     for (int index = 0; index < LobeOps; index++) begin
       lobe_s_q[index] <= sat16(lobe_op2_q[index] >>> lobe_shift_q);
     end
-    for (int index = 0; index < SubcarrierOps; index++) begin
-      sub_s_q[index] <= sat16(sub_op2_q[index] >>> sub_shift_q);
-    end
-    for (int index = 0; index < SideOps; index++) begin
-      side_s_q[index] <= sat16(side_op2_q[index] >>> side_shift_q);
-    end
     prompt_shift3_q <= prompt_shift_q;
     lobe_shift3_q   <= lobe_shift_q;
   end
 
   // stage 4: products
-  logic signed [31:0] code_product_q  [CodeOps];
   logic signed [31:0] prompt_product_q[2];
-  logic signed [31:0] lobe_product_q  [LobeOps];
-  logic signed [31:0] sub_product_q   [SubcarrierOps + 2];
-  logic signed [31:0] side_product_q  [SideOps];
+  logic signed [31:0] lobe_product_q[LobeOps];
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index < CodeOps / 2; index++) begin
-      code_product_q[index] <= 32'(code_s_q[index]) *
-          32'(ctx_q[3].dot ? code_s_q[index+CodeOps/2] : code_s_q[index]);
-      code_product_q[index+CodeOps/2] <= 32'(code_s_q[index+CodeOps/2]) *
-          32'(code_s_q[index+CodeOps/2]);
-    end
     for (int index = 0; index < 2; index++) begin
       prompt_product_q[index] <= 32'(prompt_s_q[index]) * 32'(prompt_s_q[index]);
     end
     for (int index = 0; index < LobeOps; index++) begin
       lobe_product_q[index] <= 32'(lobe_s_q[index]) * 32'(lobe_s_q[index]);
     end
-    for (int index = 0; index < SubcarrierOps; index++) begin
-      sub_product_q[index] <= 32'(sub_s_q[index]) * 32'(sub_s_q[index]);
-    end
-    sub_product_q[SubcarrierOps]   <= 32'(sub_s_q[0]) * 32'(sub_s_q[3]);
-    sub_product_q[SubcarrierOps+1] <= 32'(sub_s_q[1]) * 32'(sub_s_q[2]);
-    for (int index = 0; index < SideOps; index++) begin
-      side_product_q[index] <= 32'(side_s_q[index]) * 32'(side_s_q[index]);
-    end
   end
 
   // stage 5: pair sums
-  logic signed [33:0] code_pair_q[4];
   logic signed [33:0] pli_num5_q, pli_den5_q;
   logic signed [33:0] lobe_num5_q[N_LOBES];
   logic signed [33:0] lobe_den5_q[N_LOBES];
-  logic signed [33:0] sub_cross5_q;
-  logic signed [33:0] sub_den5_q[2];
-  logic signed [33:0] side_pair_q[4];
 
   always_ff @(posedge clk) begin
-    for (int pair = 0; pair < 4; pair++) begin
-      code_pair_q[pair] <= 34'(code_product_q[2*pair]) + 34'(code_product_q[2*pair+1]);
-      side_pair_q[pair] <= 34'(side_product_q[2*pair]) + 34'(side_product_q[2*pair+1]);
-    end
     pli_num5_q <= 34'(prompt_product_q[0]) - 34'(prompt_product_q[1]);
     pli_den5_q <= 34'(prompt_product_q[0]) + 34'(prompt_product_q[1]);
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       lobe_num5_q[lobe] <= 34'(lobe_product_q[2*lobe]) - 34'(lobe_product_q[2*lobe+1]);
       lobe_den5_q[lobe] <= 34'(lobe_product_q[2*lobe]) + 34'(lobe_product_q[2*lobe+1]);
     end
-    sub_cross5_q  <= 34'(sub_product_q[SubcarrierOps]) - 34'(sub_product_q[SubcarrierOps+1]);
-    sub_den5_q[0] <= 34'(sub_product_q[0]) + 34'(sub_product_q[1]);
-    sub_den5_q[1] <= 34'(sub_product_q[2]) + 34'(sub_product_q[3]);
   end
 
-  // stage 6: numerators and denominators
-  // the four-term sums are one carry-save level in front of a single carry-propagate add
-  logic signed [34:0] code_num_q, pli_num_q, sub_num_q, side_num_q;
-  logic [33:0] code_den_q, pli_den_q, sub_den_q, side_den_q;
+  // stage 6: phase lock numerator and denominator
+  logic signed [34:0] pli_num_q;
+  logic [33:0] pli_den_q;
 
   always_ff @(posedge clk) begin
-    if (ctx_q[5].dot) begin
-      code_num_q <= 35'(code_pair_q[0]) + 35'(code_pair_q[1]);
-      code_den_q <= 34'(code_pair_q[2] + code_pair_q[3]);
-    end else begin
-      code_num_q <= 35'(code_pair_q[0]) + 35'(code_pair_q[1]) - 35'(code_pair_q[2]) -
-          35'(code_pair_q[3]);
-      code_den_q <= 34'(code_pair_q[0] + code_pair_q[1] + code_pair_q[2] + code_pair_q[3]);
-    end
     if (ctx_q[5].envelope) begin
       pli_num_q <= 35'(lobe_num5_q[0]) + 35'(lobe_num5_q[1]);
       pli_den_q <= 34'(lobe_den5_q[0] + lobe_den5_q[1]);
@@ -390,55 +326,16 @@ module rb_comb_calc
       pli_num_q <= 35'(pli_num5_q);
       pli_den_q <= pli_den5_q;
     end
-    sub_num_q <= 35'(sub_cross5_q) <<< 1;
-    sub_den_q <= 34'(sub_den5_q[0] + sub_den5_q[1]);
-    side_num_q <= 35'(side_pair_q[0]) + 35'(side_pair_q[1]) - 35'(side_pair_q[2]) -
-        35'(side_pair_q[3]);
-    side_den_q <= 34'(side_pair_q[0] + side_pair_q[1] + side_pair_q[2] + side_pair_q[3]);
   end
 
-  // unnormalized code discriminator
-  logic signed [DISC_W-1:0] code_raw_q[StageDivIn+1:StageQuotient];
-
-  always_ff @(posedge clk) begin
-    code_raw_q[StageDivIn+1] <= sat16(34'(code_num_q >>> 15));
-    for (int stage = StageDivIn + 2; stage <= StageQuotient; stage++) begin
-      code_raw_q[stage] <= code_raw_q[stage-1];
-    end
-  end
-
-  // quotients
-  logic signed [DISC_W-1:0] code_quotient;
+  // phase lock quotient
   logic signed [DISC_W-1:0] pli_quotient;
-  logic signed [DISC_W-1:0] sub_quotient;
-  logic signed [DISC_W-1:0] side_quotient;
-
-  rb_comb_div u_code_div (
-      .clk        (clk),
-      .numerator  (code_num_q),
-      .denominator(code_den_q),
-      .quotient   (code_quotient)
-  );
 
   rb_comb_div u_pli_div (
       .clk        (clk),
       .numerator  (pli_num_q),
       .denominator(pli_den_q),
       .quotient   (pli_quotient)
-  );
-
-  rb_comb_div u_sub_div (
-      .clk        (clk),
-      .numerator  (sub_num_q),
-      .denominator(sub_den_q),
-      .quotient   (sub_quotient)
-  );
-
-  rb_comb_div u_side_div (
-      .clk        (clk),
-      .numerator  (side_num_q),
-      .denominator(side_den_q),
-      .quotient   (side_quotient)
   );
 
   // prompt angle and envelope, lobe angles and envelopes
@@ -653,7 +550,7 @@ module rb_comb_calc
       angle_b_d_q[stage] <= angle_b_d_q[stage-1];
     end
 
-    code_d_q[25] <= ctx_q[StageQuotient].norm ? code_quotient : code_raw_q[StageQuotient];
+    code_d_q[25] <= ctx_q[StageQuotient].norm ? code_quotient : code_raw;
     sc_d_q[25]   <= ctx_q[StageQuotient].split ? sub_quotient : '0;
     sp_d_q[25]   <= side_quotient;
     for (int stage = 26; stage <= StageWrite; stage++) begin
