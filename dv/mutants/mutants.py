@@ -248,13 +248,24 @@ def relocate(arguments):
             kept.append(row)
             continue
         matches = [index + 1 for index, raw in enumerate(lines) if code_of(raw) == row["old"]]
-        if not matches:
-            print(f"{row['id']} gone      {row['file']}:{number} no line holds the old text")
+        if matches:
+            moved = min(matches, key=lambda candidate: abs(candidate - number))
+            print(f"{row['id']} moved     {row['file']}:{number} -> {moved}")
+            row["line"] = moved
+            kept.append(row)
             continue
-        moved = min(matches, key=lambda candidate: abs(candidate - number))
-        print(f"{row['id']} moved     {row['file']}:{number} -> {moved}")
-        row["line"] = moved
-        kept.append(row)
+        # a line split off into another module of the same unit keeps its row
+        elsewhere = []
+        for other in sorted((ROOT / "rtl" / row["unit"]).glob("*.sv")):
+            for index, raw in enumerate(other.read_text().splitlines()):
+                if code_of(raw) == row["old"]:
+                    elsewhere.append((str(other.relative_to(ROOT)), index + 1))
+        if len(elsewhere) == 1:
+            print(f"{row['id']} moved     {row['file']}:{number} -> {elsewhere[0][0]}:{elsewhere[0][1]}")
+            row["file"], row["line"] = elsewhere[0]
+            kept.append(row)
+            continue
+        print(f"{row['id']} gone      {row['file']}:{number} no line holds the old text")
     write_table(kept)
     return 0
 
