@@ -93,6 +93,7 @@ either, and wider products are split over stages.
 .. include:: arch/code.rst
 .. include:: arch/comb.rst
 .. include:: arch/loop.rst
+.. include:: arch/sync.rst
 .. include:: arch/acq.rst
 .. include:: arch/meas.rst
 .. include:: arch/host.rst

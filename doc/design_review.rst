@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements before design work
 began, by reviewers who had no part in it. They worked concrete cases through
-it and reported only faults they could show. A second review of the plan
-added cases R1 to R6. Every finding below is fixed in the architecture and
+it and reported only faults they could show. A second review of the
+architecture added cases R1 to R6. Every finding below is fixed in the architecture and
 the specification as stated, and the last column names the test or run that
 covers it, or says that none does yet.
 
@@ -30,7 +30,9 @@ First review
        pick.
      - ``sched_burst_full`` and ``sched_burst_small`` (lanes freeing in
        consecutive cycles) with the ownership assertions of
-       ``rb_sched_chk``; the formal proof is not yet written
+       ``rb_sched_chk``, and the bounded ownership proof of ``make formal``
+       (two lanes and four channels, 28 cycles), which at that size cannot
+       reach the stale pick itself
    * - DR2
      - A channel is stopped and restarted with a new satellite while its
        dump is queued. The old dump's update writes the old rates into the
