@@ -591,6 +591,41 @@ records from the model's measurement part (``dv/model/meas.py``).
      - the unit's registers through the AXI4-Lite port, a commanded epoch
        with a running member and a time mark, records counted at the host
 
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Tests
+   * - an integration boundary inside the last four-sample group of a chunk
+     - ``lane_boundary_last_group``, ``top_late_boundary`` (samples 1,023
+       down to 1,020 on both bands) and ``top_end_wrap``
+   * - reprogramming a channel whose chunk is in flight
+     - ``sched_commit_inflight_small``, ``sched_commit_inflight_full``,
+       ``top_commit_inflight_1`` to ``top_commit_inflight_3`` and
+       ``top_restart_busy``
+   * - an aiding write in the same cycle as a loop update
+     - ``loop_aiding`` and ``top_track_aid_collide``
+   * - a measurement epoch that coincides with a dump
+     - ``top_meas_l1``, whose first epoch lies on an integration boundary
+   * - a start on an AltBOC side peak
+     - ``top_track_side_peak``, ``loop_trials_sidepeak`` and
+       ``dumplevel_altboc_pullin``
+
+Mutants
+-------
+
+``dv/mutants/table.csv`` holds one-line faults drawn by
+``dv/mutants/mutants.py`` with ``shuf`` from a fixed random source, half of
+them in control logic, each with the test that must kill it. These are
+deliberate test bugs, applied only to a copy of the repository. A unit's rows
+run in CI (``make mutants-ci``) once the unit is listed in
+``dv/mutants/enabled.txt``. ``mutants.py relocate`` follows a row whose line
+has moved, also into another module of its unit, and drops a row whose line
+is gone. Every row of the table is killed by its test, and none is waived.
+
 Intake conditioning at the top level
 ------------------------------------
 
