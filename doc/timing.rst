@@ -54,35 +54,44 @@ The slack is the synthesis estimate of the laid-out design, which counts
 wires, the clock tree and port buffers. Synthesis trades spare time
 for area, so a unit that meets its clock shows only a few picoseconds of
 slack. The shortest period shows the real margin. It comes from a second run
-of the same script with ``SYNTH_TRADEOFF=0.2``, which frees the period.
+of the same script with ``SYNTH_TRADEOFF=0.2``, which frees the period. For
+the full build such a run (before the last set-up change) settled at
+2,535 ps, above the clock, because at that trade-off area counts for more
+than period. Its margin is therefore
+checked by ``make synth`` with ``SYNTH_SDC`` naming a copy of
+``syn/rb_top.sdc`` that adds ``set_clock_uncertainty -setup 100`` on
+``core_clk``. A met clock in that run means every core-clock path has at
+least 100 ps to spare by the estimate.
 
 Results
 -------
 
-==============  ========  =========  ===================================  ===========  ===============
-Unit            Cells     Registers  Macros                               Slack (ps)   Shortest period
-==============  ========  =========  ===================================  ===========  ===============
-rb_intake       10,761    3,267      none                                 +618         815 ps
-rb_ring         20,678    5,071      4 x 256x256                          +21          1,051 ps
-rb_sched        80,660    15,918     3 x 256x256, 3 x 128x64              +18          1,075 ps
-rb_code         146,255   24,863     19 x 256x256, 1 x 64x256             +11          1,351 ps
-rb_lane         64,054    17,333     none                                 +3           1,932 ps
-rb_comb         48,361    14,396     2 x 128x64                           +3           1,780 ps
-rb_loop         12,975    3,122      2 x 64x256, 1 x 256x32               +11          1,426 ps
-rb_host         15,276    3,552      2 x 256x256, 4 x 128x64              +34          966 ps
-rb_top (full)   766,920   195,659    28 x 256x256, 11 x 128x64,           +34          not run
-                                     1 x 64x256
-rb_top_layout   246,538   67,760     20 x 256x256, 6 x 64x256,            +14          not run
-                                     8 x 128x64
-==============  ========  =========  ===================================  ===========  ===============
+==============  ==========  =========  ===================================  ===========  ===============
+Unit            Cells       Registers  Macros                               Slack (ps)   Shortest period
+==============  ==========  =========  ===================================  ===========  ===============
+rb_intake       10,761      3,267      none                                 +618         815 ps
+rb_ring         20,678      5,071      4 x 256x256                          +21          1,051 ps
+rb_sched        80,660      15,918     3 x 256x256, 3 x 128x64              +18          1,075 ps
+rb_code         146,255     24,863     19 x 256x256, 1 x 64x256             +11          1,351 ps
+rb_lane         64,054      17,333     none                                 +3           1,932 ps
+rb_comb         48,361      14,396     2 x 128x64                           +3           1,780 ps
+rb_loop         12,975      3,122      2 x 64x256, 1 x 256x32               +11          1,426 ps
+rb_host         15,276      3,552      2 x 256x256, 4 x 128x64              +34          966 ps
+rb_top (full)   1,027,267   254,266    49 x 256x256, 22 x 128x64,           +10          2,535 ps
+                                       8 x 64x256, 3 x 256x32
+rb_top_layout   246,538     67,760     20 x 256x256, 6 x 64x256,            +14          not run
+                                       8 x 128x64
+==============  ==========  =========  ===================================  ===========  ===============
 
 Every unit meets 2,444 ps alone, and so do the full build and the layout
 build. The rows of ``rb_sched``, ``rb_lane``, ``rb_comb``, ``rb_host`` and
 the full build come from runs after the changes described under worst paths.
 The other rows, and the layout build, were measured before them. The
 ``rb_loop`` row was measured after the subcarrier-delay loop, aiding and the
-loop registers were added, and the full and layout builds have not been
-synthesized since.
+loop registers were added, and the layout build has not been synthesized
+since. The full build, with the acquisition engine, was last synthesized
+after the set-up and spectrum changes below. It has an area of 300,262
+square microns, and it meets the clock with 100 ps held back by 7 ps.
 
 Worst paths
 -----------
@@ -215,20 +224,30 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``u_dma.g_ring[0].g_used.u_ring.read_ptr_q``
      - record length into the FIFO read pointer
    * - rb_top (full)
-     - +34
-     - ``g_lane[3].u_lane.setup_slot``
-     - ``g_lane[3].u_lane.u_setup.product``
-     - slot select into the set-up multiply
+     - +10
+     - ``u_loop.step_q``
+     - ``u_loop.u_calc.cross_q``
+     - step select and the aiding cross sum
    * - rb_top (full)
-     - +38
-     - ``g_lane[6].u_lane.setup_slot``
-     - ``g_lane[6].u_lane.u_setup.product``
-     - the same path in another lane
+     - +11
+     - ``u_loop.step_q``
+     - ``u_loop.u_calc.upper_q``
+     - the same select into the upper sum
    * - rb_top (full)
-     - +137
+     - +107
      - ``u_core_rst.u_assert_sync.stage_q``
-     - ``s_axil_arready``
+     - ``s_axil_wready``
      - reset gating of the port ready
+   * - rb_top (full), 100 ps held back
+     - +7
+     - ``g_lane[6].u_lane.setup_job``
+     - ``g_lane[6].u_lane.u_setup.result.cycles_end``
+     - carrier cycle count add of the set-up
+   * - rb_top (full), 100 ps held back
+     - +14
+     - ``u_acq.u_feed.bin_freq_q``
+     - ``u_acq.u_feed.bin_freq_q``
+     - bin frequency accumulator
 
 The full-build figures are those of the last ``make synth`` run. In the full
 build, synthesis builds an add as a ripple of full adders where its own
@@ -247,6 +266,10 @@ Path                                                        Slack (ps)   Change
 ``dp_bank`` to ``u_dp.phi_group`` and ``u_dp.code_lo``      -101, -172   pass steps held in registers from group 0
 ``finish_setup`` to ``writeback.wb``                        -70          sums of an aligned job cleared at the copy
 ``setup_slot`` to ``u_setup.rate_hi``                       -50          rate sums split over two set-up steps
+``setup_slot`` to ``u_setup.result``                        +2           set-up reads a registered copy of the job
+``u_setup.step`` to ``u_setup.product``                     -1           multiplier operands registered, products
+                                                                         accumulated a step later
+``u_acq.u_regs.cfg_q`` to ``u_acq.u_spectrum.im_4_q``       under +30    rounding bias decoded a cycle ahead
 ==========================================================  ===========  ==============================================
 
 The AXI4 and AXI4-Lite valid outputs are therefore low from the first cycle
@@ -256,10 +279,10 @@ cycle later than before. The ready outputs are still gated by it.
 Memories
 --------
 
-The full build holds 40 macros. The scheduler keeps the channel contexts in
-three 256x256 macros and the loop-owned word (NCO rates, subcarrier-delay
-offset and loop mode) in a 128 x 192 RAM of its own, which is three 128x64
-macros.
+The full build holds 82 macros, 27 of them in the acquisition engine. The
+scheduler keeps the channel contexts in three 256x256 macros and the
+loop-owned word (NCO rates, subcarrier-delay offset and loop mode) in a
+128 x 192 RAM of its own, which is three 128x64 macros.
 
 =================================================  ===================  ======
 Instance                                           Macro                Count
@@ -271,16 +294,26 @@ Instance                                           Macro                Count
 ``u_code.u_secondary``                             fakeram7_256x256     3
 ``u_code.u_slots``                                 fakeram7_64x256      1
 ``u_comb.u_calc.u_state``                          fakeram7_128x64      2
-``u_loop.u_state``                                 fakeram7_128x64      2
+``u_loop.u_state``                                 fakeram7_64x256      2
+``u_loop.u_regs.u_aid_rate``                       fakeram7_256x32      1
+``u_sync.u_state``                                 fakeram7_64x256      2
 ``u_host.u_regs.u_shadow``                         fakeram7_256x256     2
-``u_host.u_dma.g_ring[0].g_used.u_ring.g_bank``    fakeram7_128x64      4
+``u_host.u_dma.g_ring[0..3].g_used.u_ring``        fakeram7_128x64      16
+``u_acq.u_snap.u_samples``                         fakeram7_256x256     8
+``u_acq.u_spectrum`` (signal, sum, power)          fakeram7_256x256     10
+``u_acq.u_fft.g_stage[*].u_stage.u_delay``         fakeram7_256x256     3
+``u_acq.u_fft.g_stage[*].u_stage.u_delay``         fakeram7_64x256      3
+``u_acq.u_fft.g_stage[*].u_stage.u_delay``         fakeram7_128x64      1
+``u_acq.u_code.u_chips``                           fakeram7_256x32      2
 =================================================  ===================  ======
 
 Remaining margins
 -----------------
 
-The full build meets the core clock by 34 ps, so ``make synth`` passes. The
-latest paths are the set-up multiply behind the slot select in every lane
-(+34 ps), and the same kind of add or multiply is the next candidate should
-the margin shrink. Hold was not timed, because synthesis does not time it,
-and no layout was run for these figures.
+The full build meets the core clock by 10 ps, so ``make synth`` passes, and
+with 100 ps of setup uncertainty on the core clock it still meets it by 7 ps.
+Every core-clock path therefore has at least 107 ps to spare by the estimate.
+The latest paths of that run are single 32-bit adds (the set-up cycle count
+in the lanes and the bin frequency accumulator of the acquisition feed), so
+any further gain would come from splitting plain adds. Hold was not timed,
+because synthesis does not time it, and no layout was run for these figures.
