@@ -40,6 +40,12 @@ Weaknesses
 
    * - Item
      - Reason
+   * - band limit of the model's test signals
+     - the signals are sampled from ideal chips with no front-end filter, so
+       at four or eight samples a chip the correlation against code delay
+       is a staircase and the code discriminator is flat within an eighth
+       or a sixteenth of a chip of the peak; the top-level tracking tests
+       therefore judge the fine delay, not the code NCO's offset
    * - combiner testbench under the coverage build
      - ``tb_combloop`` reports update mismatches when run through the
        Verilator coverage wrapper, already before the split-lobe
