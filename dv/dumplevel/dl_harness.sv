@@ -27,6 +27,7 @@ module dl_harness;
   rb_init_if init_port ();
   rb_reg_if comb_regs ();
   rb_reg_if loop_regs ();
+  rb_sec_rd_if sec_rd ();
   e5_mode_t e5_mode = E5_FULL_BAND;
   logic irq_lock;
   logic irq_coast_timeout;
@@ -70,12 +71,25 @@ module dl_harness;
       .loop_update(loop_update),
       .update     (update_port),
       .record     (symbol_port),
+      .sec_rd     (sec_rd),
       .bit_epochs (sync_bit_epochs),
       .bit_win    (sync_bit_win),
       .symbols_on (sync_symbols_on)
   );
 
   assign symbol_port.ready = rst_n;
+
+  // secondary memory: the trials carry no secondary codes, so every word reads as zero
+  logic [1:0] sec_delay_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sec_delay_q <= '0;
+    else sec_delay_q <= {sec_delay_q[0], sec_rd.valid && sec_rd.ready};
+  end
+
+  assign sec_rd.ready = rst_n;
+  assign sec_rd.resp_valid = sec_delay_q[1];
+  assign sec_rd.resp_data = '0;
 
   // interrupt events
   int lock_events = 0;
