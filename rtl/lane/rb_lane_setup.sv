@@ -183,9 +183,10 @@ module rb_lane_setup
     end
   end
 
-  // state after the chunk
+  // state after the chunk, the cycle count in two halves with the carry a step later
   logic                                        frac_carry;
   logic                                        theta_carry;
+  logic                                        cycles_carry;
   logic        [  CHIP_IDX_W:0]                idx_sum;
   logic signed [CHIP_IDX_W+1:0]                idx_less_len;
   logic signed [   EPOCH_W+1:0]                epoch_sum;
@@ -218,12 +219,14 @@ module rb_lane_setup
         end
         5'd1: begin
           idx_sum <= {1'b0, idx} + {5'd0, code_rate[31:22]} + {{CHIP_IDX_W{1'b0}}, frac_carry};
-          result.cycles_end <= job.dyn.nco.carr_cycles + {{22{carr_rate[31]}}, carr_rate[31:22]} +
-                               {31'd0, theta_carry};
+          {cycles_carry, result.cycles_end[15:0]} <= {1'b0, job.dyn.nco.carr_cycles[15:0]} +
+              {1'b0, {6{carr_rate[31]}}, carr_rate[31:22]} + 17'(theta_carry);
           epoch_less <= epoch_sum + $signed({2'b00, int_len});
           epoch_more <= epoch_sum - $signed({2'b00, int_len});
         end
         5'd2: begin
+          result.cycles_end[31:16] <= job.dyn.nco.carr_cycles[31:16] + {16{carr_rate[31]}} +
+              16'(cycles_carry);
           idx_less_len <= $signed({1'b0, idx_sum}) - $signed({2'b00, code_len});
           if (!result.aligned) begin
             result.epoch_end <= job.dyn.nco.epoch;
