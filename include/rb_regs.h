@@ -461,6 +461,16 @@
 #define RB_START_LFSR_B_LSB(i)      (28 * (i) + 14)
 #define RB_START_LFSR_WIDTH         14
 
+/* combiner and synchronization unit registers */
+#define RB_COMB_SB_CAL              (RB_UNIT_BASE(RB_UNIT_COMB) + 0x000u)
+#define RB_COMB_SB_CAL_MASK         0x0000FFFFu
+#define RB_SYNC_BIT                 (RB_UNIT_BASE(RB_UNIT_COMB) + 0x004u)
+#define RB_SYNC_BIT_EPOCHS_MASK     0x0000003Fu
+#define RB_SYNC_BIT_WIN_SHIFT       8
+#define RB_SYNC_BIT_WIN_MASK        0x00001F00u
+#define RB_SYNC_BIT_SYMBOLS_ON      0x00010000u
+#define RB_SYNC_BIT_SEC_ON          0x00020000u
+
 /* memory windows */
 #define RB_CODE_RAM_WINDOW      0x20000u
 #define RB_CODE_RAM_WORD(k)     (RB_CODE_RAM_WINDOW + 4u * (k))
