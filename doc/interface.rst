@@ -710,17 +710,6 @@ and the configuration-error interrupt is raised.
      - ``CFG_ERR_STREAM``
      - an L1 channel with ``sideband_sel`` or ``altboc`` set
 
-Rules for units not yet built
------------------------------
-
-The acquisition engine is specified in full when it is built. The following
-rule already binds it.
-
-* Acquisition folds a snapshot over code periods with a secondary-code
-  hypothesis from real samples, up to the window's last lag plus one code
-  period, and never extends the folded period periodically. The snapshot
-  therefore holds one code period more than the folding needs.
-
 .. include:: interface/intake.rst
 .. include:: interface/ring.rst
 .. include:: interface/sched.rst
