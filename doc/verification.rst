@@ -801,36 +801,33 @@ reads about 41.5 dB-Hz (pilot taps only). They also set LOOP_FLOCK to
 4,000 over 8 dumps, above the FLL discriminator's noise at 1 ms, and
 ``pll_grace`` to 200 dumps, the pull-in time of the 15 Hz PLL.
 
-Test plan for later units
--------------------------
-
-The cases below bind units that are not built yet. Each becomes a directed
-test when its unit lands.
+Second-review cases
+-------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Case
+   * - Case
      - Check
-   * - acquisition
-     - a pilot with a secondary code whose epoch starts half a code period
+     - Tests
+   * - a pilot with a secondary code whose epoch starts half a code period
        into the snapshot, folded over two periods under every sign
        hypothesis
      - the correct hypothesis gives the full peak at the true lag, and
        folding never extends the folded period periodically
-   * - split-lobe combination and loop
-     - an AltBOC channel started half a chip off, and one started a sixth
-       of a chip off, in code-only mode
+     - ``acq_search_secondary`` and ``top_acq_secondary``
+   * - an AltBOC channel started on a side peak, and one started half a
+       chip off, in code-only mode
      - C/N0, FLL and lock indicators come from the per-lobe sums and show
-       the signal, and the channel pulls in
-   * - conditioning chain
-     - sideband mode with a DC offset of +2 on E5L and -2 on E5U, and E5L
-       12 dB stronger than E5U
-     - each path's DC is removed, and ``agc_e5a_gain`` and
-       ``agc_e5b_gain`` settle on their own path's level
-   * - bit and secondary-code synchronization
-     - a GPS L1 C/A channel on one-epoch integrations whose bit edge is
-       found at epoch 7 of 20
-     - the loop sends the epoch delta, the lane applies it at the next
-       chunk, and 20-epoch integrations then start on bit edges
+       the signal, and the channel pulls in to the main peak
+     - ``top_track_side_peak``
+   * - sideband mode with unequal DC offsets and levels on E5L and E5U
+     - each path's DC is removed, and each path's AGC drives its own gain
+       word
+     - ``intake_sideband`` and ``top_intake_sideband``
+   * - a channel on one-epoch integrations whose bit edge and secondary
+       phase are found while it runs
+     - the synchronization unit sends the epoch and secondary deltas, the
+       lane applies them at the next chunk, and longer integrations then
+       start on bit edges
+     - ``top_track_sync`` and ``top_track_secondary``
