@@ -325,9 +325,6 @@ module rb_top
       .sec_on     (sync_sec_on)
   );
 
-  // Each unit register port below answers every access with an error one cycle after taking it,
-  // until the unit that owns the range lands and replaces its own block.
-
   // interrupt events from the units
   always_comb begin
     irq_event = '0;
