@@ -66,9 +66,10 @@ LFSR generator
 ~~~~~~~~~~~~~~
 
 ``rb_code_lfsr_gen`` steps both registers eight chips a cycle. The chain is
-eight steps of a 14-input parity and a two-way multiplexer, which has not yet
-been timed in synthesis. Should it miss timing, four chips a cycle would still
-deliver a 9-beat window in 72 cycles. The restarts within a group of
+eight steps of a 14-input parity and a two-way multiplexer, which meets the
+core clock in the full-build synthesis (``make synth``). Should it miss timing
+after layout, four chips a cycle would still deliver a 9-beat window in 72
+cycles. The restarts within a group of
 eight come from two down counters registered at the group start, the chips to
 the code end and the steps to the next restart of register A, compared with
 the chip position. Short cycles under eight chips are handled by a periodic
