@@ -374,7 +374,8 @@ NCO state
      - carrier rate, unit 2^-32 cycle per sample (loop-owned)
    * - ``r``
      - 32 unsigned
-     - code rate, unit 2^-32 chip per sample, at most 2^30 (loop-owned)
+     - code rate, unit 2^-32 chip per sample, at most 2^30 + 2^16
+       (loop-owned)
 
 Per sample
 ~~~~~~~~~~
@@ -386,7 +387,7 @@ For sample ``n`` of the chunk, ``0 <= n < 1024``:
   reaches that value. The first ``n`` from 0 to 1,024 at which the reduction
   happens is the chunk's epoch wrap ``n_w``, where ``n`` = 1,024 stands for
   the written-back phase. Because a code has at least 511 chips and the rate
-  is at most one chip per four samples, a chunk has at most one wrap;
+  is at most 1 + 2^-14 chips per four samples, a chunk has at most one wrap;
 * tap phase ``T_t(n) = P(n) + d_t``, with ``d_VE = vel_off * 2^22``,
   ``d_E = el_off * 2^22``, ``d_P = d_DP = 0``, ``d_L = -el_off * 2^22`` and
   ``d_VL = -vel_off * 2^22``. A tap phase at or above ``L * 2^32`` lies in the

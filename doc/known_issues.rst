@@ -20,17 +20,7 @@ Features not yet built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``dumplevel_lobes_sideband`` (xfail)
-     - every trial with positive Doppler (10 of 24) loses the signal,
-       because of the code rate limit of E5 sideband channels below; the
-       14 with negative Doppler settle on the main peak with the fine delay
-       0.001 chip from the signal, as do all 24 of
-       ``dumplevel_lobes_sideband_receding`` (``make dumplevel-lobes``)
+None listed.
 
 Weaknesses
 ----------
@@ -70,11 +60,6 @@ Weaknesses
        toward minus infinity, about one unit of 2^-32 chip a sample in all,
        so a BPSK(10) channel with a DLL gain of 0.01 a dump tracks 0.002
        chip (0.6 m) behind the signal (``make dumplevel-bpsk``)
-   * - code rate limit of E5 sideband channels
-     - the lane supports at most one chip per four samples, and the loop
-       clamps the code rate there (2^30). A sideband stream carries exactly
-       four samples a chip at zero Doppler, so an E5 sideband channel cannot
-       follow positive code Doppler
    * - blanked samples in the ring format
      - a blanked sample leaves the requantizer as code 0 (level +1),
        because the ring format has no zero level, so a long run of blanked

@@ -446,7 +446,10 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    ``d = g(D, e_c)``, or 0 in ``MODE_COAST``.
    ``aid = (f * carrier_to_code) >> 32`` with ``f`` signed and
    ``carrier_to_code`` unsigned, the exact 64-bit product, and the code rate
-   is ``r = min(2^30, max(0, code_rate_nominal + aid + d))``.
+   is ``r = min(2^30 + 2^16, max(0, code_rate_nominal + aid + d))``. The
+   limit lies 61 ppm above one chip per four samples, so an E5 sideband
+   channel (four samples a chip at zero Doppler) can follow positive code
+   Doppler.
 
 5. Subcarrier loop and side-peak check, only for a split-lobe set with
    ``C = MODE_SUBCARRIER``; otherwise ``s = sc``. With

@@ -144,9 +144,9 @@ of the reference stream, the unit forms:
    negative and decreased by ``L * 2^32`` when it reaches ``L * 2^32``. For a
    single-lobe channel ``F = P``.
 
-``Q`` fits in 46 bits, because ``r <= 2^30`` and ``d >> (t - 1) < 1024``.
-Rates, ``sc_offset``, the loop mode and the chunk are reported as taken from
-the job.
+``Q`` fits in 46 bits, because ``r <= 2^30 + 2^16`` and
+``d >> (t - 1) < 1024``. Rates, ``sc_offset``, the loop mode and the chunk
+are reported as taken from the job.
 
 Records
 ~~~~~~~

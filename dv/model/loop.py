@@ -217,7 +217,8 @@ class Loop:
         code_gain = cfg.get("dll_k2", 0) if split and chosen != MODE_CODE_ONLY else cfg["dll_k1"]
         dll = 0 if chosen == MODE_COAST else gain(code_gain, e_c)
         aiding = (carrier * (cfg["carrier_to_code"] & MASK32)) >> 32
-        code = min(1 << 30, max(0, (cfg["code_rate_nominal"] & MASK32) + aiding + dll))
+        code = min((1 << 30) + (1 << 16), max(0, (cfg["code_rate_nominal"] & MASK32) + aiding
+                                                + dll))
 
         # subcarrier loop and side-peak check
         offset, event = sc, False

@@ -28,7 +28,7 @@ module rb_loop_calc
   localparam int High = Wide - Low;
   localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
   localparam logic signed [Wide-1:0] Min48 = -Wide'({1'b1, {47{1'b0}}});
-  localparam logic [RATE_W-1:0] MaxCodeRate = 32'h4000_0000;
+  localparam logic [RATE_W-1:0] MaxCodeRate = 32'h4001_0000;
   localparam logic [LOOP_COUNT_W-1:0] MaxCount = '1;
 
   // sum halves

@@ -94,7 +94,7 @@ class SpecLoop(Loop):
         # 4. code loop
         dll_gain = cfg["dll_k2"] if split and run != MODE_CODE_ONLY else cfg["dll_k1"]
         dll = 0 if run == MODE_COAST else gain(dll_gain, e_c)
-        code = min(1 << 30, max(0, cfg["code_rate_nominal"] + ((carrier * cfg["carrier_to_code"])
+        code = min((1 << 30) + (1 << 16), max(0, cfg["code_rate_nominal"] + ((carrier * cfg["carrier_to_code"])
                                                                 >> 32) + dll))
 
         # 5. subcarrier loop and side-peak check
