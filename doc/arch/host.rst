@@ -110,8 +110,7 @@ longest logic step             one 32-bit add or compare per stage (counters,
 DMA write bandwidth            one beat a cycle, 6.5 GB/s at 409.2 MHz
 =============================  ==============================================
 
-Both builds connect all four record inputs. An input whose producer is not
-yet built is tied idle at the top, and its FIFO is never written.
+Both builds connect all four record inputs.
 
 The four AXI valid outputs leave the unit through an AND with the core reset
 pin, ahead of its synchronizer. The registers behind them still reset

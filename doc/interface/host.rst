@@ -24,9 +24,9 @@ Parameter          Meaning
 =================  ==============================================================
 
 Both builds use RECORD_INPUTS = 4, FIFO_BEATS = 256 and OUTSTANDING = 4. Input
-0 carries the combiner's dump records, input 1 the measurement records, input
-2 the loop's symbol records and input 3 the acquisition records. An input
-whose producer is not yet built is held idle.
+0 carries the combiner's dump records, input 1 the measurement unit's
+records, input 2 the synchronization unit's symbol records and input 3 the
+acquisition records.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -127,8 +127,7 @@ more after taking the request, and never waits. An answer with ``resp_err``
 high becomes SLVERR with read data zero. Otherwise the access is answered
 OKAY, and a read returns ``resp_rdata``. No other access is performed while a
 forwarded access waits, so a unit that is slow to answer delays every later
-access. Until a unit is built its port answers every access with an error,
-so every unit range reads SLVERR and no access hangs.
+access.
 
 Register map
 ~~~~~~~~~~~~
