@@ -71,8 +71,8 @@ Weaknesses
        target gives
    * - acquisition engine timing margin
      - the full build with the engine meets the core clock by the synthesis
-       estimate (``make synth``) with 10 ps to spare, and by 7 ps with
-       100 ps of setup uncertainty added; the engine's own transform,
+       estimate (``make synth``) with 1 ps to spare, and by 1 ps with
+       150 ps of setup uncertainty added; the engine's own transform,
        sequencer and spectrum side meet it alone with 1 to 2 ps. No
        layout has been made with the engine
    * - acquisition storage
@@ -80,11 +80,11 @@ Weaknesses
        (``doc/arch/acq.rst``), more than the rings, scheduler and code
        generator together
    * - thin timing margin
-     - the full build meets the core clock with 10 ps to spare by the
-       synthesis estimate (``make synth``), and by 7 ps with 100 ps of
-       setup uncertainty added, so every core-clock path has at least
-       107 ps; no layout has been run, so the margin after placement and
-       routing is unknown
+     - the full build meets the core clock with 1 ps to spare by the
+       synthesis estimate (``make synth``), because synthesis spends spare
+       time on area, and by 1 ps with 150 ps of setup uncertainty added, so
+       every core-clock path has at least 150 ps; no layout has been run,
+       so the margin after placement and routing is unknown
 
 Missed targets
 --------------

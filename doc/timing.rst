@@ -55,13 +55,15 @@ wires, the clock tree and port buffers. Synthesis trades spare time
 for area, so a unit that meets its clock shows only a few picoseconds of
 slack. The shortest period shows the real margin. It comes from a second run
 of the same script with ``SYNTH_TRADEOFF=0.2``, which frees the period. For
-the full build such a run (before the last set-up change) settled at
+the full build such a run (before the last set-up changes) settled at
 2,535 ps, above the clock, because at that trade-off area counts for more
-than period. Its margin is therefore
-checked by ``make synth`` with ``SYNTH_SDC`` naming a copy of
-``syn/rb_top.sdc`` that adds ``set_clock_uncertainty -setup 100`` on
-``core_clk``. A met clock in that run means every core-clock path has at
-least 100 ps to spare by the estimate.
+than period. Its margin is therefore checked by ``make synth`` with
+``SYNTH_SDC`` naming a copy of ``syn/rb_top.sdc`` that adds
+``set_clock_uncertainty -setup`` of 100 or 150 ps on ``core_clk``. A met
+clock in such a run means every core-clock path has at least that much to
+spare by the estimate. Because synthesis also spends the spare time of that
+run on area, its slack again lands within a few picoseconds of zero either
+way.
 
 Results
 -------
@@ -77,8 +79,8 @@ rb_lane         64,054      17,333     none                                 +3  
 rb_comb         48,361      14,396     2 x 128x64                           +3           1,780 ps
 rb_loop         12,975      3,122      2 x 64x256, 1 x 256x32               +11          1,426 ps
 rb_host         15,276      3,552      2 x 256x256, 4 x 128x64              +34          966 ps
-rb_top (full)   1,027,267   254,266    49 x 256x256, 22 x 128x64,           +10          2,535 ps
-                                       8 x 64x256, 3 x 256x32
+rb_top (full)   1,026,984   255,126    49 x 256x256, 27 x 128x64,           +1           2,535 ps
+                                       6 x 64x256, 3 x 256x32
 rb_top_layout   246,538     67,760     20 x 256x256, 6 x 64x256,            +14          not run
                                        8 x 128x64
 ==============  ==========  =========  ===================================  ===========  ===============
@@ -90,8 +92,8 @@ The other rows, and the layout build, were measured before them. The
 ``rb_loop`` row was measured after the subcarrier-delay loop, aiding and the
 loop registers were added, and the layout build has not been synthesized
 since. The full build, with the acquisition engine, was last synthesized
-after the set-up and spectrum changes below. It has an area of 300,262
-square microns, and it meets the clock with 100 ps held back by 7 ps.
+after the set-up and spectrum changes below. It has an area of 299,450
+square microns, and it meets the clock with 150 ps held back by 1 ps.
 
 Worst paths
 -----------
@@ -224,30 +226,30 @@ build. Where the same path runs to neighbouring bits it is listed once.
      - ``u_dma.g_ring[0].g_used.u_ring.read_ptr_q``
      - record length into the FIFO read pointer
    * - rb_top (full)
-     - +10
-     - ``u_loop.step_q``
-     - ``u_loop.u_calc.cross_q``
-     - step select and the aiding cross sum
+     - +1
+     - ``u_acq.u_fft.g_stage[0].u_stage.data_q``
+     - ``u_acq.u_fft.g_stage[0].u_stage.products_q``
+     - twiddle multiply
    * - rb_top (full)
-     - +11
-     - ``u_loop.step_q``
-     - ``u_loop.u_calc.upper_q``
-     - the same select into the upper sum
-   * - rb_top (full)
-     - +107
-     - ``u_core_rst.u_assert_sync.stage_q``
-     - ``s_axil_wready``
-     - reset gating of the port ready
-   * - rb_top (full), 100 ps held back
      - +7
-     - ``g_lane[6].u_lane.setup_job``
-     - ``g_lane[6].u_lane.u_setup.result.cycles_end``
-     - carrier cycle count add of the set-up
-   * - rb_top (full), 100 ps held back
-     - +14
-     - ``u_acq.u_feed.bin_freq_q``
-     - ``u_acq.u_feed.bin_freq_q``
-     - bin frequency accumulator
+     - ``u_core_rst.u_assert_sync.stage_q``
+     - ``u_host.u_dma.g_ring[3].g_used.u_ring`` macro address
+     - reset into the record FIFO address
+   * - rb_top (full)
+     - +18
+     - ``u_core_rst.u_assert_sync.stage_q``
+     - ``m_axi_bready``
+     - reset gating of the port ready
+   * - rb_top (full), 150 ps held back
+     - +1
+     - ``g_lane[2].u_lane.setup_job``
+     - ``g_lane[2].u_lane.u_setup.result.rate3``
+     - code rate times three
+   * - rb_top (full), 150 ps held back
+     - +24
+     - ``g_lane[1].u_lane.finish_job``
+     - ``g_lane[1].u_lane.dump.dump``
+     - dump record assembly
 
 The full-build figures are those of the last ``make synth`` run. In the full
 build, synthesis builds an add as a ripple of full adders where its own
@@ -269,17 +271,21 @@ Path                                                        Slack (ps)   Change
 ``setup_slot`` to ``u_setup.result``                        +2           set-up reads a registered copy of the job
 ``u_setup.step`` to ``u_setup.product``                     -1           multiplier operands registered, products
                                                                          accumulated a step later
+``setup_job`` to ``u_setup.result.cycles_end``              -2           carrier cycle count formed in two 16-bit
+                                                                         halves over two steps
 ``u_acq.u_regs.cfg_q`` to ``u_acq.u_spectrum.im_4_q``       under +30    rounding bias decoded a cycle ahead
 ==========================================================  ===========  ==============================================
 
 The AXI4 and AXI4-Lite valid outputs are therefore low from the first cycle
 after the first clock edge at which the synchronized core reset is low, one
-cycle later than before. The ready outputs are still gated by it.
+cycle later than before. The ready outputs are still gated by it. The
+cycle-count path of the lane set-up was found in a run with 100 ps of setup
+uncertainty (see below).
 
 Memories
 --------
 
-The full build holds 82 macros, 27 of them in the acquisition engine. The
+The full build holds 85 macros, 27 of them in the acquisition engine. The
 scheduler keeps the channel contexts in three 256x256 macros and the
 loop-owned word (NCO rates, subcarrier-delay offset and loop mode) in a
 128 x 192 RAM of its own, which is three 128x64 macros.
@@ -296,7 +302,7 @@ Instance                                           Macro                Count
 ``u_comb.u_calc.u_state``                          fakeram7_128x64      2
 ``u_loop.u_state``                                 fakeram7_64x256      2
 ``u_loop.u_regs.u_aid_rate``                       fakeram7_256x32      1
-``u_sync.u_state``                                 fakeram7_64x256      2
+``u_sync.u_state``                                 fakeram7_128x64      5
 ``u_host.u_regs.u_shadow``                         fakeram7_256x256     2
 ``u_host.u_dma.g_ring[0..3].g_used.u_ring``        fakeram7_128x64      16
 ``u_acq.u_snap.u_samples``                         fakeram7_256x256     8
@@ -310,10 +316,10 @@ Instance                                           Macro                Count
 Remaining margins
 -----------------
 
-The full build meets the core clock by 10 ps, so ``make synth`` passes, and
-with 100 ps of setup uncertainty on the core clock it still meets it by 7 ps.
-Every core-clock path therefore has at least 107 ps to spare by the estimate.
-The latest paths of that run are single 32-bit adds (the set-up cycle count
-in the lanes and the bin frequency accumulator of the acquisition feed), so
-any further gain would come from splitting plain adds. Hold was not timed,
+The full build meets the core clock by 1 ps, so ``make synth`` passes. With
+100 ps of setup uncertainty on the core clock it meets it by 10 ps, and with
+150 ps by 1 ps, so every core-clock path has at least 150 ps to spare by the
+estimate. The latest path with 150 ps held back is a single 32-bit add of
+the lane set-up (three times the code rate), so any further gain would come
+from splitting plain adds. Hold was not timed,
 because synthesis does not time it, and no layout was run for these figures.
