@@ -341,7 +341,7 @@ def loop_update(state, dump, disc):
     carr = clamp(carr_sum, -(1 << 31), (1 << 31) - 1)
     aid = (carr * cfg["carrier_to_code"]) >> 32
     code_sum = cfg["code_rate_nominal"] + aid + gain_term(cfg["dll_k1"], e_c)
-    code = clamp(code_sum, 0, 1 << 30)
+    code = clamp(code_sum, 0, (1 << 30) + (1 << 16))
     for name, exact, value, held in (("a", acc_sum, acc, state.acc), ("w", vel_sum, vel, state.vel),
                                      ("carr", carr_sum, carr, None), ("code", code_sum, code, None)):
         if exact != value:
