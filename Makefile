@@ -11,14 +11,21 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint format-check elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
         dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# lint: Verilator and slang on each shipped build with models and checkers
-lint: $(addprefix lint-,$(BUILDS))
+# lint: Verilator and slang on each shipped build with models and checkers, and the
+# Verible format of every RTL and testbench file
+lint: format-check $(addprefix lint-,$(BUILDS))
+
+format-check:
+	@bad=$$(for file in $$(find rtl dv -name '*.sv' | sort); do \
+	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || echo "$$file"; done); \
+	if [ -n "$$bad" ]; then echo "lint: not in Verible format:"; echo "$$bad"; exit 1; fi
+	@echo "lint: every file in Verible format"
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP_$*) $(LINT_WAIVERS) \
@@ -41,6 +48,7 @@ print-sim-wrapper:
 versions: tool-versions
 	@verilator --version
 	@slang --version
+	@verible-verilog-format --version | head -n 1
 	@sby --version
 	@yosys -V
 	@python3 --version

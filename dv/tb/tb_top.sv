@@ -315,13 +315,15 @@ module tb_top;
     int unsigned seq = int'(record[37:22]);
     longint unsigned prompt = 0;
     for (int beat = 3; beat <= 6; beat += 3)
-      prompt += magnitude(record[128*beat+:32]) + magnitude(record[128*beat+32+:32]);
+    prompt += magnitude(record[128*beat+:32]) + magnitude(record[128*beat+32+:32]);
     if (loose_seq.exists(channel) && seq != loose_seq[channel])
-      report($sformatf("record %s out of order, want seq %0d", record_key(record[37:8]),
-                       loose_seq[channel]));
+      report($sformatf(
+             "record %s out of order, want seq %0d", record_key(record[37:8]), loose_seq[channel]));
     if (prompt < 64'(loose_floor[channel]))
-      report($sformatf("record %s prompt %0d below %0d", record_key(record[37:8]), prompt,
-                       loose_floor[channel]));
+      report(
+          $sformatf(
+          "record %s prompt %0d below %0d", record_key(record[37:8]), prompt, loose_floor[channel]
+          ));
     loose_seq[channel] = (seq + 1) % 65536;
   endfunction
 
@@ -464,8 +466,12 @@ module tb_top;
       report($sformatf("symbol record %s differs from the model", record_key(record[37:8])));
       for (int beat = 0; beat < 2; beat++)
       if (record[128*beat+:128] !== sym_expected[index][128*beat+:128])
-        $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
-                 sym_expected[index][128*beat+:128]);
+        $display(
+            "  beat %0d got %h\n         want %h",
+            beat,
+            record[128*beat+:128],
+            sym_expected[index][128*beat+:128]
+        );
     end
   endtask
 
@@ -507,8 +513,12 @@ module tb_top;
     foreach (sym_pending[channel])
       for (int position = 0; position < sym_pending[channel].size(); position++)
         if (!sym_expected_flags[sym_pending[channel][position]][0])
-          report($sformatf("symbol record %s never arrived",
-                           record_key(sym_expected[sym_pending[channel][position]][37:8])));
+          report($sformatf(
+                 "symbol record %s never arrived",
+                 record_key(
+                     sym_expected[sym_pending[channel][position]][37:8]
+                 )
+                 ));
     checked_read(RegSymRecordCount, value);
     if (value != sym_received)
       report($sformatf("symbol RECORD_COUNT %0d, %0d records seen", value, sym_received));
@@ -766,17 +776,27 @@ module tb_top;
           meas_expected[index][57:56] == record[57:56]) begin
         meas_matched[index] = 1'b1;
         if ((record & meas_mask[index]) !== meas_expected[index]) begin
-          report($sformatf("measurement record %0d (%s kind %0d) differs from the model", index,
-                           record_key(record[37:8]), record[57:56]));
+          report($sformatf(
+                 "measurement record %0d (%s kind %0d) differs from the model",
+                 index,
+                 record_key(
+                     record[37:8]
+                 ),
+                 record[57:56]
+                 ));
           for (int beat = 0; beat < MeasBeats; beat++)
-          $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
-                   meas_expected[index][128*beat+:128]);
+          $display(
+              "  beat %0d got %h\n         want %h",
+              beat,
+              record[128*beat+:128],
+              meas_expected[index][128*beat+:128]
+          );
         end
         return;
       end
     end
-    report($sformatf("unexpected measurement record %s kind %0d", record_key(record[37:8]),
-                     record[57:56]));
+    report($sformatf(
+           "unexpected measurement record %s kind %0d", record_key(record[37:8]), record[57:56]));
   endfunction
 
   task automatic drain_meas();
@@ -806,9 +826,15 @@ module tb_top;
     logic [31:0] value;
     drain_meas();
     for (int index = 0; index < int'(meas_expected_count); index++)
-    if (!meas_matched[index])
-      report($sformatf("measurement record %0d (%s kind %0d) never arrived", index,
-                       record_key(meas_expected[index][37:8]), meas_expected[index][57:56]));
+      if (!meas_matched[index])
+        report($sformatf(
+               "measurement record %0d (%s kind %0d) never arrived",
+               index,
+               record_key(
+                   meas_expected[index][37:8]
+               ),
+               meas_expected[index][57:56]
+               ));
     checked_read(RegMeasRingRecordCount, value);
     if (value != meas_received)
       report($sformatf("measurement RECORD_COUNT %0d, %0d records seen", value, meas_received));
@@ -822,7 +848,7 @@ module tb_top;
     logic [31:0] low;
     logic [31:0] high;
     logic [63:0] instant;
-    logic [2:0] resp;
+    logic [ 2:0] resp;
     checked_read(20'h000C8 + 20'(16 * stream), low);
     checked_read(20'h000CC + 20'(16 * stream), high);
     instant = {high, low} + 64'(offset);
@@ -984,8 +1010,13 @@ module tb_top;
              tb_track_pkg::watch_set_time
              ));
     else
-      $display("%0d: write of %h requested in the cycle of set %0d of channel %0d", core_cycle,
-               address, index, channel);
+      $display(
+          "%0d: write of %h requested in the cycle of set %0d of channel %0d",
+          core_cycle,
+          address,
+          index,
+          channel
+      );
   endtask
 
   // host script
@@ -1150,13 +1181,21 @@ module tb_top;
         "symbols": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           limit  = core_cycle + 64'(a);
-          while (symbols_left(b) != 0 && core_cycle < limit) begin
+          while (symbols_left(
+              b
+          ) != 0 && core_cycle < limit) begin
             drain_symbols();
             if (symbols_left(b) != 0) repeat (2000) @(posedge core_clk);
           end
           if (symbols_left(b) != 0)
-            report($sformatf("line %0d: %0d required symbol records missing after %0d cycles",
-                             line_number, symbols_left(b), a));
+            report($sformatf(
+                   "line %0d: %0d required symbol records missing after %0d cycles",
+                   line_number,
+                   symbols_left(
+                       b
+                   ),
+                   a
+                   ));
         end
         "symbols_final": symbols_final();
         "acq_ring": begin
@@ -1314,7 +1353,7 @@ module tb_top;
         "agc_free": agc_checked = 1'b0;
         "agc_port": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
-          value = a == 0 ? 32'(agc_l1_gain) : a == 1 ? 32'(agc_e5a_gain) : 32'(agc_e5b_gain);
+          value  = a == 0 ? 32'(agc_l1_gain) : a == 1 ? 32'(agc_e5a_gain) : 32'(agc_e5b_gain);
           if (value != b)
             report($sformatf("line %0d: gain word %0d is %h, want %h", line_number, a, value, b));
         end
@@ -1323,7 +1362,7 @@ module tb_top;
           loose_floor[int'(a)] = b;
         end
 `ifdef RB_TB_LOAD
-        "load_check": begin
+"load_check": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           if (load_monitor.check(a, b) != 0)
             report($sformatf("line %0d: full-load figures outside their limits", line_number));

@@ -2,11 +2,11 @@ interface rb_record_if;
   import rb_pkg::*;
 
   // one record as a burst of beats, the header in beat 0
-  logic              valid;
-  logic              ready;
-  logic              last;
-  ring_id_t          ring;
-  logic [BEAT_W-1:0] data;
+  logic                  valid;
+  logic                  ready;
+  logic                  last;
+  ring_id_t              ring;
+  logic     [BEAT_W-1:0] data;
 
   modport source(output valid, output last, output ring, output data, input ready);
   modport sink(input valid, input last, input ring, input data, output ready);

@@ -14,10 +14,26 @@ interface rb_reg_if;
   logic                  resp_err;
   logic [          31:0] resp_rdata;
 
-  modport host(output req_valid, output req_write, output req_addr, output req_wdata,
-               output req_wstrb, input req_ready, input resp_valid, input resp_err,
-               input resp_rdata);
-  modport unit(input req_valid, input req_write, input req_addr, input req_wdata,
-               input req_wstrb, output req_ready, output resp_valid, output resp_err,
-               output resp_rdata);
+  modport host(
+      output req_valid,
+      output req_write,
+      output req_addr,
+      output req_wdata,
+      output req_wstrb,
+      input req_ready,
+      input resp_valid,
+      input resp_err,
+      input resp_rdata
+  );
+  modport unit(
+      input req_valid,
+      input req_write,
+      input req_addr,
+      input req_wdata,
+      input req_wstrb,
+      output req_ready,
+      output resp_valid,
+      output resp_err,
+      output resp_rdata
+  );
 endinterface

@@ -51,10 +51,10 @@ package rb_pkg;
   localparam int unsigned GROUP_W = GROUP_SAMPLES * CSAMPLE_W;
 
   typedef struct packed {
-    logic                 restart;
-    stream_t              stream;
-    logic [TICK_W-1:0]    tick;
-    logic [GROUP_W-1:0]   samples;
+    logic               restart;
+    stream_t            stream;
+    logic [TICK_W-1:0]  tick;
+    logic [GROUP_W-1:0] samples;
   } group_t;
 
   // ring geometry
@@ -163,7 +163,7 @@ package rb_pkg;
   } code_src_t;
 
   typedef struct packed {
-    code_src_t             source;
+    code_src_t              source;
     logic [CODE_ADDR_W-1:0] ram_base;
     logic [CHIP_IDX_W-1:0]  length;
     logic [3:0]             lfsr_len_a;
@@ -185,35 +185,35 @@ package rb_pkg;
   // channel configuration, written only by commits (context words 0 and 1);
   // register CFGk holds bits 32k+31..32k, and no field crosses a register
   typedef struct packed {
-    logic [3:0]            pad_b;
-    logic [SEC_LEN_W-1:0]  len;
-    logic [4:0]            pad_a;
-    logic [SEC_IDX_W-1:0]  base;
+    logic [3:0]           pad_b;
+    logic [SEC_LEN_W-1:0] len;
+    logic [4:0]           pad_a;
+    logic [SEC_IDX_W-1:0] base;
   } sec_cfg_t;
 
   typedef struct packed {
-    sec_cfg_t [N_CODES-1:0]   sec;
-    logic [17:0]              pad_slot_d;
-    logic [SLOT_W-1:0]        data_slot1;
-    logic [1:0]               pad_slot_c;
-    logic [SLOT_W-1:0]        data_slot0;
-    logic [1:0]               pad_slot_b;
-    logic [SLOT_W-1:0]        pilot_slot1;
-    logic [1:0]               pad_slot_a;
-    logic [SLOT_W-1:0]        pilot_slot0;
-    logic [LOBE_RATIO_W-1:0]  lobe_ratio;
-    logic [3:0]               pad_vel;
-    logic [TAP_OFF_W-1:0]     vel_off;
-    logic [3:0]               pad_el;
-    logic [TAP_OFF_W-1:0]     el_off;
-    logic [1:0]               pad_mode;
-    logic [CHIP_IDX_W-1:0]    code_len;
-    logic [EPOCH_W-1:0]       int_len;
+    sec_cfg_t [N_CODES-1:0]    sec;
+    logic [17:0]               pad_slot_d;
+    logic [SLOT_W-1:0]         data_slot1;
+    logic [1:0]                pad_slot_c;
+    logic [SLOT_W-1:0]         data_slot0;
+    logic [1:0]                pad_slot_b;
+    logic [SLOT_W-1:0]         pilot_slot1;
+    logic [1:0]                pad_slot_a;
+    logic [SLOT_W-1:0]         pilot_slot0;
+    logic [LOBE_RATIO_W-1:0]   lobe_ratio;
+    logic [3:0]                pad_vel;
+    logic [TAP_OFF_W-1:0]      vel_off;
+    logic [3:0]                pad_el;
+    logic [TAP_OFF_W-1:0]      el_off;
+    logic [1:0]                pad_mode;
+    logic [CHIP_IDX_W-1:0]     code_len;
+    logic [EPOCH_W-1:0]        int_len;
     logic [SYM_PER_CHIP_W-1:0] sym_per_chip;
-    logic                     data_en;
-    logic                     altboc;
-    logic                     sideband_sel;
-    logic                     split;
+    logic                      data_en;
+    logic                      altboc;
+    logic                      sideband_sel;
+    logic                      split;
   } lane_cfg_t;
 
   typedef enum logic {
@@ -227,25 +227,25 @@ package rb_pkg;
   } pll_type_t;
 
   typedef struct packed {
-    logic [15:0]             dll_k2;
-    logic [15:0]             sc_half_period;
-    logic [15:0]             sdll_k1;
-    logic [15:0]             pli_threshold;
-    logic [RATE_W-1:0]       carrier_to_code;
-    logic [RATE_W-1:0]       code_rate_nominal;
-    logic [15:0]             dll_k1;
-    logic [15:0]             fll_k2;
-    logic [15:0]             fll_k1;
-    logic [15:0]             pll_k3;
-    logic [15:0]             pll_k2;
-    logic [15:0]             pll_k1;
-    logic [15:0]             lobe_phase;
-    logic [7:0]              cn0_threshold;
-    logic [3:0]              dump_ms_log2;
-    logic                    loop_closed;
-    pll_type_t               pll_type;
-    logic                    dll_norm;
-    dll_type_t               dll_type;
+    logic [15:0]       dll_k2;
+    logic [15:0]       sc_half_period;
+    logic [15:0]       sdll_k1;
+    logic [15:0]       pli_threshold;
+    logic [RATE_W-1:0] carrier_to_code;
+    logic [RATE_W-1:0] code_rate_nominal;
+    logic [15:0]       dll_k1;
+    logic [15:0]       fll_k2;
+    logic [15:0]       fll_k1;
+    logic [15:0]       pll_k3;
+    logic [15:0]       pll_k2;
+    logic [15:0]       pll_k1;
+    logic [15:0]       lobe_phase;
+    logic [7:0]        cn0_threshold;
+    logic [3:0]        dump_ms_log2;
+    logic              loop_closed;
+    pll_type_t         pll_type;
+    logic              dll_norm;
+    dll_type_t         dll_type;
   } loop_cfg_t;
 
   typedef struct packed {
@@ -257,36 +257,36 @@ package rb_pkg;
 
   // dynamic state, written only by lane writeback (context word 2)
   typedef struct packed {
-    logic [88:0]                        reserved;
-    logic                               sync_pending;
-    logic                               sync_toggle;
-    logic                               overrun;
-    logic [N_LOBES-1:0]                 saturated;
-    logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
-    logic [EPOCH_W-1:0]                 epoch;
-    logic [CHIP_FRAC_W-1:0]             code_frac;
-    logic [CHIP_IDX_W-1:0]              code_idx;
-    logic [CYCLES_W-1:0]                carr_cycles;
-    logic [PHASE_W-1:0]                 carr_phase;
+    logic [88:0]                       reserved;
+    logic                              sync_pending;
+    logic                              sync_toggle;
+    logic                              overrun;
+    logic [N_LOBES-1:0]                saturated;
+    logic [N_CODES-1:0][SEC_IDX_W-1:0] sec_idx;
+    logic [EPOCH_W-1:0]                epoch;
+    logic [CHIP_FRAC_W-1:0]            code_frac;
+    logic [CHIP_IDX_W-1:0]             code_idx;
+    logic [CYCLES_W-1:0]               carr_cycles;
+    logic [PHASE_W-1:0]                carr_phase;
   } nco_state_t;
 
   // context word 6 holds the LFSR states, words 3 to 5 the partial sums
   typedef lfsr_state_t [N_CODES-1:0] lfsr_states_t;
 
   typedef struct packed {
-    lfsr_states_t  lfsr;
-    lobe_sums_t    sums;
-    nco_state_t    nco;
+    lfsr_states_t lfsr;
+    lobe_sums_t   sums;
+    nco_state_t   nco;
   } dyn_state_t;
 
   // loop modes
   typedef enum logic [2:0] {
-    MODE_OPEN      = 3'd0,
-    MODE_CODE_ONLY = 3'd1,
-    MODE_FLL       = 3'd2,
-    MODE_PLL       = 3'd3,
+    MODE_OPEN       = 3'd0,
+    MODE_CODE_ONLY  = 3'd1,
+    MODE_FLL        = 3'd2,
+    MODE_PLL        = 3'd3,
     MODE_SUBCARRIER = 3'd4,
-    MODE_COAST     = 3'd5
+    MODE_COAST      = 3'd5
   } loop_mode_t;
 
   // loop-owned word: rates, subcarrier-delay offset, mode, sync corrections
@@ -305,77 +305,77 @@ package rb_pkg;
   localparam int unsigned LOOP_COUNT_W = 16;
 
   typedef struct packed {
-    logic [7:0]                sp_steps;
-    logic [3:0]                sp_events;
-    logic [LOOP_COUNT_W-1:0]   count;
-    logic                      cf_valid;
-    logic signed [15:0]        cf;
-    logic signed [RATE_W-1:0]  aid_prev;
-    logic                      aid_on;
-    loop_mode_t                mode;
-    logic [GEN_W-1:0]          gen;
-    logic signed [47:0]        w;
-    logic signed [47:0]        a;
+    logic [7:0]               sp_steps;
+    logic [3:0]               sp_events;
+    logic [LOOP_COUNT_W-1:0]  count;
+    logic                     cf_valid;
+    logic signed [15:0]       cf;
+    logic signed [RATE_W-1:0] aid_prev;
+    logic                     aid_on;
+    loop_mode_t               mode;
+    logic [GEN_W-1:0]         gen;
+    logic signed [47:0]       w;
+    logic signed [47:0]       a;
   } loop_state_t;
 
   // global loop registers, sampled by each update when its set is taken
   typedef struct packed {
-    logic [31:0]               aid_limit;
-    logic [14:0]               sp_threshold;
-    logic [3:0]                sp_limit;
-    logic [LOOP_COUNT_W-1:0]   pll_grace;
-    logic [LOOP_COUNT_W-1:0]   coast_timeout;
-    logic [LOOP_COUNT_W-1:0]   flock_dumps;
-    logic [15:0]               flock_threshold;
-    logic [LOOP_COUNT_W-1:0]   settle_dumps;
-    logic [15:0]               settle_threshold;
+    logic [31:0]             aid_limit;
+    logic [14:0]             sp_threshold;
+    logic [3:0]              sp_limit;
+    logic [LOOP_COUNT_W-1:0] pll_grace;
+    logic [LOOP_COUNT_W-1:0] coast_timeout;
+    logic [LOOP_COUNT_W-1:0] flock_dumps;
+    logic [15:0]             flock_threshold;
+    logic [LOOP_COUNT_W-1:0] settle_dumps;
+    logic [15:0]             settle_threshold;
   } loop_limits_t;
 
   // scheduler to lane
   typedef struct packed {
-    logic [CH_W-1:0]          ch;
-    logic [GEN_W-1:0]         gen;
-    band_t                    band;
-    e5_mode_t                 e5_mode;
-    logic [CHUNK_W-1:0]       chunk;
-    logic                     first;
-    logic [IF_RATE_W-1:0]     if_rate_lo;
-    logic [IF_RATE_W-1:0]     if_rate_hi;
-    chan_cfg_t                cfg;
-    nco_ctl_t                 ctl;
-    dyn_state_t               dyn;
+    logic [CH_W-1:0]      ch;
+    logic [GEN_W-1:0]     gen;
+    band_t                band;
+    e5_mode_t             e5_mode;
+    logic [CHUNK_W-1:0]   chunk;
+    logic                 first;
+    logic [IF_RATE_W-1:0] if_rate_lo;
+    logic [IF_RATE_W-1:0] if_rate_hi;
+    chan_cfg_t            cfg;
+    nco_ctl_t             ctl;
+    dyn_state_t           dyn;
   } job_t;
 
   // lane to scheduler
   typedef struct packed {
-    logic [CH_W-1:0]   ch;
-    logic [GEN_W-1:0]  gen;
+    logic [CH_W-1:0]    ch;
+    logic [GEN_W-1:0]   gen;
     logic [CHUNK_W-1:0] chunk;
-    logic              boundary;
-    logic              overrun;
-    dyn_state_t        dyn;
+    logic               boundary;
+    logic               overrun;
+    dyn_state_t         dyn;
   } writeback_t;
 
   // lane to combiner
   typedef struct packed {
-    logic [CH_W-1:0]                    ch;
-    logic [GEN_W-1:0]                   gen;
-    logic [CHUNK_W-1:0]                 chunk;
-    logic [CHUNK_LOG2-1:0]              offset;
-    logic                               split;
-    logic [N_LOBES-1:0]                 saturated;
-    logic                               overrun;
-    logic                               sync_applied;
-    logic [LOBE_RATIO_W-1:0]            lobe_ratio;
-    logic [EPOCH_W-1:0]                 int_len;
-    logic [SEC_IDX_W-1:0]               sec_base;
-    logic [SEC_LEN_W-1:0]               sec_len;
-    logic [N_CODES-1:0][SEC_IDX_W-1:0]  sec_idx;
-    logic [CHIP_IDX_W-1:0]              code_idx;
-    logic [CHIP_FRAC_W-1:0]             code_frac;
-    nco_ctl_t                           ctl;
-    loop_cfg_t                          cfg;
-    lobe_sums_t                         sums;
+    logic [CH_W-1:0]                   ch;
+    logic [GEN_W-1:0]                  gen;
+    logic [CHUNK_W-1:0]                chunk;
+    logic [CHUNK_LOG2-1:0]             offset;
+    logic                              split;
+    logic [N_LOBES-1:0]                saturated;
+    logic                              overrun;
+    logic                              sync_applied;
+    logic [LOBE_RATIO_W-1:0]           lobe_ratio;
+    logic [EPOCH_W-1:0]                int_len;
+    logic [SEC_IDX_W-1:0]              sec_base;
+    logic [SEC_LEN_W-1:0]              sec_len;
+    logic [N_CODES-1:0][SEC_IDX_W-1:0] sec_idx;
+    logic [CHIP_IDX_W-1:0]             code_idx;
+    logic [CHIP_FRAC_W-1:0]            code_frac;
+    nco_ctl_t                          ctl;
+    loop_cfg_t                         cfg;
+    lobe_sums_t                        sums;
   } dump_t;
 
   // combiner to loop
@@ -431,12 +431,12 @@ package rb_pkg;
 
   // start command, from the host through the loop's start initialization
   typedef struct packed {
-    logic [CH_W-1:0]         ch;
-    logic [CHUNK_W-1:0]      chunk;
+    logic [CH_W-1:0]          ch;
+    logic [CHUNK_W-1:0]       chunk;
     logic signed [RATE_W-1:0] carr_rate;
-    logic [RATE_W-1:0]       code_rate;
-    nco_state_t              nco;
-    lfsr_states_t            lfsr;
+    logic [RATE_W-1:0]        code_rate;
+    nco_state_t               nco;
+    lfsr_states_t             lfsr;
   } start_t;
 
   // records to the host, in 128-bit beats
@@ -466,15 +466,15 @@ package rb_pkg;
 
   // record header, beat 0 bits 63:0 of every record
   typedef struct packed {
-    logic [7:0]        flags;
-    logic [17:0]       reserved;
-    logic [SEQ_W-1:0]  seq;
-    logic [3:0]        length_beats;
-    logic [1:0]        gen;
-    logic              reserved_b;
-    logic [CH_W-1:0]   ch;
-    logic [3:0]        reserved_c;
-    rec_type_t         rec_type;
+    logic [7:0]       flags;
+    logic [17:0]      reserved;
+    logic [SEQ_W-1:0] seq;
+    logic [3:0]       length_beats;
+    logic [1:0]       gen;
+    logic             reserved_b;
+    logic [CH_W-1:0]  ch;
+    logic [3:0]       reserved_c;
+    rec_type_t        rec_type;
   } rec_header_t;
 
   // host side
@@ -507,35 +507,35 @@ package rb_pkg;
 
   // commit refusal codes
   typedef enum logic [3:0] {
-    CFG_OK             = 4'd0,
-    CFG_ERR_CODE_LEN   = 4'd1,
-    CFG_ERR_TAP_OFF    = 4'd2,
-    CFG_ERR_ALTBOC_EL  = 4'd3,
-    CFG_ERR_INT_LEN    = 4'd4,
-    CFG_ERR_SEC        = 4'd5,
-    CFG_ERR_SYM        = 4'd6,
-    CFG_ERR_BUSY       = 4'd7,
+    CFG_OK               = 4'd0,
+    CFG_ERR_CODE_LEN     = 4'd1,
+    CFG_ERR_TAP_OFF      = 4'd2,
+    CFG_ERR_ALTBOC_EL    = 4'd3,
+    CFG_ERR_INT_LEN      = 4'd4,
+    CFG_ERR_SEC          = 4'd5,
+    CFG_ERR_SYM          = 4'd6,
+    CFG_ERR_BUSY         = 4'd7,
     CFG_ERR_START_WINDOW = 4'd8,
-    CFG_ERR_E5_MODE    = 4'd9,
-    CFG_ERR_STREAM     = 4'd10
+    CFG_ERR_E5_MODE      = 4'd9,
+    CFG_ERR_STREAM       = 4'd10
   } cfg_err_t;
 
   // interrupt causes
   typedef enum int unsigned {
-    IRQ_DUMP_RING     = 0,
-    IRQ_MEAS_RING     = 1,
-    IRQ_SYM_RING      = 2,
-    IRQ_ACQ_RING      = 3,
-    IRQ_RECORD_DROP   = 4,
-    IRQ_AXI_ERROR     = 5,
-    IRQ_OVERRUN       = 6,
-    IRQ_LATE          = 7,
-    IRQ_CFG_ERROR     = 8,
-    IRQ_LOCK          = 9,
+    IRQ_DUMP_RING      = 0,
+    IRQ_MEAS_RING      = 1,
+    IRQ_SYM_RING       = 2,
+    IRQ_ACQ_RING       = 3,
+    IRQ_RECORD_DROP    = 4,
+    IRQ_AXI_ERROR      = 5,
+    IRQ_OVERRUN        = 6,
+    IRQ_LATE           = 7,
+    IRQ_CFG_ERROR      = 8,
+    IRQ_LOCK           = 9,
     IRQ_STREAM_RESTART = 10,
-    IRQ_ACQ_DONE      = 11,
-    IRQ_COAST_TIMEOUT = 12,
-    IRQ_TIME_MARK     = 13
+    IRQ_ACQ_DONE       = 11,
+    IRQ_COAST_TIMEOUT  = 12,
+    IRQ_TIME_MARK      = 13
   } irq_cause_t;
 
   localparam int unsigned N_IRQ = 14;

@@ -25,10 +25,10 @@ module rb_sched
     output logic                                e5_active,
 
     // channel views for the measurement unit
-    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]               chan_live,
+    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]              chan_live,
     output logic    [L1_CHANNELS+E5_CHANNELS-1:0][CHUNK_W-1:0] chan_next_chunk,
-    output stream_t [L1_CHANNELS+E5_CHANNELS-1:0]               chan_stream,
-    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]               chan_ended
+    output stream_t [L1_CHANNELS+E5_CHANNELS-1:0]              chan_stream,
+    output logic    [L1_CHANNELS+E5_CHANNELS-1:0]              chan_ended
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
