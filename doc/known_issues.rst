@@ -79,6 +79,21 @@ Weaknesses
      - the engine holds 21 macros of 256x256 bits and six smaller ones
        (``doc/arch/acq.rst``), more than the rings, scheduler and code
        generator together
+   * - core reset with an AXI valid high at the top level
+     - the valid outputs fall at the first core clock edge of a core reset
+       (``host_reset`` checks it), but no top-level test resets the core
+       while a valid is high, so ``tb_top``'s edge check is not exercised
+       there
+   * - snapshot overrun at the top level
+     - a snapshot that falls behind the ring and ends its search with
+       ``LOST`` is tested only in the acquisition unit testbench
+       (``acq_search_lost``); the top-level runs cannot make the snapshot
+       port that slow
+   * - aiding during a coast
+     - with valid aiding the coasting channel's fine delay still moved
+       0.03 chip over a one-second outage against 0.04 chip without,
+       because the held filter residual carries the PLL's noise
+       (``make dumplevel-outage``)
    * - thin timing margin
      - the full build meets the core clock with 1 ps to spare by the
        synthesis estimate (``make synth``), because synthesis spends spare

@@ -30,9 +30,8 @@ AXI4-Lite and AXI4 outputs, ``irq``               core_clk    733 ps (30%)      
 ================================================  ==========  ================  ================
 
 The reset pins and ``time_mark`` change with no relation to either clock.
-Each reset passes through its reset synchronizer, and the time mark is taken
-through a bit synchronizer once the measurement unit reads it (no logic reads
-it yet). Their delays therefore describe the driver only, and all paths from
+Each reset passes through its reset synchronizer, and the measurement unit
+takes the time mark through a two-stage bit synchronizer. Their delays therefore describe the driver only, and all paths from
 these three ports are false paths. These are the only exceptions besides the
 clock groups.
 
