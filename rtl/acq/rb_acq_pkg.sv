@@ -128,42 +128,6 @@ package rb_acq_pkg;
     logic [POWER_W-1:0]  power;
   } peak_t;
 
-  // wipeoff table of the lanes: round(31 cos) and round(31 sin) at the centre of each of 64 phases
-  function automatic logic [5:0] trig_quarter(input logic [3:0] step);
-    unique case (step)
-      4'd0: return 6'd31;
-      4'd1: return 6'd31;
-      4'd2: return 6'd30;
-      4'd3: return 6'd29;
-      4'd4: return 6'd28;
-      4'd5: return 6'd27;
-      4'd6: return 6'd25;
-      4'd7: return 6'd23;
-      4'd8: return 6'd21;
-      4'd9: return 6'd18;
-      4'd10: return 6'd16;
-      4'd11: return 6'd13;
-      4'd12: return 6'd10;
-      4'd13: return 6'd8;
-      4'd14: return 6'd5;
-      default: return 6'd2;
-    endcase
-  endfunction
-
-  // {cos, sin} of a 6-bit phase
-  function automatic logic [11:0] trig(input logic [5:0] phase);
-    logic [5:0] near;
-    logic [5:0] far;
-    near = trig_quarter(phase[3:0]);
-    far  = trig_quarter(~phase[3:0]);
-    unique case (phase[5:4])
-      2'd0: return {near, far};
-      2'd1: return {-far, near};
-      2'd2: return {-near, -far};
-      default: return {far, -near};
-    endcase
-  endfunction
-
   function automatic logic [FFT_LOG2-1:0] bitrev13(input logic [FFT_LOG2-1:0] value);
     logic [FFT_LOG2-1:0] result;
     for (int index = 0; index < int'(FFT_LOG2); index++) result[index] = value[FFT_LOG2-1-index];

@@ -8,28 +8,9 @@ module rb_comb_cordic
     output logic        [       16:0] magnitude
 );
 
-  localparam int Iterations = 16;
+  localparam int Iterations = CORDIC_STEPS;
   localparam int Width = 20;
   localparam logic [15:0] GainInverse = 16'd39797;
-  localparam logic [ANGLE_W-1:0] AtanTable[Iterations] = '{
-      16'd8192,
-      16'd4836,
-      16'd2555,
-      16'd1297,
-      16'd651,
-      16'd326,
-      16'd163,
-      16'd81,
-      16'd41,
-      16'd20,
-      16'd10,
-      16'd5,
-      16'd3,
-      16'd1,
-      16'd1,
-      16'd0
-  };
-
   logic signed [Width-1:0] x_q[Iterations+1];
   logic signed [Width-1:0] y_q[Iterations+1];
   logic signed [ANGLE_W-1:0] z_q[Iterations+1];
@@ -58,11 +39,11 @@ module rb_comb_cordic
       if (y_q[index] >= 0) begin
         x_q[index+1] <= x_q[index] + (y_q[index] >>> index);
         y_q[index+1] <= y_q[index] - (x_q[index] >>> index);
-        z_q[index+1] <= z_q[index] + AtanTable[index];
+        z_q[index+1] <= z_q[index] + CORDIC_ATAN[index];
       end else begin
         x_q[index+1] <= x_q[index] - (y_q[index] >>> index);
         y_q[index+1] <= y_q[index] + (x_q[index] >>> index);
-        z_q[index+1] <= z_q[index] - AtanTable[index];
+        z_q[index+1] <= z_q[index] - CORDIC_ATAN[index];
       end
     end
   end

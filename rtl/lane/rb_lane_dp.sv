@@ -388,39 +388,4 @@ module rb_lane_dp
     return chips[1];
   endfunction
 
-  // wipeoff table, round(31 cos) and round(31 sin) at the centre of each of 64 phases
-  function automatic logic [2*TRIG_W-1:0] trig(input logic [TRIG_PHASES_LOG2-1:0] phase);
-    logic [TRIG_W-1:0] near;
-    logic [TRIG_W-1:0] far;
-    near = quarter(phase[3:0]);
-    far  = quarter(~phase[3:0]);
-    unique case (phase[5:4])
-      2'd0: return {near, far};
-      2'd1: return {-far, near};
-      2'd2: return {-near, -far};
-      default: return {far, -near};
-    endcase
-  endfunction
-
-  function automatic logic [TRIG_W-1:0] quarter(input logic [3:0] step);
-    unique case (step)
-      4'd0: return 6'd31;
-      4'd1: return 6'd31;
-      4'd2: return 6'd30;
-      4'd3: return 6'd29;
-      4'd4: return 6'd28;
-      4'd5: return 6'd27;
-      4'd6: return 6'd25;
-      4'd7: return 6'd23;
-      4'd8: return 6'd21;
-      4'd9: return 6'd18;
-      4'd10: return 6'd16;
-      4'd11: return 6'd13;
-      4'd12: return 6'd10;
-      4'd13: return 6'd8;
-      4'd14: return 6'd5;
-      default: return 6'd2;
-    endcase
-  endfunction
-
 endmodule

@@ -109,6 +109,42 @@ package rb_pkg;
   localparam int unsigned TRIG_W = 6;
   localparam int signed TRIG_AMPLITUDE = 31;
 
+  // wipeoff table, round(31 cos) and round(31 sin) at the centre of each of 64 phases;
+  // the lanes and the acquisition mixers share it
+  function automatic logic [TRIG_W-1:0] trig_quarter(input logic [3:0] step);
+    unique case (step)
+      4'd0: return 6'd31;
+      4'd1: return 6'd31;
+      4'd2: return 6'd30;
+      4'd3: return 6'd29;
+      4'd4: return 6'd28;
+      4'd5: return 6'd27;
+      4'd6: return 6'd25;
+      4'd7: return 6'd23;
+      4'd8: return 6'd21;
+      4'd9: return 6'd18;
+      4'd10: return 6'd16;
+      4'd11: return 6'd13;
+      4'd12: return 6'd10;
+      4'd13: return 6'd8;
+      4'd14: return 6'd5;
+      default: return 6'd2;
+    endcase
+  endfunction
+
+  function automatic logic [2*TRIG_W-1:0] trig(input logic [TRIG_PHASES_LOG2-1:0] phase);
+    logic [TRIG_W-1:0] near;
+    logic [TRIG_W-1:0] far;
+    near = trig_quarter(phase[3:0]);
+    far  = trig_quarter(~phase[3:0]);
+    unique case (phase[5:4])
+      2'd0: return {near, far};
+      2'd1: return {-far, near};
+      2'd2: return {-near, -far};
+      default: return {far, -near};
+    endcase
+  endfunction
+
   // correlator taps
   typedef enum logic [2:0] {
     TAP_VE = 3'd0,
@@ -381,6 +417,27 @@ package rb_pkg;
   // combiner to loop
   localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned CORDIC_STEPS = 16;
+
+  // atan(2^-i) in binary angle units, rounded to nearest, for both CORDICs of the combiner
+  localparam logic [ANGLE_W-1:0] CORDIC_ATAN[CORDIC_STEPS] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1,
+      16'd1,
+      16'd0
+  };
 
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
