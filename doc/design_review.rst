@@ -110,8 +110,8 @@ First review
        ``dumplevel_lobes_boc11`` (sine-phased BOC(1,1)) and
        ``dumplevel_lobes_sideband_receding`` (sideband AltBOC with a
        0.3-cycle path phase and ``SB_CAL``) pull in 24 trials each from
-       half a chip; ``dumplevel_lobes_sideband`` (the same with Doppler up
-       to +3 kHz) fails for positive Doppler, see the known issues
+       half a chip, and so does ``dumplevel_lobes_sideband`` (the same with
+       Doppler up to +3 kHz)
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.
@@ -121,7 +121,8 @@ First review
      - model self-tests in ``test_acq`` (C/A-length lags near zero, half
        and one period, 10,230-chip lags on window edges on the full band
        and the sideband, and the windowed search against a direct
-       correlation); unit cases ``ca_period_end`` and ``e5_window``;
+       correlation); ``acq_search_ca_period_end`` and
+       ``acq_search_e5_window``;
        ``top_acq_ca_edges``, ``top_acq_e5`` and ``top_acq_sideband_lfsr``
    * - DR8
      - The sideband deadline was taken from the full ring, 150% of a
@@ -228,8 +229,8 @@ Second review
      - The folded sequence is formed from real samples up to the window's
        last lag plus one period, never extended periodically, and the
        snapshot holds one extra code period.
-     - model self-test ``test_secondary_epoch_half_a_period_in``, unit
-       case ``secondary`` and ``top_acq_secondary``
+     - model self-test ``test_secondary_epoch_half_a_period_in``,
+       ``acq_search_secondary`` and ``top_acq_secondary``
    * - R2
      - Bit synchronization finds the bit edge at epoch 7 of 20, but nothing
        can move a running channel's epoch counter, so every 20-epoch
