@@ -28,7 +28,7 @@ module rb_meas
     // jobs taken by the lanes
     input logic [LANES-1:0] job_fire,
     // verilator lint_off UNUSEDSIGNAL
-    // the latch reads the NCO state and a few configuration fields of a job
+    // job fields for the latch
     input job_t             job     [LANES],
     // verilator lint_on UNUSEDSIGNAL
 
@@ -181,7 +181,7 @@ module rb_meas
       .last_instant         (last_instant)
   );
 
-  // the job that a lane takes; the scheduler hands over at most one a cycle
+  // lane job, one a cycle
   logic job_valid;
   job_t job_taken;
 
@@ -194,22 +194,22 @@ module rb_meas
   end
 
   // epochs
-  logic                       capture_valid;
-  logic                       capture_room;
-  logic    [            31:0] capture_epoch;
-  stream_t                    capture_stream;
-  logic    [            10:0] capture_offset;
-  job_t                       capture_job;
-  logic                       latch_idle;
-  logic                       epoch_record_valid;
-  logic                       epoch_record_ready;
-  logic    [       SEQ_W-1:0] epoch_record_number;
-  logic    [      TICK_W-1:0] epoch_record_instant;
-  logic                       epoch_record_bounded;
-  logic                       epoch_record_commanded;
-  logic    [MAX_CHANNELS-1:0] epoch_record_reported;
-  logic    [MAX_CHANNELS-1:0] epoch_record_absent;
-  logic    [MAX_CHANNELS-1:0] epoch_record_missing;
+  logic                          capture_valid;
+  logic                          capture_room;
+  logic    [   MEAS_EPOCH_W-1:0] capture_epoch;
+  stream_t                       capture_stream;
+  logic    [SAMPLE_OFFSET_W-1:0] capture_offset;
+  job_t                          capture_job;
+  logic                          latch_idle;
+  logic                          epoch_record_valid;
+  logic                          epoch_record_ready;
+  logic    [          SEQ_W-1:0] epoch_record_number;
+  logic    [         TICK_W-1:0] epoch_record_instant;
+  logic                          epoch_record_bounded;
+  logic                          epoch_record_commanded;
+  logic    [   MAX_CHANNELS-1:0] epoch_record_reported;
+  logic    [   MAX_CHANNELS-1:0] epoch_record_absent;
+  logic    [   MAX_CHANNELS-1:0] epoch_record_missing;
 
   rb_meas_epoch #(
       .CHANNELS(CHANNELS)

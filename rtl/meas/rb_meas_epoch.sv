@@ -29,13 +29,13 @@ module rb_meas_epoch
     input job_t job,
 
     // capture of a member's job
-    output logic           capture_valid,
-    input  logic           capture_room,
-    output logic    [31:0] capture_epoch,
-    output stream_t        capture_stream,
-    output logic    [10:0] capture_offset,
-    output job_t           capture_job,
-    input  logic           latch_idle,
+    output logic                          capture_valid,
+    input  logic                          capture_room,
+    output logic    [   MEAS_EPOCH_W-1:0] capture_epoch,
+    output stream_t                       capture_stream,
+    output logic    [SAMPLE_OFFSET_W-1:0] capture_offset,
+    output job_t                          capture_job,
+    input  logic                          latch_idle,
 
     // epoch record
     output logic                    record_valid,
@@ -72,7 +72,7 @@ module rb_meas_epoch
 
   state_t state_q;
 
-  // known time against the next periodic instant, as a signed difference
+  // time to next instant
   logic [2:0] settle_q;
   logic [32:0] diff_lo_q;
   logic [31:0] known_hi_q;
@@ -112,7 +112,7 @@ module rb_meas_epoch
   assign command_take = command && !periodic_fire && command_ready;
   assign next_advance = periodic_fire;
 
-  // commanded instant, from the known time two cycles earlier
+  // commanded instant
   logic [32:0] command_sum_q;
   logic [31:0] command_lo_q;
   logic [31:0] command_hi_q;
@@ -123,16 +123,16 @@ module rb_meas_epoch
     command_hi_q  <= known_hi_q + 32'(command_sum_q[32]);
   end
 
-  // epoch instant and per-stream chunk and offset
+  // epoch instant per stream
   logic [TICK_W-1:0] instant_q;
   logic commanded_q;
-  logic [31:0] epoch_q;
-  logic [N_STREAMS-1:0][32:0] rel_lo_q;
-  logic [N_STREAMS-1:0][31:0] rel_raw_hi_q;
-  logic [N_STREAMS-1:0][31:0] rel_hi_q;
+  logic [MEAS_EPOCH_W-1:0] epoch_q;
+  logic [N_STREAMS-1:0][TICK_LO_W:0] rel_lo_q;
+  logic [N_STREAMS-1:0][TICK_W-TICK_LO_W-1:0] rel_raw_hi_q;
+  logic [N_STREAMS-1:0][TICK_W-TICK_LO_W-1:0] rel_hi_q;
   logic [N_STREAMS-1:0] stream_open_q;
   logic [N_STREAMS-1:0][CHUNK_W-1:0] stream_chunk_q;
-  logic [N_STREAMS-1:0][10:0] stream_offset_q;
+  logic [N_STREAMS-1:0][SAMPLE_OFFSET_W-1:0] stream_offset_q;
   logic [1:0] step_q;
   logic [CHANNELS-1:0] pending_q;
   logic [CHANNELS-1:0] reported_q;
@@ -144,12 +144,12 @@ module rb_meas_epoch
   logic [1:0] skip_events_q;
   logic count_epoch_q;
 
-  // chunk of a sample position: two ticks a sample except on the full-band E5 stream
+  // chunk of a position
   function automatic logic two_ticks(stream_t stream);
     return stream != STREAM_E5;
   endfunction
 
-  // the reference stream of a job: the stream that its lobe 0 reads
+  // reference stream of a job
   function automatic stream_t job_stream(band_t band, e5_mode_t e5_mode, logic split,
                                          logic sideband_sel);
     stream_t stream;
@@ -160,7 +160,7 @@ module rb_meas_epoch
     return stream;
   endfunction
 
-  // job matching, one cycle after the lane takes it
+  // job matching
   logic                           match_valid_q;
   job_t                           match_job_q;
   stream_t                        match_stream_q;
@@ -197,7 +197,7 @@ module rb_meas_epoch
   logic    [$clog2(CHANNELS)-1:0] apply_index_q;
   job_t                           apply_job_q;
   stream_t                        apply_stream_q;
-  logic    [                10:0] apply_offset_q;
+  logic    [ SAMPLE_OFFSET_W-1:0] apply_offset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,7 +263,7 @@ module rb_meas_epoch
           end
         end
 
-        // two cycles for the instant less each origin
+        // instant less origin
         ST_LOCATE: begin
           step_q <= step_q + 2'd1;
           if (step_q == 2'd1) begin
@@ -331,13 +331,12 @@ module rb_meas_epoch
     end
   end
 
-  // offsets of the instant from each stream origin, low halves then high halves, ready in the
-  // CHUNK state
+  // instant against each stream origin
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < N_STREAMS; stream++) begin
-      rel_lo_q[stream] <= {1'b0, instant_q[31:0]} - {1'b0, origin[stream][31:0]};
-      rel_raw_hi_q[stream] <= instant_q[TICK_W-1:32] - origin[stream][TICK_W-1:32];
-      rel_hi_q[stream] <= rel_raw_hi_q[stream] - 32'(rel_lo_q[stream][32]);
+      rel_lo_q[stream] <= {1'b0, instant_q[TICK_LO_W-1:0]} - {1'b0, origin[stream][TICK_LO_W-1:0]};
+      rel_raw_hi_q[stream] <= instant_q[TICK_W-1:TICK_LO_W] - origin[stream][TICK_W-1:TICK_LO_W];
+      rel_hi_q[stream] <= rel_raw_hi_q[stream] - (TICK_W - TICK_LO_W)'(rel_lo_q[stream][TICK_LO_W]);
       if (state_q == ST_CHUNK) begin
         stream_open_q[stream] <= running[stream] && !rel_hi_q[stream][31];
         if (two_ticks(stream_t'(stream))) begin

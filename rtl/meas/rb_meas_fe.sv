@@ -14,7 +14,7 @@ module rb_meas_fe
     input logic [      31:0] cfg_width,
     input logic [TICK_W-1:0] cfg_offset,
 
-    // time to the core, the first word after reset marked fresh
+    // time to the core
     input  logic              tick_ready,
     output logic              tick_fresh,
     output logic [TICK_W-1:0] tick_value,

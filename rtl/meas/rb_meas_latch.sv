@@ -6,70 +6,74 @@ module rb_meas_latch
     input logic clk,
     input logic rst_n,
 
-    // captures of member jobs
-    input  logic           capture_valid,
-    output logic           capture_room,
-    input  logic    [31:0] capture_epoch,
-    input  stream_t        capture_stream,
-    input  logic    [10:0] capture_offset,
+    // member job captures
+    input  logic                          capture_valid,
+    output logic                          capture_room,
+    input  logic    [   MEAS_EPOCH_W-1:0] capture_epoch,
+    input  stream_t                       capture_stream,
+    input  logic    [SAMPLE_OFFSET_W-1:0] capture_offset,
     // verilator lint_off UNUSEDSIGNAL
-    // the latch reads the NCO state and a few configuration fields of a job
-    input  job_t           capture_job,
+    input  job_t                          capture_job,
     // verilator lint_on UNUSEDSIGNAL
-    output logic           idle,
+    output logic                          idle,
 
     // extrapolated measurement
-    output logic                          out_valid,
-    input  logic                          out_ready,
-    output logic        [       CH_W-1:0] out_ch,
-    output logic        [      GEN_W-1:0] out_gen,
-    output logic        [           31:0] out_epoch,
-    output logic        [    CHUNK_W-1:0] out_chunk,
-    output stream_t                       out_stream,
-    output logic        [           10:0] out_offset,
-    output logic                          out_split,
-    output logic                          out_wrap,
-    output logic        [     TICK_W-1:0] out_carrier,
-    output logic        [ CHIP_IDX_W-1:0] out_code_idx,
-    output logic        [CHIP_FRAC_W-1:0] out_code_frac,
-    output logic        [ CHIP_IDX_W-1:0] out_fine_idx,
-    output logic        [CHIP_FRAC_W-1:0] out_fine_frac,
-    output logic signed [     RATE_W-1:0] out_carr_rate,
-    output logic        [     RATE_W-1:0] out_code_rate,
-    output logic signed [           31:0] out_sc_offset,
-    output logic        [    EPOCH_W-1:0] out_epoch_count,
-    output logic        [  SEC_IDX_W-1:0] out_sec_idx,
-    output loop_mode_t                    out_mode
+    output logic                              out_valid,
+    input  logic                              out_ready,
+    output logic        [           CH_W-1:0] out_ch,
+    output logic        [          GEN_W-1:0] out_gen,
+    output logic        [   MEAS_EPOCH_W-1:0] out_epoch,
+    output logic        [        CHUNK_W-1:0] out_chunk,
+    output stream_t                           out_stream,
+    output logic        [SAMPLE_OFFSET_W-1:0] out_offset,
+    output logic                              out_split,
+    output logic                              out_wrap,
+    output logic        [         TICK_W-1:0] out_carrier,
+    output logic        [     CHIP_IDX_W-1:0] out_code_idx,
+    output logic        [    CHIP_FRAC_W-1:0] out_code_frac,
+    output logic        [     CHIP_IDX_W-1:0] out_fine_idx,
+    output logic        [    CHIP_FRAC_W-1:0] out_fine_frac,
+    output logic signed [         RATE_W-1:0] out_carr_rate,
+    output logic        [         RATE_W-1:0] out_code_rate,
+    output logic signed [    CHIP_FRAC_W-1:0] out_sc_offset,
+    output logic        [        EPOCH_W-1:0] out_epoch_count,
+    output logic        [      SEC_IDX_W-1:0] out_sec_idx,
+    output loop_mode_t                        out_mode
 );
 
   localparam int unsigned Depth = 1 << DEPTH_LOG2;
   localparam int unsigned Stages = 10;
+  localparam int unsigned HalfW = RATE_W / 2;
+  localparam int unsigned PartW = HalfW + SAMPLE_OFFSET_W;
+  localparam int unsigned ProductW = RATE_W + SAMPLE_OFFSET_W;
+  localparam int unsigned WholeW = ProductW - PHASE_W;
+  localparam int unsigned FineIdxW = CHIP_IDX_W + 2;
 
-  // the fields of a job that the extrapolation needs
+  // job fields for the extrapolation
   typedef struct packed {
-    logic [CH_W-1:0]             ch;
-    logic [GEN_W-1:0]            gen;
-    logic [31:0]                 epoch_number;
-    logic [CHUNK_W-1:0]          chunk;
-    stream_t                     stream;
-    logic [10:0]                 offset;
-    logic                        split;
-    loop_mode_t                  mode;
-    logic signed [RATE_W-1:0]    carr_rate;
-    logic [RATE_W-1:0]           code_rate;
-    logic signed [31:0]          sc_offset;
-    logic [PHASE_W-1:0]          theta;
-    logic [CYCLES_W-1:0]         cycles;
-    logic [CHIP_IDX_W-1:0]       idx;
-    logic [CHIP_FRAC_W-1:0]      frac;
-    logic [CHIP_IDX_W-1:0]       code_len;
-    logic [EPOCH_W-1:0]          int_len;
-    logic [EPOCH_W-1:0]          epoch;
-    logic [SEC_IDX_W-1:0]        sec_idx;
-    logic [SEC_LEN_W-1:0]        sec_len;
-    logic                        align;
-    logic signed [EPOCH_W-1:0]   epoch_delta;
-    logic signed [SEC_LEN_W-1:0] sec_delta;
+    logic [CH_W-1:0]               ch;
+    logic [GEN_W-1:0]              gen;
+    logic [MEAS_EPOCH_W-1:0]       epoch_number;
+    logic [CHUNK_W-1:0]            chunk;
+    stream_t                       stream;
+    logic [SAMPLE_OFFSET_W-1:0]    offset;
+    logic                          split;
+    loop_mode_t                    mode;
+    logic signed [RATE_W-1:0]      carr_rate;
+    logic [RATE_W-1:0]             code_rate;
+    logic signed [CHIP_FRAC_W-1:0] sc_offset;
+    logic [PHASE_W-1:0]            theta;
+    logic [CYCLES_W-1:0]           cycles;
+    logic [CHIP_IDX_W-1:0]         idx;
+    logic [CHIP_FRAC_W-1:0]        frac;
+    logic [CHIP_IDX_W-1:0]         code_len;
+    logic [EPOCH_W-1:0]            int_len;
+    logic [EPOCH_W-1:0]            epoch;
+    logic [SEC_IDX_W-1:0]          sec_idx;
+    logic [SEC_LEN_W-1:0]          sec_len;
+    logic                          align;
+    logic signed [EPOCH_W-1:0]     epoch_delta;
+    logic signed [SEC_LEN_W-1:0]   sec_delta;
   } entry_t;
 
   entry_t capture_entry;
@@ -147,31 +151,35 @@ module rb_meas_latch
     if (advance) s1_q <= queue_q[head_q];
   end
 
-  // stage 2: partial products of the rates and the tick offset, sync alignment sums
+  // stage 2: partial products, alignment sums
   entry_t s2_q;
-  logic [26:0] s2_carr_low_q;
-  logic signed [26:0] s2_carr_high_q;
-  logic [26:0] s2_code_low_q;
-  logic [26:0] s2_code_high_q;
+  logic [PartW-1:0] s2_carr_low_q;
+  logic signed [PartW-1:0] s2_carr_high_q;
+  logic [PartW-1:0] s2_code_low_q;
+  logic [PartW-1:0] s2_code_high_q;
   logic signed [EPOCH_W+1:0] s2_epoch_sum_q;
   logic signed [SEC_LEN_W:0] s2_sec_sum_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s2_q <= s1_q;
-      s2_carr_low_q <= s1_q.carr_rate[15:0] * s1_q.offset;
-      s2_carr_high_q <= 27'($signed(s1_q.carr_rate[31:16]) * $signed({1'b0, s1_q.offset}));
-      s2_code_low_q <= s1_q.code_rate[15:0] * s1_q.offset;
-      s2_code_high_q <= s1_q.code_rate[31:16] * s1_q.offset;
+      s2_carr_low_q <= s1_q.carr_rate[HalfW-1:0] * s1_q.offset;
+      s2_carr_high_q <= PartW'($signed(
+          s1_q.carr_rate[RATE_W-1:HalfW]
+      ) * $signed(
+          {1'b0, s1_q.offset}
+      ));
+      s2_code_low_q <= s1_q.code_rate[HalfW-1:0] * s1_q.offset;
+      s2_code_high_q <= s1_q.code_rate[RATE_W-1:HalfW] * s1_q.offset;
       s2_epoch_sum_q <= $signed({2'b0, s1_q.epoch}) + (EPOCH_W + 2)'(s1_q.epoch_delta);
       s2_sec_sum_q <= $signed({2'b0, s1_q.sec_idx}) + (SEC_LEN_W + 1)'(s1_q.sec_delta);
     end
   end
 
-  // stage 3: whole products, aligned epoch count and secondary index
+  // stage 3: whole products
   entry_t s3_q;
-  logic signed [42:0] s3_carr_q;
-  logic [42:0] s3_code_q;
+  logic signed [ProductW-1:0] s3_carr_q;
+  logic [ProductW-1:0] s3_code_q;
 
   function automatic logic [EPOCH_W-1:0] wrap_epoch(logic signed [EPOCH_W+1:0] value,
                                                     logic [EPOCH_W-1:0] modulus);
@@ -195,8 +203,8 @@ module rb_meas_latch
   always_ff @(posedge clk) begin
     if (advance) begin
       s3_q <= s2_q;
-      s3_carr_q <= {s2_carr_high_q, 16'h0000} + 43'(s2_carr_low_q);
-      s3_code_q <= {s2_code_high_q, 16'h0000} + 43'(s2_code_low_q);
+      s3_carr_q <= {s2_carr_high_q, HalfW'(0)} + ProductW'(s2_carr_low_q);
+      s3_code_q <= {s2_code_high_q, HalfW'(0)} + ProductW'(s2_code_low_q);
       if (s2_q.align) begin
         s3_q.epoch   <= wrap_epoch(s2_epoch_sum_q, s2_q.int_len);
         s3_q.sec_idx <= wrap_sec(s2_sec_sum_q, s2_q.sec_len);
@@ -206,8 +214,8 @@ module rb_meas_latch
 
   // stage 4: offset in samples
   entry_t s4_q;
-  logic signed [42:0] s4_carr_q;
-  logic [42:0] s4_code_q;
+  logic signed [ProductW-1:0] s4_carr_q;
+  logic [ProductW-1:0] s4_code_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -217,20 +225,20 @@ module rb_meas_latch
     end
   end
 
-  // stage 5: low words of carrier and code phase
+  // stage 5: low words
   entry_t s5_q;
-  logic signed [10:0] s5_carr_q;
-  logic [10:0] s5_code_q;
-  logic [32:0] s5_carr_low_q;
-  logic [32:0] s5_code_low_q;
+  logic signed [WholeW-1:0] s5_carr_q;
+  logic [WholeW-1:0] s5_code_q;
+  logic [PHASE_W:0] s5_carr_low_q;
+  logic [CHIP_FRAC_W:0] s5_code_low_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
       s5_q <= s4_q;
-      s5_carr_q <= s4_carr_q[42:32];
-      s5_code_q <= s4_code_q[42:32];
-      s5_carr_low_q <= {1'b0, s4_q.theta} + {1'b0, s4_carr_q[31:0]};
-      s5_code_low_q <= {1'b0, s4_q.frac} + {1'b0, s4_code_q[31:0]};
+      s5_carr_q <= s4_carr_q[ProductW-1:PHASE_W];
+      s5_code_q <= s4_code_q[ProductW-1:CHIP_FRAC_W];
+      s5_carr_low_q <= {1'b0, s4_q.theta} + {1'b0, s4_carr_q[PHASE_W-1:0]};
+      s5_code_low_q <= {1'b0, s4_q.frac} + {1'b0, s4_code_q[CHIP_FRAC_W-1:0]};
     end
   end
 
@@ -244,11 +252,12 @@ module rb_meas_latch
     if (advance) begin
       s6_q <= s5_q;
       s6_carrier_q <= {
-        s5_q.cycles + {{21{s5_carr_q[10]}}, s5_carr_q} + 32'(s5_carr_low_q[32]), s5_carr_low_q[31:0]
+        s5_q.cycles + CYCLES_W'(s5_carr_q) + CYCLES_W'(s5_carr_low_q[PHASE_W]),
+        s5_carr_low_q[PHASE_W-1:0]
       };
-      s6_frac_q <= s5_code_low_q[31:0];
+      s6_frac_q <= s5_code_low_q[CHIP_FRAC_W-1:0];
       s6_idx_q <= (CHIP_IDX_W + 1)'(s5_q.idx) + (CHIP_IDX_W + 1)'(s5_code_q) +
-          (CHIP_IDX_W + 1)'(s5_code_low_q[32]);
+          (CHIP_IDX_W + 1)'(s5_code_low_q[CHIP_FRAC_W]);
     end
   end
 
@@ -282,13 +291,13 @@ module rb_meas_latch
     end
   end
 
-  // stage 8: fine delay, low word
+  // stage 8: fine delay
   entry_t s8_q;
   logic [TICK_W-1:0] s8_carrier_q;
   logic [CHIP_FRAC_W-1:0] s8_frac_q;
   logic [CHIP_IDX_W-1:0] s8_idx_q;
   logic s8_wrap_q;
-  logic [32:0] s8_fine_low_q;
+  logic [CHIP_FRAC_W:0] s8_fine_low_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -301,9 +310,8 @@ module rb_meas_latch
     end
   end
 
-  // stage 9: fine delay, chip index before reduction
+  // stage 9: fine chip index
   // verilator lint_off UNUSEDSIGNAL
-  // the phases and offsets of the job were used in the stages before
   entry_t s9_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [TICK_W-1:0] s9_carrier_q;
@@ -311,7 +319,7 @@ module rb_meas_latch
   logic [CHIP_IDX_W-1:0] s9_idx_q;
   logic s9_wrap_q;
   logic [CHIP_FRAC_W-1:0] s9_fine_frac_q;
-  logic signed [CHIP_IDX_W+1:0] s9_fine_idx_q;
+  logic signed [FineIdxW-1:0] s9_fine_idx_q;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -320,25 +328,25 @@ module rb_meas_latch
       s9_frac_q <= s8_frac_q;
       s9_idx_q <= s8_idx_q;
       s9_wrap_q <= s8_wrap_q;
-      s9_fine_frac_q <= s8_fine_low_q[31:0];
+      s9_fine_frac_q <= s8_fine_low_q[CHIP_FRAC_W-1:0];
       s9_fine_idx_q <= $signed(
-          {2'b00, s8_idx_q}
+          FineIdxW'(s8_idx_q)
       ) + $signed(
-          {(CHIP_IDX_W + 2) {s8_q.sc_offset[31]}}
+          {FineIdxW{s8_q.sc_offset[CHIP_FRAC_W-1]}}
       ) + $signed(
-          {{(CHIP_IDX_W + 1) {1'b0}}, s8_fine_low_q[32]}
+          FineIdxW'(s8_fine_low_q[CHIP_FRAC_W])
       );
     end
   end
 
-  // stage 10: fine delay reduced into the code period
+  // stage 10: fine delay wrap
   logic [CHIP_IDX_W-1:0] fine_idx;
 
   always_comb begin
     if (s9_fine_idx_q < 0) begin
-      fine_idx = CHIP_IDX_W'(s9_fine_idx_q + $signed({2'b00, s9_q.code_len}));
-    end else if (s9_fine_idx_q >= $signed({2'b00, s9_q.code_len})) begin
-      fine_idx = CHIP_IDX_W'(s9_fine_idx_q - $signed({2'b00, s9_q.code_len}));
+      fine_idx = CHIP_IDX_W'(s9_fine_idx_q + $signed(FineIdxW'(s9_q.code_len)));
+    end else if (s9_fine_idx_q >= $signed(FineIdxW'(s9_q.code_len))) begin
+      fine_idx = CHIP_IDX_W'(s9_fine_idx_q - $signed(FineIdxW'(s9_q.code_len)));
     end else begin
       fine_idx = CHIP_IDX_W'(s9_fine_idx_q);
     end

@@ -104,7 +104,7 @@ module rb_meas_rec
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] epoch_beats;
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] mark_beats;
 
-  // the next record is taken as the last beat of the previous one leaves
+  // back-to-back records
   assign free        = !busy_q || (record.ready && beat_q == 2'(MEAS_BEATS - 1));
   assign take_mark   = free && mark_valid;
   assign take_chan   = free && !mark_valid && chan_valid;

@@ -13,7 +13,7 @@ module rb_meas_regs
     output logic              time_valid,
     output logic [TICK_W-1:0] known_tick,
 
-    // time-mark captures from the front end
+    // time-mark captures
     input  logic              mark_valid,
     input  logic [TICK_W-1:0] mark_stamp,
     input  logic [      15:0] mark_lost,
@@ -25,7 +25,7 @@ module rb_meas_regs
     output logic [      31:0] mark_record_lost,
     output logic              mark_record_lost_flag,
 
-    // PPS configuration to the front end
+    // PPS configuration
     output logic              pps_valid,
     input  logic              pps_ready,
     output logic              pps_enable,
@@ -162,7 +162,7 @@ module rb_meas_regs
     endcase
   end
 
-  // register accesses, answered the cycle after they are taken
+  // register accesses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resp_valid_q   <= 1'b0;

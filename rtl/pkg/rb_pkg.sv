@@ -46,7 +46,7 @@ package rb_pkg;
     E5_SIDEBAND  = 1'b1
   } e5_mode_t;
 
-  // intake groups crossing into the core
+  // intake groups
   localparam int unsigned GROUP_SAMPLES = 8;
   localparam int unsigned GROUP_W = GROUP_SAMPLES * CSAMPLE_W;
 
@@ -66,7 +66,7 @@ package rb_pkg;
   localparam int unsigned RING_ADDR_W = 9;
   localparam int unsigned RING_MACRO_DEPTH = 256;
 
-  // stream sample count and word position since the stream's restart
+  // stream sample count
   localparam int unsigned SCOUNT_W = 42;
   localparam int unsigned WPOS_W = SCOUNT_W - WORD_SAMPLES_LOG2;
 
@@ -79,7 +79,7 @@ package rb_pkg;
   localparam int unsigned PASS_CYCLES = CHUNK_SAMPLES / SAMPLES_PER_CYCLE;
   localparam int unsigned START_WINDOW_LOG2 = 20;
 
-  // deadlines in core cycles after a chunk's first sample
+  // deadlines in core cycles
   localparam int unsigned WORST_JOB_CYCLES = 544;
   localparam int unsigned DEADLINE_L1_CYCLES = 122880;
   localparam int unsigned DEADLINE_E5_CYCLES = 61440;
@@ -175,7 +175,7 @@ package rb_pkg;
   localparam int unsigned SEC_BITS = 2048;
   localparam int unsigned N_CODES = 4;
 
-  // code index into the per-channel code arrays
+  // per-channel code index
   typedef enum logic [1:0] {
     CODE_LOBE0_PILOT = 2'd0,
     CODE_LOBE0_DATA  = 2'd1,
@@ -291,7 +291,7 @@ package rb_pkg;
 
   localparam int unsigned CFG_WORDS = 16;
 
-  // dynamic state, written only by lane writeback (context word 2)
+  // dynamic state, context word 2
   typedef struct packed {
     logic [88:0]                       reserved;
     logic                              sync_pending;
@@ -496,7 +496,7 @@ package rb_pkg;
     lfsr_states_t             lfsr;
   } start_t;
 
-  // records to the host, in 128-bit beats
+  // host records
   localparam int unsigned BEAT_W = 128;
   localparam int unsigned BEAT_BYTES = 16;
 
@@ -510,6 +510,8 @@ package rb_pkg;
   localparam int unsigned N_HOST_RINGS = 4;
   localparam int unsigned DUMP_BEATS = 8;
   localparam int unsigned MEAS_BEATS = 4;
+  localparam int unsigned MEAS_EPOCH_W = 32;
+  localparam int unsigned SAMPLE_OFFSET_W = CHUNK_LOG2 + 1;
   localparam int unsigned SYM_BEATS = 2;
   localparam int unsigned ACQ_BEATS = 4;
   localparam int unsigned MAX_RECORD_BEATS = 8;
