@@ -69,7 +69,7 @@ module rb_acq
   cplx_t fft_in_data;
   fft_tag_t fft_in_tag;
   // verilator lint_off UNUSEDSIGNAL
-  // the input position and the output tag serve the checker only
+  // checker-only signals
   logic [FFT_LOG2-1:0] fft_in_pos;
   fft_tag_t fft_out_tag;
   // verilator lint_on UNUSEDSIGNAL

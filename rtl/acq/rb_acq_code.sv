@@ -5,7 +5,7 @@ module rb_acq_code
     input  logic                                    clk,
     input  logic                                    rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // each block reads its own fields of the search configuration
+    // own search fields only
     input  acq_cfg_t                                cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                    start,
@@ -18,8 +18,8 @@ module rb_acq_code
     output logic           [         CHIP_BEAT-1:0] search_data
 );
 
-  // Windows of 16 beats start every 15 beats, so each starts on a beat
-  // boundary at the chip whose LFSR states the window before captured.
+  // windows of 16 beats start every 15 beats, so each starts on a beat
+  // boundary at the chip whose LFSR states the window before captured
   localparam int unsigned WindowBeats = 16;
   localparam int unsigned StepBeats = WindowBeats - 1;
   localparam int unsigned StepChips = StepBeats * CHIP_BEAT;

@@ -6,7 +6,7 @@ module rb_acq_delay
     input  logic                       clk,
     input  logic                       advance,
     // verilator lint_off UNUSEDSIGNAL
-    // flop lines shift every step and need no position
+    // unused by flop lines
     input  logic  [$clog2(SPAN*2)-1:0] pos,
     // verilator lint_on UNUSEDSIGNAL
     input  cplx_t                      in_data,
@@ -28,10 +28,10 @@ module rb_acq_delay
     assign out_data = line_q[SPAN-1];
 
   end else begin : g_ram
-    // One word of WordSamples samples is written and one read per WordSamples
-    // steps, in different steps, so a single-port macro keeps up. The word read
+    // one word of WordSamples samples is written and one read per WordSamples
+    // steps, in different steps, so a single-port macro keeps up; the word read
     // in the next-to-last phase of a group is the one the next group replays,
-    // and it is read before that slot is written again.
+    // and it is read before that slot is written again
     localparam int unsigned Words = SPAN / WordSamples;
     localparam int unsigned WordW = WordSamples * $bits(cplx_t);
     localparam int unsigned PhaseW = $clog2(WordSamples);
@@ -77,7 +77,7 @@ module rb_acq_delay
         .rdata(ram_rdata)
     );
 
-    // replay the word read one step earlier
+    // replay of the earlier word
     always_ff @(posedge clk) begin
       if (write_step) begin
         for (int index = 0; index < int'(WordSamples); index++) begin

@@ -5,7 +5,7 @@ module rb_acq_feed
     input  logic                              clk,
     input  logic                              rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // each block reads its own fields of the search configuration
+    // own search fields only
     input  acq_cfg_t                          cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                              start,
@@ -101,7 +101,7 @@ module rb_acq_feed
         abort_q <= 1'b0;
       end
 
-      // choose the next frame and step the loops
+      // next frame and loop steps
       if (seq_q != SEQ_IDLE && pos_q == DecidePos) begin
         unique case (seq_q)
           SEQ_SIGNAL: next_seq_q <= SEQ_REPLICA;
@@ -160,7 +160,7 @@ module rb_acq_feed
     end
   end
 
-  // the next signal frame's first sample and phase
+  // next frame start
   logic [SNAP_INDEX_W-1:0] next_index_q;
   logic [31:0] phase_low_q;
   logic [15:0] phase_cross_a_q;
@@ -180,7 +180,7 @@ module rb_acq_feed
     next_phase_q <= phase_low_q + {phase_cross_q, 16'd0};
   end
 
-  // signal source: snapshot sample index and bin phase
+  // signal source
   logic [SNAP_INDEX_W-1:0] index_q;
   logic [31:0] phase_q;
   logic [SNAP_INDEX_W-1:0] snap_limit;
@@ -201,7 +201,7 @@ module rb_acq_feed
     end
   end
 
-  // replica source: period, sample in period and code phase
+  // replica source
   logic [PERIODS_W-1:0] period_q;
   logic [PERIOD_W-1:0] in_period_q;
   logic [CODE_LEN_W-1:0] chip_q;
@@ -298,7 +298,7 @@ module rb_acq_feed
     else valid_1_q <= seq_q != SEQ_IDLE;
   end
 
-  // parity of the half-subcarrier symbol at a chip fraction
+  // half-subcarrier symbol parity
   function automatic logic subcarrier_odd(input logic [7:0] fraction, input logic [3:0] symbols);
     // verilator lint_off UNUSEDSIGNAL
     logic [11:0] product;
@@ -307,7 +307,7 @@ module rb_acq_feed
     return product[8];
   endfunction
 
-  // stage 1: select the sample, chip or accumulated bin
+  // stage 1: operand select
   seq_t seq_2_q;
   logic valid_2_q;
   fft_tag_t tag_2_q;

@@ -23,7 +23,7 @@ module rb_acq_fft
   cplx_t in_data_q;
   fft_tag_t in_tag_q;
 
-  // frame positions at the input and at the output register
+  // input and output positions
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_pos_q  <= '0;

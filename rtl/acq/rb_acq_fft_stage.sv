@@ -97,7 +97,7 @@ module rb_acq_fft_stage
     else if (advance && second_half) diff_tag_q <= in_tag;
   end
 
-  // twiddle pipeline: out, table, products, sums, round
+  // twiddle pipeline
   cplx_t data_q[4];
   fft_tag_t tag_q[4];
   logic [3:0] bypass_q;

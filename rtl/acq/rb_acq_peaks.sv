@@ -31,7 +31,7 @@ module rb_acq_peaks
     end
   end
 
-  // insert before the first peak that is empty or lower
+  // sorted insertion
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       for (int index = 0; index < int'(PEAKS); index++) list_q[index] <= '0;

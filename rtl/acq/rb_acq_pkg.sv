@@ -12,7 +12,7 @@ package rb_acq_pkg;
   localparam int unsigned TWIDDLE_FRAC = 15;
   localparam int unsigned TWIDDLE_INDEX_W = FFT_LOG2 - 1;
 
-  // registers after the butterfly of each stage: out, table, products, sums, round
+  // registers after each butterfly
   localparam int unsigned STAGE_PIPE = 5;
 
   // spans of at most this many samples are delay lines in flops
@@ -30,7 +30,7 @@ package rb_acq_pkg;
     FRAME_INVERSE = 2'd3
   } frame_kind_t;
 
-  // travels with every sample through the stages
+  // per-sample tag
   typedef struct packed {
     logic                live;
     frame_kind_t         kind;
@@ -38,14 +38,14 @@ package rb_acq_pkg;
     logic [FFT_LOG2-1:0] mask;
   } fft_tag_t;
 
-  // words of the delay line of a span, in samples
+  // delay line words of a span
   function automatic int unsigned delay_word_samples(int unsigned span);
     if (span <= FLOP_SPAN_MAX) return 1;
     if (span == 256) return 2;
     return 8;
   endfunction
 
-  // steps from the transform input to the input register of stage s
+  // latency to stage s
   function automatic int unsigned stage_latency(int unsigned stage);
     int unsigned total = 1;
     for (int unsigned index = 0; index < stage; index++) begin
@@ -106,7 +106,7 @@ package rb_acq_pkg;
     logic [SHIFT_W-1:0]     product_shift;
   } acq_cfg_t;
 
-  // one transform frame, from the feeder to the spectrum side
+  // transform frame descriptor
   typedef struct packed {
     frame_kind_t      kind;
     logic             first_segment;

@@ -5,7 +5,7 @@ module rb_acq_snap
     input  logic                                     clk,
     input  logic                                     rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // each block reads its own fields of the search configuration
+    // own search fields only
     input  acq_cfg_t                                 cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                     start,
@@ -48,7 +48,7 @@ module rb_acq_snap
 
   assign written_words = status.written[stream_q][SCOUNT_W-1:WORD_SAMPLES_LOG2];
   assign band_restart = stream_q == STREAM_L1 ? status.restart[BAND_L1] : status.restart[BAND_E5];
-  // a request once raised stays up until the ring takes it
+  // request held until taken
   assign issue = held_q || (state_q == SNAP_READ && !stopping_q && requests_left_q != '0 &&
       2'(outstanding_q + buffered_q) < 2'(Credits) && written_words > next_wpos_q &&
       written_words >= WPOS_W'(WORD_SAMPLES));
@@ -133,7 +133,7 @@ module rb_acq_snap
     return words == '0 ? SNAP_WORD_W'(SNAP_WORDS) : words;
   endfunction
 
-  // mixing, one ring sample a cycle
+  // mixing, one sample a cycle
   logic [31:0] psi_q;
   logic [3:0] decim_count_q;
   logic [RING_WORD_W-1:0] head_word;
@@ -228,7 +228,7 @@ module rb_acq_snap
     return shifted[3:0];
   endfunction
 
-  // pack 32 samples a word into the sample memory
+  // sample memory packing
   assign store = code_valid_q && out_lane_q == '1;
 
   always_comb begin

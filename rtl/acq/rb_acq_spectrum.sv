@@ -4,7 +4,7 @@ module rb_acq_spectrum
     input  logic                           clk,
     input  logic                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // each block reads its own fields of the search configuration
+    // own search fields only
     input  acq_cfg_t                       cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           clear,
@@ -64,7 +64,7 @@ module rb_acq_spectrum
     if (frame_valid) frames_q[frame_tail_q] <= frame;
   end
 
-  // signal spectra are kept for the replica frame that follows
+  // signal spectra held for replica
   logic signal_valid;
   logic replica_valid;
   logic inverse_valid;
@@ -103,7 +103,7 @@ module rb_acq_spectrum
       .rdata(signal_rdata)
   );
 
-  // products with the conjugate replica spectrum
+  // conjugate replica products
   logic valid_1_q;
   logic [FFT_LOG2-1:0] pos_1_q;
   logic first_1_q;
@@ -197,7 +197,7 @@ module rb_acq_spectrum
     return value[FFT_W-1:0];
   endfunction
 
-  // coherent sum over the segments, one word of eight bins at a time
+  // coherent sum over segments
   cplx_t sum_gather_q[Lanes];
   logic sum_write_q;
   logic sum_first_q;
@@ -253,7 +253,7 @@ module rb_acq_spectrum
 
   assign acc_data = sum_rdata;
 
-  // power of the lags below 4096, at the even inverse positions
+  // power of lags below 4096
   logic power_valid_1_q;
   logic [FFT_LOG2-2:0] index_1_q;
   logic [POWER_W-1:0] re_square_1_q;
@@ -262,7 +262,7 @@ module rb_acq_spectrum
   logic [FFT_LOG2-2:0] index_2_q;
   logic [POWER_W-1:0] power_2_q;
   // verilator lint_off UNUSEDSIGNAL
-  // the power path reads the window, bin, hypothesis and block flags only
+  // power path fields only
   frame_t power_frame_1_q;
   frame_t power_frame_2_q;
   // verilator lint_on UNUSEDSIGNAL
@@ -364,7 +364,7 @@ module rb_acq_spectrum
     end
   end
 
-  // cells of the last block, with their lag in the period
+  // last block cells
   logic [WINDOW_LOG2-1:0] lag;
   logic [PERIOD_W:0] tau;
 
@@ -396,7 +396,7 @@ module rb_acq_spectrum
     };
   end
 
-  // power sum in two halves, the carry added a cycle later
+  // power sum, split carry
   logic [POWER_W:0] low_sum;
   logic [POWER_W-1:0] sum_low_q;
   logic [POWER_SUM_W-POWER_W-1:0] sum_high_q;

@@ -28,7 +28,7 @@ module rb_code
   localparam int HostRequestWidth = $bits(mem_target_t) + 12 + CODE_WORD_W;
 
   // verilator lint_off UNUSEDSIGNAL
-  // flattened chip port handshakes for the bound checker
+  // checker handshake copies
   logic        [       ChipPorts-1:0]                    port_req_valid;
   logic        [       ChipPorts-1:0]                    port_req_ready;
   logic        [       ChipPorts-1:0]                    port_beat_valid;
@@ -78,7 +78,7 @@ module rb_code
   logic                                                  slot_we_q;
   logic        [          SLOT_W-1:0]                    slot_addr_q;
   // verilator lint_off UNUSEDSIGNAL
-  // slot descriptors fill the low bits of a 256-bit word
+  // slot descriptors, low bits
   logic        [     CODE_WORD_W-1:0]                    slot_rdata;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -98,7 +98,7 @@ module rb_code
   // ports are closed from the first cycle of a reset, before any flop is cleared
   assign open_ports   = rst_n && active_q;
 
-  // host writes take their memory in the cycle after they are taken
+  // host writes, one cycle later
   assign mem_wr.ready = open_ports && !host_valid_q;
 
   always_ff @(posedge clk) begin
@@ -197,7 +197,7 @@ module rb_code
     );
   end
 
-  // code RAM banks, word w in bank w mod 16
+  // code RAM banks
   for (genvar bank = 0; bank < CODE_BANKS; bank++) begin : g_bank
     assign bank_host[bank] = host_code && host_addr_q[BankWidth-1:0] == BankWidth'(bank);
 
@@ -248,7 +248,7 @@ module rb_code
     );
   end
 
-  // read data back to each port two cycles after its grant
+  // read data return
   for (genvar port = 0; port < ChipPorts; port++) begin : g_fill
     always_comb begin
       code_grant[port] = 1'b0;
@@ -307,7 +307,7 @@ module rb_code
       .rdata(slot_rdata)
   );
 
-  // secondary memory, one bit back to the port
+  // secondary memory
   rb_code_arb #(
       .REQUESTERS(ChipPorts)
   ) u_sec_arb (

@@ -5,7 +5,7 @@ module rb_code_lfsr_gen
     input  logic                         rst_n,
     input  logic                         start,
     // verilator lint_off UNUSEDSIGNAL
-    // the RAM fields of the slot belong to the RAM generator
+    // RAM fields unused here
     input  code_slot_t                   slot,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [CHIP_IDX_W-1:0] first_chip,
@@ -178,7 +178,7 @@ module rb_code_lfsr_gen
     end
   end
 
-  // register state and distances to the next restarts
+  // state and restart distances
   always_ff @(posedge clk) begin
     if (start) begin
       reg_a_q   <= first_state.a;

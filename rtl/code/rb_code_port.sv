@@ -222,7 +222,7 @@ module rb_code_port
     end
   end
 
-  // secondary chips: wrapped neighbour indices, then bit addresses, then six reads
+  // secondary chip reads
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sec_stage_q <= '0;
@@ -347,7 +347,7 @@ module rb_code_port
       .capture_state(data_capture)
   );
 
-  // code RAM fetches, alternating between the two codes
+  // code RAM fetches
   assign pick_data = data_ram_fetch && (!pilot_ram_fetch || prefer_data_q);
   assign code_req  = pilot_ram_fetch || data_ram_fetch;
   assign code_word = pick_data ? data_ram_word : pilot_ram_word;
@@ -369,7 +369,7 @@ module rb_code_port
     fill_data_d2_q <= fill_data_d1_q;
   end
 
-  // beats leave when both codes have one and the secondary chips are in
+  // beat release
   assign pilot_avail = pilot_ready_q && (pilot_lfsr_code_q ? pilot_lfsr_valid : pilot_ram_valid);
   assign data_avail = data_ready_q &&
       (!data_en_q || (data_lfsr_code_q ? data_lfsr_valid : data_ram_valid));

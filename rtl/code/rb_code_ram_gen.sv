@@ -37,7 +37,7 @@ module rb_code_ram_gen
     FETCH_WAIT
   } fetch_state_t;
 
-  // one contiguous run of code bits, at most one beat
+  // contiguous run of bits
   typedef struct packed {
     logic [CODE_ADDR_W-1:0]   addr;
     logic [WordAddrWidth-1:0] last_word;
@@ -103,14 +103,14 @@ module rb_code_ram_gen
   logic         [    CHIP_BEAT-1:0] masked;
   logic         [    CHIP_BEAT-1:0] merged;
 
-  // beat plan: one part per cycle, two for a beat that wraps past the code end
+  // beat plan
   assign wrap_beat = to_end_q < CHIP_IDX_W'(CHIP_BEAT);
   assign exact_end = to_end_q == CHIP_IDX_W'(CHIP_BEAT);
   assign plan_push = plan_state_q == PLAN_RUN && planned_q != beats_q && part_count_q != 2'd2;
 
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
-    // only the word part of the end addresses is kept
+    // word part only
     logic [CODE_ADDR_W-1:0] beat_end;
     logic [CODE_ADDR_W-1:0] restart_end;
     // verilator lint_on UNUSEDSIGNAL
@@ -222,7 +222,7 @@ module rb_code_ram_gen
     if (plan_push) part_q[part_write_q] <= plan_part;
   end
 
-  // word cache: the current word and the top of the word before it
+  // word cache
   assign head_word = head.addr[CODE_ADDR_W-1:8];
   assign in_word = head_word == tag_q;
   assign in_tail = tail_valid_q && head_word == tail_tag_q;
@@ -275,7 +275,7 @@ module rb_code_ram_gen
   assign fetch_valid = fetch_state_q == FETCH_REQUEST;
   assign fetch_word = fetch_word_q;
 
-  // extract a part from the cache window
+  // part extraction
   assign extract_consume = !(extract_last_q && out_valid_q && !out_ready);
   assign extract_accept = !extract_valid_q || extract_consume;
   assign part_pop = part_count_q != '0 && hit && extract_accept;

@@ -82,7 +82,7 @@ module rb_host
 
   localparam int unsigned IndexW = 28;
 
-  // protection bits carry no meaning for these registers
+  // protection bits unused
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
@@ -103,7 +103,7 @@ module rb_host
   logic      [N_HOST_RINGS-1:0]                 ring_error;
 
   // AXI valid outputs
-  // The valids are also cleared by the unsynchronized reset pin, because AXI wants them low from
+  // the valids are also cleared by the unsynchronized reset pin, because AXI wants them low from
   // the first clock edge at which the interconnect sees reset, and the synchronized reset arrives
   // a few cycles later. The registers behind them are held in reset until after the pin rises,
   // so the release is synchronous.

@@ -16,7 +16,7 @@ module rb_host_axil
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
 
-    // the access to start when the sequencer is idle
+    // next access
     input  logic                   idle,
     output logic                   start_write,
     output logic                   start_read,

@@ -4,7 +4,7 @@ module rb_host_cfg_check
     input  logic      clk,
     input  logic      rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // the checks read only the lane half and not every lane field
+    // lane half only
     input  chan_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic      l1_channel,

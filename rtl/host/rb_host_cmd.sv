@@ -6,19 +6,19 @@ module rb_host_cmd
     input logic clk,
     input logic rst_n,
 
-    // commands to the scheduler and their answers
+    // scheduler commands
     input logic                ctl_taken,
     input ctl_op_t             ctl_op,
     input logic     [CH_W-1:0] ctl_ch,
     input logic                answer_valid,
     input cfg_err_t            answer_err,
 
-    // refusals made by the host itself
+    // host refusals
     input logic     e5_refuse,
     input logic     commit_refuse,
     input cfg_err_t commit_error,
 
-    // the channel of the access under way and its STATUS or NEXT_CHUNK register
+    // channel of the access
     input  logic [   CH_W-1:0] chan,
     output logic               chan_outstanding,
     input  logic [  GEN_W+4:0] status_flags,
@@ -56,7 +56,7 @@ module rb_host_cmd
   assign answer_taken  = cmd_outstanding && answer_valid;
   assign answer_refuse = answer_taken && answer_err != CFG_OK;
 
-  // last command, its answer and the host's own refusals
+  // last command and answer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmd_outstanding <= 1'b0;
@@ -84,7 +84,7 @@ module rb_host_cmd
     end
   end
 
-  // error of each channel's last command
+  // per-channel command error
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int ch = 0; ch < CHANNELS; ch++) chan_error_q[ch] <= CFG_OK;
@@ -97,7 +97,7 @@ module rb_host_cmd
   assign chan_error = chan < CH_W'(CHANNELS) ? chan_error_q[ChanIndexW'(chan)] : CFG_OK;
   assign chan_outstanding = cmd_outstanding && cmd_chan == chan;
 
-  // status flags: generation, start, commit and update pending, busy, active
+  // status flags
   assign status_word = next_chunk_read ? 32'(next_chunk) :
       {16'h0, chan_error, 3'b000, chan_outstanding, 1'b0, status_flags};
 

@@ -65,7 +65,7 @@ module rb_host_dma
   logic [AXI_ADDR_W-1:0] burst_addr[N_HOST_RINGS];
   logic [4:0] burst_beats[N_HOST_RINGS];
   // verilator lint_off UNUSEDSIGNAL
-  // requests to absent rings are never raised
+  // absent rings never request
   logic [N_HOST_RINGS-1:0] grant;
   logic [N_HOST_RINGS-1:0] read_req;
   logic [N_HOST_RINGS-1:0] read_ack;
@@ -73,7 +73,7 @@ module rb_host_dma
   logic [N_HOST_RINGS-1:0] resp_valid;
   // verilator lint_on UNUSEDSIGNAL
 
-  // one writer per ring with an input
+  // ring writers
   for (genvar ring = 0; ring < N_HOST_RINGS; ring++) begin : g_ring
     if (ring < Rings) begin : g_used
       logic in_valid;
@@ -224,7 +224,7 @@ module rb_host_dma
     end
   end
 
-  // beat reads ahead of the write channel
+  // beat prefetch
   logic [RingW-1:0] head_ring;
   logic [4:0] head_beats;
   logic [4:0] beat_index_q;

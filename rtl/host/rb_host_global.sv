@@ -20,7 +20,7 @@ module rb_host_global
     output logic        write_error,
     output logic        e5_refuse,
 
-    // command status, refusal count and interrupt bits
+    // command status and interrupts
     input  logic                 cmd_outstanding,
     input  ctl_op_t              cmd_op,
     input  logic     [ CH_W-1:0] cmd_chan,

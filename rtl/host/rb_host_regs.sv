@@ -34,7 +34,7 @@ module rb_host_regs
     rb_chan_status_if.host chan_status,
     rb_mem_wr_if.host      mem_wr,
 
-    // unit register bus, one access at a time to the selected unit
+    // unit register bus
     output logic                       unit_req_valid,
     output reg_unit_t                  unit_sel,
     output logic                       unit_req_write,
@@ -191,7 +191,7 @@ module rb_host_regs
     return mapped;
   endfunction
 
-  // shadow RAM and its clear after reset
+  // shadow RAM
   logic [RowWordW-1:0] ram_rdata;
   logic clear_done_q;
   logic [RowWordW-1:0] row_q;
@@ -256,7 +256,7 @@ module rb_host_regs
   logic [31:0] chan_status_word;
   logic chan_outstanding;
 
-  // staging register of the memory windows
+  // memory window staging
   rb_host_stage u_stage (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -605,7 +605,7 @@ module rb_host_regs
     end
   end
 
-  // command bookkeeping, refusal count and interrupts
+  // command bookkeeping
   rb_host_cmd #(
       .CHANNELS(Channels)
   ) u_cmd (

@@ -228,7 +228,7 @@ module rb_host_ring
     end
   end
 
-  // ring space, one step per stage
+  // ring space
   logic [AXI_ADDR_W-1:0] addr_q;
   logic [AXI_ADDR_W-1:0] byte_mask;
 
@@ -352,7 +352,7 @@ module rb_host_ring
   assign drop_event = drop_inc_q != '0;
   assign error_event = error_q;
 
-  // beats not yet read by the write channel
+  // unread beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       unread_q <= '0;

@@ -4,7 +4,7 @@ module rb_host_shadow #(
     input logic clk,
     input logic rst_n,
 
-    // one access a cycle: a read or write of addr, or a read of rows_addr
+    // one access a cycle
     input  logic                    read,
     input  logic                    write,
     input  logic                    rows_read,
@@ -23,7 +23,7 @@ module rb_host_shadow #(
   logic [255:0] ram_wdata;
   logic [RowW-1:0] clear_row_q;
 
-  // every row is written with zero after reset, before any access
+  // zero fill after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_done  <= 1'b0;

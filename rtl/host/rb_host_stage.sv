@@ -4,7 +4,7 @@ module rb_host_stage
     input logic clk,
     input logic rst_n,
 
-    // a memory window write: its target, 256-bit word address and 32-bit word within it
+    // memory window write
     input logic               write,
     input mem_target_t        target,
     input logic        [11:0] word_addr,

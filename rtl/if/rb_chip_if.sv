@@ -1,7 +1,7 @@
 interface rb_chip_if;
   import rb_pkg::*;
 
-  // request: a window of chips of the pilot and data codes from one start index
+  // chip window request
   logic                         req_valid;
   logic                         req_ready;
   logic        [      CH_W-1:0] req_ch;
@@ -26,11 +26,11 @@ interface rb_chip_if;
   logic        [ CHIP_BEAT-1:0] beat_pilot;
   logic        [ CHIP_BEAT-1:0] beat_data;
 
-  // secondary chips of the epochs before, at and after the given index, with the first beat
+  // neighbouring secondary chips, first beat
   logic        [           2:0] sec_pilot;
   logic        [           2:0] sec_data;
 
-  // LFSR states at the capture index, with the last beat
+  // LFSR capture, last beat
   lfsr_state_t                  next_pilot_lfsr;
   lfsr_state_t                  next_data_lfsr;
 

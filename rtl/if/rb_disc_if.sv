@@ -5,7 +5,7 @@ interface rb_disc_if;
   logic             ready;
   disc_t            disc;
 
-  // start initialization clears the combiner's state of one channel
+  // start initialization
   logic             clear;
   logic  [CH_W-1:0] clear_ch;
 

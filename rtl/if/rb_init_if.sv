@@ -1,7 +1,7 @@
 interface rb_init_if;
   import rb_pkg::*;
 
-  // start initialization of the loop-owned fields and the per-channel loop state
+  // start initialization
   logic                     valid;
   logic                     ready;
   logic        [  CH_W-1:0] ch;

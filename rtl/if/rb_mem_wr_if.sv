@@ -2,7 +2,7 @@ interface rb_mem_wr_if;
   import rb_pkg::*;
 
 
-  // one whole 256-bit word from the host's staging register
+  // staged word write
   logic                          valid;
   logic                          ready;
   mem_target_t                   target;

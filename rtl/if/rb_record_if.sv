@@ -1,7 +1,7 @@
 interface rb_record_if;
   import rb_pkg::*;
 
-  // one record as a burst of beats, the header in beat 0
+  // record burst, header first
   logic                  valid;
   logic                  ready;
   logic                  last;

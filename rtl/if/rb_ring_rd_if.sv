@@ -1,7 +1,7 @@
 interface rb_ring_rd_if;
   import rb_pkg::*;
 
-  // request one ring word by its position in the stream
+  // ring word request
   logic                      req_valid;
   logic                      req_ready;
   stream_t                   req_stream;

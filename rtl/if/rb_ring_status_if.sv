@@ -1,7 +1,7 @@
 interface rb_ring_status_if;
   import rb_pkg::*;
 
-  // samples written so far per stream, and the receiver tick of each stream's sample 0
+  // stream counts and origins
   logic     [N_STREAMS-1:0][SCOUNT_W-1:0] written;
   logic     [N_STREAMS-1:0][  TICK_W-1:0] origin;
   logic     [N_STREAMS-1:0]               running;

@@ -66,7 +66,7 @@ module rb_intake_agc
     assign count_next = count_q + WINDOW_COUNT_W'(1);
     assign close = sample_here && count_next >= length;
 
-    // bins and high count with this sample
+    // bin update
     always_comb begin
       for (int b = 0; b < HIST_BINS; b++) begin
         bins_next[b] = bins_q[b] + BIN_W'(index_i == IndexWidth'(b)) +

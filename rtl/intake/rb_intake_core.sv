@@ -55,7 +55,7 @@ module rb_intake_core
     end
   end
 
-  // settings resent whenever the crossing takes the previous word
+  // settings resent continuously
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       send_tag  <= '0;

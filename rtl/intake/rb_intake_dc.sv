@@ -73,7 +73,7 @@ module rb_intake_dc
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // estimates, held at zero while off
+  // estimates
   for (genvar p = 0; p < PATHS; p++) begin : g_path
     always_ff @(posedge clk) begin
       if (!rst_n || clear || dc_shift[p] == '0) begin

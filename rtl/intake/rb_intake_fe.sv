@@ -121,7 +121,7 @@ module rb_intake_fe
   end
 
   // conditioning settings
-  // The first word after reset, and any word with a new preset count, loads the
+  // the first word after reset, and any word with a new preset count, loads the
   // presets one cycle later, when the new settings are in force.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +189,7 @@ module rb_intake_fe
   assign agc_e5a_gain = chain_status[PATH_E5A].gain;
   assign agc_e5b_gain = chain_status[PATH_E5B].gain;
 
-  // Samples leave the chains CHAIN_LATENCY cycles after the port, so the stamp
+  // samples leave the chains CHAIN_LATENCY cycles after the port, so the stamp
   // is taken back to the tick of their port cycle.
   assign chain_tick   = tick_q - TICK_W'(CHAIN_LATENCY);
 
@@ -350,7 +350,7 @@ module rb_intake_fe
 
   assign status_valid = rst_n;
 
-  // The crossing samples the conditioning status in the cycle it takes the
+  // the crossing samples the conditioning status in the cycle it takes the
   // word, which is a snapshot of one cycle, so it needs no register here.
   assign status_paths = chain_status;
 

@@ -43,7 +43,7 @@ module rb_intake_regs
     REG_STATUS_COUNT = 6'h01
   } global_reg_t;
 
-  // writable bits of each setting register
+  // writable bits
   localparam logic [31:0] MaskCtrl = 32'h0000_0FFF;
   localparam logic [31:0] MaskBlank = 32'h00FF_0FFF;
   localparam logic [31:0] MaskNotch = 32'h0000_FFFF;
@@ -104,7 +104,7 @@ module rb_intake_regs
     end
   end
 
-  // read data and which accesses are mapped
+  // read data
   always_comb begin
     read_data = '0;
     read_ok   = 1'b1;
@@ -217,7 +217,7 @@ module rb_intake_regs
       end
     end
 
-    // fields as the front end takes them
+    // front-end fields
     assign cfg[p].dc_shift = regs_q[p].ctrl[3:0];
     assign cfg[p].blank_en = regs_q[p].ctrl[4];
     assign cfg[p].notch_en = {regs_q[p].ctrl[7], regs_q[p].ctrl[5]};

@@ -3,7 +3,7 @@ module rb_lane
   import rb_lane_pkg::*;
 #(
     // verilator lint_off UNUSEDPARAM
-    // the lane number serves the bound checker's messages
+    // checker messages only
     parameter int unsigned LANE = 0,
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned RING_CREDITS = 4
@@ -83,7 +83,7 @@ module rb_lane
       .result(setup_result)
   );
 
-  // work still owed per slot and pass
+  // owed work per slot
   logic         [                  1:0][1:0] need_chip;
   logic         [                  1:0][1:0] need_ring;
   logic         [                  1:0][1:0] need_dp;
@@ -131,7 +131,7 @@ module rb_lane
   logic         [       FIFO_PTR_W-1:0]      fifo_rd;
   logic         [         CREDIT_W-1:0]      fifo_count;
 
-  // the pass after (slot, pass) in job order
+  // next pass in job order
   function automatic logic [1:0] next_pass(input logic slot, input logic pass, input logic split);
     if (!pass && split) begin
       return {slot, 1'b1};
@@ -248,7 +248,7 @@ module rb_lane
   logic                                          beat_bank;
   logic       [BEAT_CNT_W-1:0]                   beat_count;
   // verilator lint_off UNUSEDSIGNAL
-  // the beat handler reads only the slot, lobe and data enable of its bank
+  // beat handler fields
   lane_pass_t                                    beat_pass;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -281,7 +281,7 @@ module rb_lane
     end
   end
 
-  // LFSR states for the writeback, from the context until the capture returns
+  // writeback LFSR states
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_lfsr[accept_slot] <= job.job.dyn.lfsr;
@@ -429,9 +429,9 @@ module rb_lane
       .out_result   (out_result)
   );
 
-  // pass results, one job at a time
+  // pass results
   // verilator lint_off UNUSEDSIGNAL
-  // the result handler reads only the slot, lobe and last-pass flag
+  // result handler fields
   lane_pass_t out_pass;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -520,8 +520,7 @@ module rb_lane
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // the helpers below read a few fields of the whole job and set-up words
-
+  // helper fields only
   // stream a pass reads
   function automatic stream_t pass_stream(input job_t pass_job, input logic pass);
     if (pass_job.band == BAND_L1) begin
@@ -556,7 +555,7 @@ module rb_lane
     constants.code_step[3] = {code_rate[29:0], 2'b00};
     constants.code_step4_hi = code_rate[31:30];
 
-    // tap offsets biased by two chips, in units of 2^-10 chip
+    // tap offsets, two-chip bias
     tap_off[TAP_VE] = (TAP_OFF_W + 1)'(TAP_OFF_MAX) + {1'b0, pass_job.cfg.lane.vel_off};
     tap_off[TAP_E] = (TAP_OFF_W + 1)'(TAP_OFF_MAX) + {1'b0, pass_job.cfg.lane.el_off};
     tap_off[TAP_P] = (TAP_OFF_W + 1)'(TAP_OFF_MAX);

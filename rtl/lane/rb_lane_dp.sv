@@ -66,7 +66,7 @@ module rb_lane_dp
 
   // stage 1: per-group phase accumulators
   // verilator lint_off UNUSEDSIGNAL
-  // each stage reads only its own fields of the pass constants
+  // own pass fields only
   lane_pass_t                                issue_pass;
   // verilator lint_on UNUSEDSIGNAL
   logic       [            3:0][PHASE_W-1:0] pass_phi_step;
@@ -123,7 +123,7 @@ module rb_lane_dp
     end
   end
 
-  // stage 3: tap chip positions and wipeoff table
+  // stage 3: tap positions
   // verilator lint_off UNUSEDSIGNAL
   lane_pass_t                                             pass_2;
   // verilator lint_on UNUSEDSIGNAL
@@ -156,7 +156,7 @@ module rb_lane_dp
     end
   end
 
-  // stage 4: chips, subcarrier, epoch of each tap, wipeoff products
+  // stage 4: chips and wipeoff
   // verilator lint_off UNUSEDSIGNAL
   lane_pass_t                           pass_3;
   // verilator lint_on UNUSEDSIGNAL
@@ -186,7 +186,7 @@ module rb_lane_dp
 
   always_ff @(posedge clk) begin
     // verilator lint_off UNUSEDSIGNAL
-    // only the symbol parity selects the subcarrier sign
+    // symbol parity only
     logic [11:0] symbol;
     // verilator lint_on UNUSEDSIGNAL
     if (!stall) begin
@@ -247,7 +247,7 @@ module rb_lane_dp
         );
       end
 
-      // first sample of the group past the prompt's epoch wrap
+      // epoch wrap position
       wrap_sample_5 <= 2'd3;
       wrap_idx_5 <= CHIP_IDX_W'(rel_prompt_4[3] - pass_4.wrap_limit);
       wrap_frac_5 <= lo_4[3];
@@ -261,7 +261,7 @@ module rb_lane_dp
     end
   end
 
-  // stage 6: signed products with the replica
+  // stage 6: replica products
   wiped_t                   term_6        [N_TAPS][2][S];
   logic   [          S-1:0] post_6;
   logic                     wrap_any_6;
@@ -293,7 +293,7 @@ module rb_lane_dp
     end
   end
 
-  // stage 7: group sums before and from the boundary
+  // stage 7: split group sums
   group_sum_t                   pre_7         [N_TAPS][2];
   group_sum_t                   post_7        [N_TAPS][2];
   logic                         any_pre_7;
@@ -378,7 +378,7 @@ module rb_lane_dp
     end
   end
 
-  // secondary chip of the epoch a tap lies in
+  // tap secondary chip
   function automatic logic secondary(input logic [2:0] chips, input logic prev, input logic next);
     if (prev) begin
       return chips[0];

@@ -3,7 +3,7 @@ module rb_lane_finish
   import rb_lane_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    // fields used by set-up and the passes only
+    // set-up fields unused
     input  job_t         job,
     input  lane_setup_t  setup,
     // verilator lint_on UNUSEDSIGNAL

@@ -53,7 +53,7 @@ package rb_lane_pkg;
     logic [1:0]                        early_limit;
   } lane_setup_t;
 
-  // per-pass constants held with the pass's chip buffer
+  // per-pass constants
   typedef struct packed {
     logic [PHASE_W-1:0]                    phi0;
     logic [3:0][PHASE_W-1:0]               phi_step;

@@ -6,7 +6,7 @@ module rb_lane_setup
     input  logic        rst_n,
     input  logic        start,
     // verilator lint_off UNUSEDSIGNAL
-    // identity, loop configuration and sums pass by set-up
+    // pass-through fields
     input  job_t        job,
     // verilator lint_on UNUSEDSIGNAL
     output logic        busy,
@@ -57,7 +57,7 @@ module rb_lane_setup
     end
   end
 
-  // shared multiplier, one 16x16 product a step
+  // shared 16x16 multiplier
   logic [15:0] mul_a;
   logic [15:0] mul_b;
   logic [15:0] mul_a_q;
@@ -122,7 +122,7 @@ module rb_lane_setup
     product <= mul_a_q * mul_b_q;
   end
 
-  // product accumulation, two steps behind the operand select
+  // product accumulation
   logic [PHASE_W-1:0] lobe_rate;
   logic [PHASE_W-1:0] lobe_phase;
   logic [PHASE_W-1:0] offset_lo;
@@ -147,7 +147,7 @@ module rb_lane_setup
     end
   end
 
-  // wipeoff phase and rate per pass
+  // per-pass wipeoff phase
   logic [PHASE_W-1:0] base_lo;
   logic [PHASE_W-1:0] base_hi;
   logic [PHASE_W-1:0] rate_lo;
@@ -183,7 +183,7 @@ module rb_lane_setup
     end
   end
 
-  // state after the chunk, the cycle count in two halves with the carry a step later
+  // state after the chunk
   logic                                        frac_carry;
   logic                                        theta_carry;
   logic                                        cycles_carry;
@@ -278,7 +278,7 @@ module rb_lane_setup
     end
   end
 
-  // secondary index plus a signed delta, wrapped into [0, len)
+  // secondary index move
   function automatic logic [SEC_IDX_W-1:0] wrap_sec(input logic [SEC_IDX_W+1:0] sum,
                                                     input logic [SEC_LEN_W-1:0] len);
     logic signed [SEC_IDX_W+2:0] value;

@@ -43,7 +43,7 @@ module rb_afifo #(
   logic read_empty;
   logic read_pop;
 
-  // flush handshake, led by the write side
+  // write-led flush
   rb_flush_lead #(
       .STAGES(STAGES)
   ) u_write_flush (

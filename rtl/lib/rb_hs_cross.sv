@@ -31,7 +31,7 @@ module rb_hs_cross #(
   logic d_valid_q;
   logic [WIDTH-1:0] d_data_q;
 
-  // flush handshake, led by the source side
+  // source-led flush
   rb_flush_lead #(
       .STAGES(STAGES)
   ) u_source_flush (

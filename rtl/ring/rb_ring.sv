@@ -128,7 +128,7 @@ module rb_ring
     end
   end
 
-  // access stage, one arbiter and one macro per ring half
+  // access stage
   for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
     localparam int unsigned Band = macro / 2;
     logic [LANES-1:0] lane_req;

@@ -22,7 +22,7 @@ module rb_ring_arb #(
 
   assign lane_req_pad = LaneSlots'(lane_req);
 
-  // round robin from the lane after the one served last
+  // round robin
   always_comb begin
     lane_grant = '0;
     granted = next_q;

@@ -30,7 +30,7 @@ module rb_ring_port
   logic [1:0] count_q;
   logic push;
 
-  // ring word of the requested position
+  // requested ring word
   always_comb begin
     unique case (req_stream)
       STREAM_E5L: ring_word = {1'b0, req_wpos[RING_ADDR_W-2:0]};

@@ -64,7 +64,7 @@ module rb_ring_writer
     return (stream == STREAM_E5L || stream == STREAM_E5U) ? E5_SIDEBAND : E5_FULL_BAND;
   endfunction
 
-  // ring word of a stream's word position
+  // stream ring word
   function automatic logic [RING_ADDR_W-1:0] ring_word(stream_t stream,
                                                        logic [RING_ADDR_W-1:0] wpos);
     unique case (stream)
@@ -128,7 +128,7 @@ module rb_ring_writer
     end
   end
 
-  // write registers, one word per band in the cycle after it completes
+  // write registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_valid_q <= '0;

@@ -24,7 +24,7 @@ module rb_sched
     output logic                                irq_restart,
     output logic                                e5_active,
 
-    // channel views for the measurement unit
+    // measurement views
     output logic    [L1_CHANNELS+E5_CHANNELS-1:0]              chan_live,
     output logic    [L1_CHANNELS+E5_CHANNELS-1:0][CHUNK_W-1:0] chan_next_chunk,
     output stream_t [L1_CHANNELS+E5_CHANNELS-1:0]              chan_stream,
@@ -188,7 +188,7 @@ module rb_sched
       .win_ch   (win_ch)
   );
 
-  // dispatch: the pick is checked again against live flags
+  // dispatch recheck
   logic                  pick_valid_q;
   logic    [   CH_W-1:0] pick_ch_q;
   logic    [CHUNK_W-1:0] pick_chunk_q;
@@ -494,7 +494,7 @@ module rb_sched
     end
   end
 
-  // late check at the transfer to the lane
+  // late check
   logic                   transfer;
   stream_t                job_lo_q;
   stream_t                job_hi_q;

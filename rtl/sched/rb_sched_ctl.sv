@@ -14,7 +14,7 @@ module rb_sched_ctl
     input  logic      [CH_W-1:0] req_ch,
     input  chan_cfg_t            req_cfg,
     // verilator lint_off UNUSEDSIGNAL
-    // the start's channel comes with the request
+    // start channel
     input  start_t               req_start,
     // verilator lint_on UNUSEDSIGNAL
     output logic                 req_ready,
@@ -241,7 +241,7 @@ module rb_sched_ctl
   assign start_accept  = check_q[1] && start_err == CFG_OK;
   assign start_refused = check_q[1] && start_err != CFG_OK;
 
-  // pending start: wait for the channel to drain, write its words, send the initialization
+  // pending start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_state_q <= SLOT_IDLE;

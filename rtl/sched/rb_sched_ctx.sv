@@ -90,7 +90,7 @@ module rb_sched_ctx
     end
   end
 
-  // dispatched job waiting for its read
+  // dispatched job
   logic                       pending_q;
   logic                       read_wait_q;
   logic       [     CH_W-1:0] request_ch_q;
@@ -373,7 +373,7 @@ module rb_sched_ctx
     end
   end
 
-  // job assembly, one cycle behind each read
+  // job assembly
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
@@ -414,7 +414,7 @@ module rb_sched_ctx
     end
   end
 
-  // lane choice: an empty lane first, then one with a job, lowest number
+  // lane choice
   always_comb begin
     target_found = 1'b0;
     target_pick  = '0;

@@ -25,7 +25,7 @@ module rb_sched_key
   logic                 stage_two_ticks;
   logic [TICK_LO_W-1:0] stage_ticks;
 
-  // dispatch point in samples of the stream
+  // dispatch point
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
@@ -38,7 +38,7 @@ module rb_sched_key
     stage_two_ticks <= in_stream != STREAM_E5;
   end
 
-  // in ticks from the stream's origin
+  // ticks from origin
   assign stage_ticks = stage_two_ticks ? {stage_samples[TICK_LO_W-2:0], 1'b0} : stage_samples;
 
   always_ff @(posedge clk) begin

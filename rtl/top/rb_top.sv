@@ -310,7 +310,7 @@ module rb_top
       .irq_time_mark  (irq_time_mark)
   );
 
-  // bit synchronization and symbol records, on the update path
+  // bit synchronization
   rb_sync u_sync (
       .clk        (core_clk),
       .rst_n      (core_rst_sync_n),
