@@ -186,17 +186,26 @@ For a sample with codes ``cI`` and ``cQ`` the stages are, in order:
    (unsigned, units of 1/16 level). With ``exceed = a > blank_threshold``, the
    sample is blanked if ``exceed`` or the hold count ``h`` is not 0, and then
    ``h <- blank_hold`` if ``exceed``, else ``h <- max(h - 1, 0)``. A blanked
-   sample leaves as 0 + 0j and adds 1 to the path's blank count. With
+   sample leaves as 0 + 0j, is marked as blanked through the notch filters
+   and adds 1 to the path's blank count. With
    ``blank_en`` = 0 the sample passes, nothing is counted and ``h`` is held at
    0 every cycle. So a pulse blanks the samples above the threshold and the
    ``blank_hold`` samples after the last of them.
 4. Notch filter 0, then notch filter 1, described below.
-5. Requantizer. Each component leaves as the code
+5. Requantizer. Each component of an unmarked sample leaves as the code
    ``min(max(x >> (5 - requant_shift), -8), 7)``, which is the ring format.
+   A sample marked as blanked leaves, whatever the notch filters made of it,
+   as the two smallest levels with opposite signs, chosen by the path's blank
+   phase ``b``: codes ``(cI, cQ) = (0, -1)`` (levels +1 and -1) when ``b`` is
+   0 and ``(-1, 0)`` when ``b`` is 1. Every marked sample then inverts ``b``.
+   ``b`` is reset to 0 by ``fe_rst_n`` and at an E5 mode change, like the
+   other path states.
 
 With every stage disabled the output code equals the input code, because
-``(16 (2c + 1)) >> 5 = c``. A zero sample, such as a blanked one, leaves as
-code 0 (level +1) at ``requant_shift`` = 0.
+``(16 (2c + 1)) >> 5 = c``. The ring format has no zero level, so blanked
+samples alternate between the two smallest levels and a run of them has a
+mean of zero on I and on Q to within half a level over the run. An unmarked
+zero sample leaves as code 0 (level +1) at ``requant_shift`` = 0.
 
 Adaptive notch filter
 ~~~~~~~~~~~~~~~~~~~~~
@@ -271,10 +280,10 @@ one word take effect in the same cycle. A test that needs exact results
 changes settings while the path carries no sample, or leaves out the samples
 of the 32 cycles after the write.
 
-At an E5 mode change the DC estimates, blanker hold counts, notch states
-(``z`` to the preset), histogram bins, high counts and window sample counts
-of paths 1 and 2 return to their reset values, together with the samples
-they still hold. Blank counts, window counts and gain words are kept.
+At an E5 mode change the DC estimates, blanker hold counts, blank phases,
+notch states (``z`` to the preset), histogram bins, high counts and window
+sample counts of paths 1 and 2 return to their reset values, together with
+the samples they still hold. Blank counts, window counts and gain words are kept.
 
 Status readback
 ~~~~~~~~~~~~~~~
