@@ -20,6 +20,7 @@ module rb_intake_blank
     output logic        [PATH_W-1:0] out_path,
     output logic signed [WORK_W-1:0] out_i,
     output logic signed [WORK_W-1:0] out_q,
+    output logic                     out_blank,
 
     output logic [PATHS-1:0][31:0] blanked
 );
@@ -97,9 +98,10 @@ module rb_intake_blank
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      out_path <= in_path;
-      out_i    <= blank ? '0 : in_i;
-      out_q    <= blank ? '0 : in_q;
+      out_path  <= in_path;
+      out_i     <= blank ? '0 : in_i;
+      out_q     <= blank ? '0 : in_q;
+      out_blank <= blank;
     end
   end
 

@@ -24,6 +24,8 @@ module rb_intake_chain
 );
 
   localparam int unsigned Stages = NOTCHES + 1;
+  localparam logic [SAMPLE_W-1:0] BlankHigh = '0;
+  localparam logic [SAMPLE_W-1:0] BlankLow = '1;
 
   logic port_valid_q;
   logic [PATH_W-1:0] port_path_q;
@@ -41,6 +43,10 @@ module rb_intake_chain
   logic [Stages:0][PATH_W-1:0] stage_path;
   logic signed [Stages:0][WORK_W-1:0] stage_i;
   logic signed [Stages:0][WORK_W-1:0] stage_q;
+  logic [Stages:1] stage_blank;
+  logic [PATHS-1:0] blank_phase_q;
+  logic requant_phase;
+  csample_t requant_sample;
 
   logic [NOTCHES-1:0][PATHS-1:0][Z_W-1:0] z_re;
   logic [NOTCHES-1:0][PATHS-1:0][Z_W-1:0] z_im;
@@ -126,6 +132,7 @@ module rb_intake_chain
       .out_path (stage_path[1]),
       .out_i    (stage_i[1]),
       .out_q    (stage_q[1]),
+      .out_blank(stage_blank[1]),
       .blanked  (blanked)
   );
 
@@ -167,10 +174,12 @@ module rb_intake_chain
         .in_path    (stage_path[n+1]),
         .in_i       (stage_i[n+1]),
         .in_q       (stage_q[n+1]),
+        .in_blank   (stage_blank[n+1]),
         .out_valid  (stage_valid[n+2]),
         .out_path   (stage_path[n+2]),
         .out_i      (stage_i[n+2]),
         .out_q      (stage_q[n+2]),
+        .out_blank  (stage_blank[n+2]),
         .z_re       (z_re[n]),
         .z_im       (z_im[n])
     );
@@ -179,8 +188,12 @@ module rb_intake_chain
   // requantizer back to the ring format
   always_comb begin
     requant_shift = '0;
+    requant_phase = 1'b0;
     for (int p = 0; p < PATHS; p++) begin
-      if (stage_path[Stages] == PATH_W'(p)) requant_shift = cfg[p].requant_shift;
+      if (stage_path[Stages] == PATH_W'(p)) begin
+        requant_shift = cfg[p].requant_shift;
+        requant_phase = blank_phase_q[p];
+      end
     end
   end
 
@@ -203,11 +216,32 @@ module rb_intake_chain
     end
   end
 
+  // The ring format has no zero level, so a blanked sample leaves as the two
+  // smallest levels in turn (I +1 Q -1, then I -1 Q +1) to keep it zero-mean.
+  always_comb begin
+    if (stage_blank[Stages]) begin
+      requant_sample.i = requant_phase ? BlankLow : BlankHigh;
+      requant_sample.q = requant_phase ? BlankHigh : BlankLow;
+    end else begin
+      requant_sample.i = requant(stage_i[Stages], requant_drop);
+      requant_sample.q = requant(stage_q[Stages], requant_drop);
+    end
+  end
+
+  for (genvar p = 0; p < PATHS; p++) begin : g_blank_phase
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        blank_phase_q[p] <= 1'b0;
+      end else if (stage_valid[Stages] && stage_blank[Stages] && stage_path[Stages] == PATH_W'(p)) begin
+        blank_phase_q[p] <= !blank_phase_q[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[Stages]) begin
-      out_path     <= stage_path[Stages];
-      out_sample.i <= requant(stage_i[Stages], requant_drop);
-      out_sample.q <= requant(stage_q[Stages], requant_drop);
+      out_path   <= stage_path[Stages];
+      out_sample <= requant_sample;
     end
   end
 

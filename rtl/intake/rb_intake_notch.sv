@@ -19,11 +19,13 @@ module rb_intake_notch
     input logic        [PATH_W-1:0] in_path,
     input logic signed [WORK_W-1:0] in_i,
     input logic signed [WORK_W-1:0] in_q,
+    input logic                     in_blank,
 
     output logic                     out_valid,
     output logic        [PATH_W-1:0] out_path,
     output logic signed [WORK_W-1:0] out_i,
     output logic signed [WORK_W-1:0] out_q,
+    output logic                     out_blank,
 
     output logic [PATHS-1:0][Z_W-1:0] z_re,
     output logic [PATHS-1:0][Z_W-1:0] z_im
@@ -161,6 +163,7 @@ module rb_intake_notch
       out_path <= in_path;
       out_i    <= path_enable ? filtered_re : in_i;
       out_q    <= path_enable ? filtered_im : in_q;
+      out_blank <= in_blank;
     end
   end
 
