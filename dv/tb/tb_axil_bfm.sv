@@ -100,6 +100,26 @@ module tb_axil_bfm (
     writes++;
   endtask
 
+  // accesses whose response is left waiting with ready low
+  task automatic read_held(input logic [19:0] addr, output bit taken);
+    araddr  <= addr;
+    arprot  <= 3'($urandom);
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!(arready && rst_n) && rst_n);
+    arvalid <= 1'b0;
+    taken = rst_n;
+  endtask
+
+  task automatic write_held(input logic [19:0] addr, input logic [31:0] data, output bit taken);
+    bit aw_lost;
+    bit w_lost;
+    fork
+      send_aw(addr, aw_lost);
+      send_w(data, 4'hf, w_lost);
+    join
+    taken = !(aw_lost || w_lost);
+  endtask
+
   task automatic read(input logic [19:0] addr, output logic [31:0] data, output logic [2:0] resp);
     araddr  <= addr;
     arprot  <= 3'($urandom);

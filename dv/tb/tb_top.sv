@@ -26,6 +26,8 @@ module tb_top;
   localparam logic [19:0] RegRingDropCount = 20'h0011C;
   localparam logic [19:0] RegRingStatus = 20'h00118;
   localparam logic [19:0] RegIrqRaw = 20'h00088;
+  localparam logic [19:0] RegIrqEnable = 20'h00084;
+  localparam logic [19:0] RegE5Mode = 20'h00014;
   localparam int unsigned IrqAxiError = 5;
   localparam logic [19:0] RegStreamCountL1 = 20'h000C0;
 
@@ -926,9 +928,15 @@ module tb_top;
 
   // resets of one domain, with an access and a sample in the first cycle after
   task automatic reset_core(input int unsigned cycles, input int unsigned limit);
+    @(posedge core_clk);
+    reset_core_now(cycles, limit, 1'b0);
+  endtask
+
+  // the pin falls just after the current edge
+  task automatic reset_core_now(input int unsigned cycles, input int unsigned limit,
+                                input bit write_first);
     logic [31:0] value;
     logic [ 2:0] resp;
-    @(posedge core_clk);
     core_rst_n <= 1'b0;
     // the AXI valids are low at every edge from the first one with the pin low
     repeat (cycles) begin
@@ -943,26 +951,76 @@ module tb_top;
       for (int position = 0; position < pending[channel].size(); position++)
         if (pending[channel][position] < limit)
           expected_flags[pending[channel][position]][0] = 1'b1;
+    if (write_first) begin
+      host.write(RegE5Mode, 32'd1, 4'hf, resp);
+      if (resp != 0) report($sformatf("first access after core reset: E5_MODE write response %0d",
+                                      resp));
+    end
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
       report($sformatf("first access after core reset: ID %h response %0d", value, resp));
   endtask
 
-  task automatic reset_fe(input int unsigned cycles);
+  // A core reset that meets a DMA burst held by the memory and an AXI4-Lite response held by
+  // the host, so both valids are high at the last edge before the pin falls.
+  task automatic reset_core_held(input bit write, input int unsigned cycles,
+                                 input int unsigned limit, input int line_number);
+    bit taken;
+    longint unsigned deadline;
+    memory.aw_stall = 100;
+    memory.w_stall = 100;
+    if (write) host.write_held(RegIrqEnable, 32'h0000_0FFF, taken);
+    else host.read_held(RegId, taken);
+    if (!taken) report($sformatf("line %0d: held access not taken", line_number));
+    deadline = core_cycle + 64'd400_000;
+    do @(posedge core_clk);
+    while (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid)) && core_cycle < deadline);
+    if (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid))) begin
+      report($sformatf("line %0d: no DMA burst and held %s response to reset on", line_number,
+                       write ? "write" : "read"));
+      return;
+    end
+    $display("%0d: core reset with AWVALID %b WVALID %b BVALID %b RVALID %b", core_cycle,
+             m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid);
+    reset_core_now(cycles, limit, 1'b1);
+    memory.aw_stall = 0;
+    memory.w_stall  = 0;
+  endtask
+
+  task automatic reset_fe(input int unsigned cycles, input bit held);
     logic [31:0] value;
     logic [ 2:0] resp;
+    longint unsigned deadline;
+    if (held) begin
+      memory.aw_stall = 100;
+      memory.w_stall = 100;
+      deadline = core_cycle + 64'd400_000;
+      do @(posedge core_clk); while (!m_axi_awvalid && core_cycle < deadline);
+      if (!m_axi_awvalid) report("no DMA burst to hold across the front-end reset");
+    end
     @(posedge fe_clk);
     fe_rst_n <= 1'b0;
+    // the core side takes accesses while the front end is in reset
+    if (held) begin
+      @(posedge core_clk);
+      host.read(RegId, value, resp);
+      if (resp != 0 || value != IdValue || fe_rst_n)
+        report($sformatf("read during front-end reset: ID %h response %0d, reset %b", value, resp,
+                         fe_rst_n));
+    end
     repeat (cycles) @(posedge fe_clk);
     // release on the edge that presents an L1 sample, so the first cycle out of reset has one
     @(negedge fe_clk);
     if (!samples.l1_phase) @(negedge fe_clk);
     @(posedge fe_clk);
     fe_rst_n <= 1'b1;
+    if (held && !m_axi_awvalid) report("DMA burst dropped during the front-end reset");
     @(posedge core_clk);
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
       report($sformatf("first access after front-end reset: ID %h response %0d", value, resp));
+    memory.aw_stall = 0;
+    memory.w_stall  = 0;
   endtask
 
   // An aiding write whose register request reaches the loop in the cycle in which the loop
@@ -1337,8 +1395,12 @@ module tb_top;
           reset_core(a, b);
         end
         "reset_fe": begin
-          fields = $sscanf(line, "%s %h", command, a);
-          reset_fe(a);
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          reset_fe(a, b[0]);
+        end
+        "reset_core_held": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          reset_core_held(a[0], b, c, line_number);
         end
         "irq": begin
           fields = $sscanf(line, "%s %h", command, a);

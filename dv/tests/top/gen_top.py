@@ -873,9 +873,11 @@ def case_ring_full():
     return case
 
 
-def reset_case(name, domain):
+def reset_case(name, domain, held=False):
     """A reset of one clock domain while two L1 channels dump, then the same channels run
-    again on the new stream numbering."""
+    again on the new stream numbering. With `held`, a DMA burst stalled by the memory meets
+    the reset, and a core reset also meets an AXI4-Lite response that the host leaves
+    waiting."""
     case = Case(name)
     l1 = signals.l1_stream(seed=95 if domain == "core" else 97)
     first = [Channel(case, 0, STREAM_L1, l1, 0, 601, 4, 3, 1250.0, chip_rate=10.25e6),
@@ -912,11 +914,15 @@ def reset_case(name, domain):
 
     if domain == "core":
         script.note("core reset with samples and records flowing")
-        script.add("reset_core", "8", "%x" % len(case.records))
+        if held:
+            # long enough for the front end to drop whole groups at the closed FIFO
+            script.add("reset_core_held", "0", "200", "%x" % len(case.records))
+        else:
+            script.add("reset_core", "8", "%x" % len(case.records))
         script.add("samples", "l1", "0")
         for address in (REG_CTRL, REG_E5_MODE, REG_CMD_STATUS, REG_LATE, REG_OVERRUN,
                         REG_REFUSED, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_RAW):
-            script.rd(address, 0)
+            script.rd(address, 1 if held and address == REG_E5_MODE else 0)
         for stream_id in (STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U):
             script.rd(reg_if_rate(stream_id), 0)
             script.rd(reg_if_rate(stream_id) + 4, 0)
@@ -926,16 +932,26 @@ def reset_case(name, domain):
             script.rd(reg_ring(0, offset), value)
         for channel in first:
             script.rd(reg_chan(channel.ch, CHAN_STATUS), 0)
-        script.poll(REG_FE_STATUS, 1, 3, 0x4000)
+        script.poll(REG_FE_STATUS, 3 if held else 1, 3, 0x4000)
         case.gen = {}
         script.add("align", "%x" % (restart_chunk * CHUNK))
+        if held:
+            held_core_checks(case, restart_chunk)
+            script.wr(REG_E5_MODE, 0)
+            script.poll(REG_FE_STATUS, 1, 3, 0x4000)
         case.setup()
         case.load_codes()
         for channel in again:
             case.commit(channel.ch, channel.cfg, channel.loop_cfg)
     else:
         script.note("front-end reset with samples and records flowing")
-        script.add("reset_fe", "8")
+        script.add("reset_fe", "8" if not held else "20", "1" if held else "0")
+        if held:
+            script.note("the core registers keep their values")
+            script.rd(REG_IRQ_ENABLE, 0xFFF)
+            script.rd(REG_CTRL, 1)
+            script.rd(reg_ring(0, RING_SIZE), 14)
+            script.rd(reg_ring(0, RING_CTRL), 1)
         script.poll(REG_IRQ_RAW, IRQ_STREAM_RESTART, IRQ_STREAM_RESTART, 0x4000)
         for channel in first:
             case.gen[channel.ch] = (case.gen[channel.ch] + 1) & 3
@@ -958,9 +974,70 @@ def reset_case(name, domain):
         case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
                    channel.state, channel.chunks, channel.dumps)
     await_records(case)
-    stop_all(case, again)
+    if held and domain == "core":
+        third = held_write_reset(case, again, l1, restart_chunk)
+        stop_all(case, third)
+    else:
+        stop_all(case, again)
     closing_checks(case)
     return case
+
+
+def held_core_checks(case, restart_chunk):
+    """What a core reset alone leaves of the front end: its time base kept counting, so the
+    new stream's origin lies past the samples sent before the reset, and its drop count
+    holds only whole groups dropped at the closed FIFO."""
+    script = case.script
+    script.note("the front end ran through the core reset")
+    script.add("rd_min", "%x" % 0xC8, "%x" % (4 * CHUNK))
+    script.add("rd_min", "%x" % REG_L1_DROPS, "10")
+    script.rd(REG_L1_DROPS, 0, 7)
+
+
+def held_write_reset(case, running, l1, restart_chunk):
+    """A second core reset, meeting a held write response, then two other channels on the
+    same signals."""
+    script = case.script
+    script.note("core reset with a write response held")
+    script.add("reset_core_held", "1", "200", "%x" % len(case.records))
+    script.add("samples", "l1", "0")
+    script.rd(REG_IRQ_ENABLE, 0)
+    script.rd(REG_E5_MODE, 1)
+    script.poll(REG_FE_STATUS, 3, 3, 0x4000)
+    case.gen = {}
+    script.add("align", "%x" % (restart_chunk * CHUNK))
+    script.wr(REG_E5_MODE, 0)
+    script.poll(REG_FE_STATUS, 1, 3, 0x4000)
+    case.setup()
+    third = []
+    for channel in running:
+        follow = copy.copy(channel)
+        follow.ch = channel.ch + 1
+        bits = case.codes.secondary[channel.ch]
+        if bits.any():
+            case.codes.load_secondary(follow.ch, 0, bits[:channel.cfg.sec_len[0]])
+        third.append(follow)
+    case.load_codes()
+    for channel in third:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.note("two other channels on the new numbering")
+    for channel in third:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"])
+    script.add("samples", "l1", "1")
+    for channel in third:
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                   channel.state, channel.chunks, channel.dumps)
+    await_records(case)
+    return third
+
+
+def case_core_reset_held():
+    return reset_case("core_reset_held", "core", held=True)
+
+
+def case_fe_reset_held():
+    return reset_case("fe_reset_held", "fe", held=True)
 
 
 def case_core_reset():
@@ -1172,6 +1249,8 @@ CASES = {
     "closed_loop_aided": case_closed_loop_aided,
     "loop_regs": case_loop_regs,
     "core_reset": case_core_reset,
+    "core_reset_held": case_core_reset_held,
+    "fe_reset_held": case_fe_reset_held,
     "fe_reset": case_fe_reset,
     "ring_full": case_ring_full,
     "dma_error": case_dma_error,
