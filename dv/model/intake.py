@@ -105,6 +105,7 @@ class Path:
     dc: list = field(default_factory=lambda: [0, 0])
     hold: int = 0
     blanked: int = 0
+    phase: int = 0
     notches: list = field(default_factory=lambda: [Notch(), Notch()])
     bins: list = field(default_factory=lambda: [0] * 8)
     high: int = 0
@@ -162,10 +163,12 @@ class Path:
                 self.dc[part] += (levels[part] * (1 << 26) - self.dc[part]) >> settings.dc_shift
 
         # pulse blanker
+        marked = False
         if settings.blank_en:
             exceed = abs(work[0]) + abs(work[1]) > settings.blank_threshold
             if exceed or self.hold != 0:
                 work = [0, 0]
+                marked = True
                 self.blanked = (self.blanked + 1) & 0xFFFFFFFF
             self.hold = settings.blank_hold if exceed else max(self.hold - 1, 0)
         else:
@@ -178,6 +181,10 @@ class Path:
                               settings.preset[index])
 
         # requantizer
+        if marked:
+            codes = (0, -1) if self.phase == 0 else (-1, 0)
+            self.phase ^= 1
+            return codes
         shift = 5 - settings.requant_shift
         return tuple(min(max(part >> shift, -8), 7) for part in work)
 

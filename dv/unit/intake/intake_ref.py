@@ -81,6 +81,7 @@ class Path:
     mean: list = field(default_factory=lambda: [0, 0])
     hold: int = 0
     blanked: int = 0
+    phase: int = 0
     notches: list = field(default_factory=lambda: [Notch(), Notch()])
     bins: list = field(default_factory=lambda: [0] * 8)
     high: int = 0
@@ -95,7 +96,7 @@ class Path:
 
     def clear(self):
         """E5 mode change: state back to reset, counts and gain kept."""
-        self.mean, self.hold = [0, 0], 0
+        self.mean, self.hold, self.phase = [0, 0], 0, 0
         self.notches = [Notch(), Notch()]
         self.bins, self.high, self.count = [0] * 8, 0, 0
 
@@ -135,16 +136,22 @@ class Path:
             else:
                 work.append(16 * level - rnd(self.mean[j], 22))
                 self.mean[j] += ((level << 26) - self.mean[j]) >> settings.dc_shift
+        marked = False
         if settings.blank_en:
             exceed = abs(work[0]) + abs(work[1]) > settings.blank_threshold
             if exceed or self.hold:
                 work = [0, 0]
+                marked = True
                 self.blanked = (self.blanked + 1) & 0xFFFFFFFF
             self.hold = settings.blank_hold if exceed else max(self.hold - 1, 0)
         else:
             self.hold = 0
         for k in range(2):
             work = self.notches[k].step(work, settings, k)
+        if marked:
+            codes = (0, -1) if self.phase == 0 else (-1, 0)
+            self.phase ^= 1
+            return codes
         drop = 5 - settings.requant_shift
         return tuple(min(max(x >> drop, -8), 7) for x in work)
 
