@@ -2,4 +2,5 @@ tb_sample_bfm.sv
 tb_axil_bfm.sv
 tb_axi_mem.sv
 tb_track_probe.sv
+tb_snap_probe.sv
 tb_top.sv

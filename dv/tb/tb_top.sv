@@ -953,8 +953,8 @@ module tb_top;
           expected_flags[pending[channel][position]][0] = 1'b1;
     if (write_first) begin
       host.write(RegE5Mode, 32'd1, 4'hf, resp);
-      if (resp != 0) report($sformatf("first access after core reset: E5_MODE write response %0d",
-                                      resp));
+      if (resp != 0)
+        report($sformatf("first access after core reset: E5_MODE write response %0d", resp));
     end
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
@@ -968,16 +968,20 @@ module tb_top;
     bit taken;
     longint unsigned deadline;
     memory.aw_stall = 100;
-    memory.w_stall = 100;
+    memory.w_stall  = 100;
     if (write) host.write_held(RegIrqEnable, 32'h0000_0FFF, taken);
     else host.read_held(RegId, taken);
     if (!taken) report($sformatf("line %0d: held access not taken", line_number));
     deadline = core_cycle + 64'd400_000;
-    do @(posedge core_clk);
+    do
+      @(posedge core_clk);
     while (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid)) && core_cycle < deadline);
     if (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid))) begin
-      report($sformatf("line %0d: no DMA burst and held %s response to reset on", line_number,
-                       write ? "write" : "read"));
+      report($sformatf(
+             "line %0d: no DMA burst and held %s response to reset on",
+             line_number,
+             write ? "write" : "read"
+             ));
       return;
     end
     $display("%0d: core reset with AWVALID %b WVALID %b BVALID %b RVALID %b", core_cycle,
@@ -989,7 +993,7 @@ module tb_top;
 
   task automatic reset_fe(input int unsigned cycles, input bit held);
     logic [31:0] value;
-    logic [ 2:0] resp;
+    logic [2:0] resp;
     longint unsigned deadline;
     if (held) begin
       memory.aw_stall = 100;
@@ -1005,8 +1009,8 @@ module tb_top;
       @(posedge core_clk);
       host.read(RegId, value, resp);
       if (resp != 0 || value != IdValue || fe_rst_n)
-        report($sformatf("read during front-end reset: ID %h response %0d, reset %b", value, resp,
-                         fe_rst_n));
+        report($sformatf(
+               "read during front-end reset: ID %h response %0d, reset %b", value, resp, fe_rst_n));
     end
     repeat (cycles) @(posedge fe_clk);
     // release on the edge that presents an L1 sample, so the first cycle out of reset has one
@@ -1075,6 +1079,25 @@ module tb_top;
           index,
           channel
       );
+  endtask
+
+  // level sums of the ring words that the acquisition snapshot read
+  task automatic snapshot_sums(input longint sum_i, input longint sum_q, input int unsigned words,
+                               input int line_number);
+    if (tb_snap_pkg::words != words || tb_snap_pkg::sum_i != sum_i || tb_snap_pkg::sum_q != sum_q)
+      report($sformatf(
+             "line %0d: snapshot read %0d words with level sums %0d %0d, want %0d words, %0d %0d",
+             line_number,
+             tb_snap_pkg::words,
+             tb_snap_pkg::sum_i,
+             tb_snap_pkg::sum_q,
+             words,
+             sum_i,
+             sum_q
+             ));
+    $display("ring mean over %0d snapshot samples: I %0.4f, Q %0.4f levels", 32 * words,
+             real'(tb_snap_pkg::sum_i) / real'(32 * words),
+             real'(tb_snap_pkg::sum_q) / real'(32 * words));
   endtask
 
   // host script
@@ -1412,6 +1435,10 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h %h %h %h", command, a, b, c, d, value);
           aid_collide(int'(a), 20'(b), c, int'(d), 20'(value), line_number);
         end
+        "snap_sums": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          snapshot_sums(longint'($signed(a)), longint'($signed(b)), c, line_number);
+        end
         "agc_free": agc_checked = 1'b0;
         "agc_port": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
@@ -1428,6 +1455,8 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h", command, a, b);
           if (load_monitor.check(a, b) != 0)
             report($sformatf("line %0d: full-load figures outside their limits", line_number));
+          $display("load: %0d snapshot reads, least snapshot ring slack %0.1f%%",
+                   tb_snap_pkg::reads, 100.0 * tb_snap_pkg::least_slack);
         end
 `endif
         "final": begin
@@ -1472,6 +1501,7 @@ module tb_top;
       end
     join
 
+    tb_snap_pkg::armed = 1'b1;
     run_script(dir);
     errors += memory.failures;
     if (errors == 0) $display("TEST PASSED");

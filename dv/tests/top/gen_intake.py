@@ -13,9 +13,10 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 
-from dv.model import intake, signals  # noqa: E402
-from dv.model.lane import CHUNK  # noqa: E402
+from dv.model import acq, intake, signals  # noqa: E402
+from dv.model.lane import CHUNK, MASK32  # noqa: E402
 from dv.model.stimulus import STREAM_E5L, STREAM_E5U, STREAM_L1  # noqa: E402
+from gen_acq import AcqCase, reg_acq  # noqa: E402
 from gen_top import (CHAN_STATUS, IRQ_STREAM_RESTART, REG_CMD_STATUS,  # noqa: E402
                      REG_E5_MODE, REG_FE_STATUS, REG_IRQ_RAW, REG_IRQ_STATUS, ST_ACTIVE,
                      ST_BUSY, ST_ERROR, ST_OUTSTANDING, ST_START, ST_UPDATE, Case, Channel,
@@ -411,7 +412,111 @@ def case_fe_reset():
     return case
 
 
+class BlankCase(IntakeCase, AcqCase):
+    """An intake case that also reads the ring through an acquisition snapshot."""
+
+
+def case_blank_duty():
+    """Pulses on the L1 port at a 50% duty cycle, every one blanked with its hold. A tracking
+    channel keeps its C/N0 less about the 3 dB of the samples it loses, and the ring's samples,
+    read back through an acquisition snapshot, keep a mean of zero on I and on Q because
+    blanked samples leave as the two smallest levels in turn."""
+    case = BlankCase("intake_blank_duty")
+    dumps = 40
+    channel = tracked_channel(case, signals.l1_stream(seed=311), dumps)
+    chunks = channel.last_chunk() + 3
+    channel.chunks = chunks - channel.start_chunk
+
+    # a 120-sample pulse and 8 samples of hold in every 256 samples
+    period, length, hold = 256, 120, 8
+    pulses = tuple((start, length, 6.0 + 2j) for start in range(CHUNK, chunks * CHUNK, period))
+    settings = intake.Settings(blank_en=1, blank_threshold=16 * 24, blank_hold=hold)
+    case.add_conditioned_stream(STREAM_L1, signals.l1_stream(seed=311), [channel.signal], chunks,
+                                settings, Interference(pulses=pulses))
+
+    # the snapshot covers sixteen chunks from chunk 20
+    first, words = 20 * CHUNK, 512
+    cfg = acq.AcqCfg(stream=STREAM_L1, decim=1, shift=5, words=words, slot=0, sym=1,
+                     ch=channel.ch, code_len=1023, period=1024, code_rate=(1023 << 32) // 1024,
+                     bins=1, mask_d=0x1FFF, mask_c=0x1FFF, mask_i=0x1FFF, psh=0)
+    ring_i, ring_q = case.conditioned[STREAM_L1]
+    window_i = signals.levels(ring_i[first:first + 32 * words])
+    window_q = signals.levels(ring_q[first:first + 32 * words])
+    raw_i, raw_q = case.streams[STREAM_L1]
+    blanked = np.zeros(len(raw_i), dtype=bool)
+    trial = intake.Path()
+    trial.settle(settings)
+    for index, (code_i, code_q) in enumerate(zip(raw_i.tolist(), raw_q.tolist())):
+        before = trial.blanked
+        trial.sample(code_i, code_q, settings)
+        blanked[index] = trial.blanked != before
+    inside = blanked[first:first + 32 * words]
+    duty = inside.mean()
+
+    # Blanked samples alternate between (+1, -1) and (-1, +1), so together they add at most one
+    # level to either sum. The others are zero-mean noise, so their sum stays within five
+    # standard deviations.
+    clear = ~inside
+    sigma = max(np.std(window_i[clear]), np.std(window_q[clear]))
+    count = len(window_i)
+    bound = (1 + 5 * sigma * np.sqrt(clear.sum())) / count
+    means = (window_i.mean(), window_q.mean())
+    old_rule = (np.where(inside, 1, window_i).mean(), np.where(inside, 1, window_q).mean())
+    print("intake_blank_duty: %.1f%% of the snapshot blanked, ring mean I %.4f Q %.4f levels, "
+          "bound %.4f (a blanked sample at level +1 would give %.3f %.3f)"
+          % (100 * duty, means[0], means[1], bound, old_rule[0], old_rule[1]))
+    if abs(duty - 0.5) > 0.02 or max(abs(means[0]), abs(means[1])) > bound:
+        raise SystemExit("intake_blank_duty: the blanked ring is not zero-mean")
+
+    script = case.script
+    script.wait(0x1000)
+    case.setup()
+    case.load_codes()
+    case.program_paths()
+    case.acq_ring()
+    case.configure(cfg)
+    case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("samples", "l1", "1")
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+               channel.state["code_rate"], lfsr=channel.lfsr)
+    case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
+               channel.chunks, channel.dumps)
+
+    script.note("snapshot of the blanked ring from a held stream count")
+    case.hold(STREAM_L1, first)
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.release(STREAM_L1)
+    code_bits = case.codes.code_bits(0)
+    _, result, _ = acq.run(cfg, ring_i[first:first + 32 * words], ring_q[first:first + 32 * words],
+                           code_bits, first, case.acq_count)
+    value, mask = acq.record(cfg, first, case.acq_count, result, acq.FLAG_DONE)
+    case.acq_records.append((value & mask, mask))
+    case.acq_count += 1
+    case.await_acq()
+    script.add("snap_sums", "%x" % (int(window_i.sum()) & MASK32),
+               "%x" % (int(window_q.sum()) & MASK32), "%x" % words)
+
+    script.add("records", "%x" % 0x400000, "%x" % len(case.records))
+    script.add("wait_samples", "l1", "%x" % (chunks * CHUNK), "%x" % 0x400000)
+    case.stop(channel.ch)
+    script.poll(reg_chan(channel.ch, CHAN_STATUS), 0,
+                ST_ACTIVE | ST_BUSY | ST_UPDATE | ST_OUTSTANDING | ST_ERROR, 0x4000)
+    case.check_status(STREAM_L1)
+    script.add("acq_final")
+    closing_checks(case)
+
+    held = np.mean(record_cn0(case.records)[-8:])
+    reference = np.mean(reference_cn0(channel, dumps)[-8:])
+    print("intake_blank_duty: C/N0 %.2f dB-Hz blanked, %.2f dB-Hz without pulses, loss %.2f dB, "
+          "expected near 3 dB" % (held, reference, reference - held))
+    if not 2.0 <= reference - held <= 5.0:
+        raise SystemExit("intake_blank_duty: the C/N0 loss is not that of half the samples")
+    return case
+
+
 CASES = {
+    "blank_duty": case_blank_duty,
     "fe_reset": case_fe_reset,
     "sideband": case_sideband,
     "cw": case_cw,
