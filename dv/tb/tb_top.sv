@@ -927,6 +927,40 @@ module tb_top;
   endtask
 
   // resets of one domain, with an access and a sample in the first cycle after
+  longint unsigned fe_release_cycle;
+  longint unsigned core_release_tick;
+
+  // A stream that runs after a core reset alone starts at or after the tick at which the
+  // reset ended, because the front end kept its time base and the samples that arrived
+  // during the reset were discarded. The testbench counts that tick in fe_clk cycles from the
+  // front-end reset pin, which runs ahead of the receiver time by the reset synchronizer, so
+  // eight ticks are allowed.
+  task automatic origin_after_reset(input int unsigned stream, input int line_number);
+    logic [31:0] low;
+    logic [31:0] high;
+    checked_read(20'h000C8 + 20'(16 * stream), low);
+    checked_read(20'h000CC + 20'(16 * stream), high);
+    if ({high, low} + 64'd8 < core_release_tick)
+      report($sformatf(
+             "line %0d: stream %0d origin %0d, before the core reset ended at tick %0d",
+             line_number,
+             stream,
+             {
+               high, low
+             },
+             core_release_tick
+             ));
+    else
+      $display(
+          "stream %0d origin at tick %0d, core reset ended at tick %0d",
+          stream,
+          {
+            high, low
+          },
+          core_release_tick
+      );
+  endtask
+
   task automatic reset_core(input int unsigned cycles, input int unsigned limit);
     @(posedge core_clk);
     reset_core_now(cycles, limit, 1'b0);
@@ -945,6 +979,7 @@ module tb_top;
         report("AXI valid high at a core clock edge with core_rst_n low");
     end
     core_rst_n <= 1'b1;
+    core_release_tick = fe_cycle - fe_release_cycle;
     ring_read = 0;
     received_since_reset = 0;
     foreach (pending[channel])
@@ -1018,6 +1053,7 @@ module tb_top;
     if (!samples.l1_phase) @(negedge fe_clk);
     @(posedge fe_clk);
     fe_rst_n <= 1'b1;
+    fe_release_cycle = fe_cycle;
     if (held && !m_axi_awvalid) report("DMA burst dropped during the front-end reset");
     @(posedge core_clk);
     host.read(RegId, value, resp);
@@ -1421,6 +1457,10 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h", command, a, b);
           reset_fe(a, b[0]);
         end
+        "origin_after_reset": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          origin_after_reset(a, line_number);
+        end
         "reset_core_held": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           reset_core_held(a[0], b, c, line_number);
@@ -1494,6 +1534,7 @@ module tb_top;
       begin
         repeat ($urandom_range(3)) @(posedge fe_clk);
         fe_rst_n <= 1'b1;
+        fe_release_cycle = fe_cycle;
       end
       begin
         repeat ($urandom_range(12)) @(posedge core_clk);

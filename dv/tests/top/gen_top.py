@@ -936,7 +936,7 @@ def reset_case(name, domain, held=False):
         case.gen = {}
         script.add("align", "%x" % (restart_chunk * CHUNK))
         if held:
-            held_core_checks(case, restart_chunk)
+            held_core_checks(case)
             script.wr(REG_E5_MODE, 0)
             script.poll(REG_FE_STATUS, 1, 3, 0x4000)
         case.setup()
@@ -964,6 +964,10 @@ def reset_case(name, domain, held=False):
         script.add("align", "%x" % (restart_chunk * CHUNK))
         script.rd(REG_IRQ_RAW, 0, IRQ_STREAM_RESTART)
         script.rd(0xC4, 1 << 31, 1 << 31)
+        if held:
+            # the receiver time restarted, and the front end opened within 128 cycles
+            script.rd(0xCC, 0)
+            script.rd(0xC8, 0, 0xFFFFFE00)
 
     script.note("the same channels on the new numbering")
     for channel in again:
@@ -983,13 +987,13 @@ def reset_case(name, domain, held=False):
     return case
 
 
-def held_core_checks(case, restart_chunk):
+def held_core_checks(case):
     """What a core reset alone leaves of the front end: its time base kept counting, so the
-    new stream's origin lies past the samples sent before the reset, and its drop count
-    holds only whole groups dropped at the closed FIFO."""
+    new stream starts at or after the tick at which the reset ended, and its drop count holds
+    only whole groups dropped at the closed FIFO."""
     script = case.script
     script.note("the front end ran through the core reset")
-    script.add("rd_min", "%x" % 0xC8, "%x" % (4 * CHUNK))
+    script.add("origin_after_reset", "%x" % STREAM_L1)
     script.add("rd_min", "%x" % REG_L1_DROPS, "10")
     script.rd(REG_L1_DROPS, 0, 7)
 
@@ -1006,6 +1010,7 @@ def held_write_reset(case, running, l1, restart_chunk):
     script.poll(REG_FE_STATUS, 3, 3, 0x4000)
     case.gen = {}
     script.add("align", "%x" % (restart_chunk * CHUNK))
+    script.add("origin_after_reset", "%x" % STREAM_L1)
     script.wr(REG_E5_MODE, 0)
     script.poll(REG_FE_STATUS, 1, 3, 0x4000)
     case.setup()
