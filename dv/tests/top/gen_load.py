@@ -2,6 +2,7 @@
 """Full-load case for tb_top: every channel of the full build split into two lobe streams."""
 
 import argparse
+import math
 import sys
 from pathlib import Path
 
@@ -9,13 +10,16 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top"))
 
-from dv.model import acq, signals  # noqa: E402
+from dv.model import acq, signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, random_code, team_lfsr_slot  # noqa: E402
-from dv.model.lane import CHUNK, MASK32, LaneCfg  # noqa: E402
-from dv.model.stimulus import STREAM_E5, STREAM_L1  # noqa: E402
+from dv.model.comb import record_word  # noqa: E402
+from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
+from dv.model.stimulus import STREAM_E5, STREAM_L1, pass_stream  # noqa: E402
 from gen_acq import AcqCase, reg_acq  # noqa: E402
-from gen_top import (REG_LATE, REG_OVERRUN, REG_REFUSED, default_loop_cfg,  # noqa: E402
-                     reg_ring, RING_STATUS, start_state)
+from gen_top import (REG_LATE, REG_OVERRUN, REG_REFUSED, RING_BASE_HI,  # noqa: E402
+                     RING_BASE_LO, RING_CTRL, RING_SIZE, RING_STATUS, default_loop_cfg,
+                     gain_field, reg_chan, reg_ring, start_state)
+from gen_track import COMB_SYNC_BIT, LOOP_STATUS, LoopSettings, RING_SYM  # noqa: E402
 
 L1_CHANNELS = 48
 E5_CHANNELS = 32
@@ -38,11 +42,22 @@ SLACK_LIMIT_PERCENT = 25
 # channels whose records are compared with the model bit for bit
 CHECKED = (5, L1_CHANNELS + 7)
 
+# closed loops: every split channel settles at its first dump and tracks in subcarrier mode
+# with the PLL closed; odd L1 pilots carry a secondary code that the synchronization unit
+# searches, the other channels go through bit synchronization
+SETTLE_THRESHOLD = 0xFFFF
+SETTLE_DUMPS = 1
+SECONDARY_CHIPS = 25
+BIT_EPOCHS = 4
+BIT_WIN = 8
+ALTBOC_HALF, BOC11_HALF = 21845, 32768
+MODE_SUBCARRIER = 4
+
 
 class LoadChannel:
-    """One split channel, open loop, started exactly on its own signal."""
+    """One split channel, started exactly on its own signal."""
 
-    def __init__(self, ch, stream, cfg, signal, start_chunk, chunks, lfsr_slots):
+    def __init__(self, ch, stream, cfg, signal, start_chunk, chunks, lfsr_slots, loop_cfg=None):
         self.ch = ch
         self.cfg = cfg
         self.signal = signal
@@ -51,10 +66,33 @@ class LoadChannel:
         self.nco, self.state = start_state(signal, stream, start_chunk, cfg)
         self.lfsr = [0, 0, 0, 0]
         self.lfsr_slots = lfsr_slots
-        self.loop_cfg = default_loop_cfg()
+        self.loop_cfg = loop_cfg or default_loop_cfg()
 
 
-def l1_channel(case, ch, stream, start_chunk, shift=0.0):
+def closed_loop_cfg(cfg, rate, chip_rate, carrier, lobe_phase, half_period):
+    """Loop gains for a 1 ms split channel: a 10 Hz PLL with FLL assist, a carrier-aided DLL
+    and the SDLL."""
+    period = 1e-3
+    unit = 2.0 ** 32 / rate
+    omega = 10.0 / 0.7845
+    slope = 2.0 / (1.0 - cfg.el_off / 1024) * 32768
+    return default_loop_cfg(
+        pll_type=1, loop_closed=1, dump_ms_log2=0, cn0_threshold=30, lobe_phase=lobe_phase,
+        pll_k1=gain_field(2.4 * omega * unit),
+        pll_k2=gain_field(1.1 * omega ** 2 * period * unit),
+        pll_k3=gain_field(omega ** 3 * period ** 2 * unit),
+        fll_k1=gain_field(0.1 * unit / period), fll_k2=gain_field(0.005 * unit / period),
+        dll_k1=gain_field(0.25 * 2 ** 32 / (period * rate * slope)),
+        dll_k2=gain_field(0.05 * 2 ** 32 / (period * rate * slope)),
+        sdll_k1=gain_field(0.3 * 2 ** 32 / (32768 * 4 * math.pi * cfg.lobe_ratio
+                                            / 2048)),
+        sc_half_period=half_period,
+        code_rate_nominal=round(chip_rate / rate * 2 ** 32),
+        carrier_to_code=round(chip_rate / carrier * 2 ** 32),
+        pli_threshold=int(0.5 * 32768))
+
+
+def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     """Sine-phased BOC(1,1) on a 1,023-chip RAM code, tracked as two BPSK lobes."""
     slot = ch % L1_SLOTS
     bits = random_code(1023, 4000 + slot)
@@ -66,15 +104,25 @@ def l1_channel(case, ch, stream, start_chunk, shift=0.0):
     # apart, so a lane that reads the other one's context correlates nothing
     code_phase = 1023 * 2 + 100.25 + shift + 0.5 * ch
     doppler = -3000.0 + 125.0 * ch
-    signal = signals.boc_signal(bits, 2, chip_rate=signals.F_CHIP_L1, carrier=signals.F_L1,
-                                doppler=doppler, code_phase=code_phase, cn0_dbhz=CN0_DBHZ)
+    secondary = None
+    sec_len = [0, 0, 0, 0]
+    if closed and ch % 2:
+        secondary = random_code(SECONDARY_CHIPS, 7000 + ch)
+        case.codes.load_secondary(ch, 0, secondary)
+        sec_len[0] = SECONDARY_CHIPS
+    signal = signals.boc_signal(bits, 2, secondary_bits=secondary, chip_rate=signals.F_CHIP_L1,
+                                carrier=signals.F_L1, doppler=doppler, code_phase=code_phase,
+                                cn0_dbhz=CN0_DBHZ)
     cfg = LaneCfg(split=1, int_len=1, code_len=1023, el_off=512, vel_off=1024, lobe_ratio=2048,
-                  pilot_slot0=slot, pilot_slot1=slot, sec_base=[0, 0, 0, 0],
-                  sec_len=[0, 0, 0, 0])
-    return LoadChannel(ch, stream, cfg, signal, start_chunk, L1_RUN_CHUNKS, ())
+                  pilot_slot0=slot, pilot_slot1=slot, sec_base=[0, 0, 0, 0], sec_len=sec_len)
+    loop_cfg = None
+    if closed:
+        loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_L1, signals.F_L1, 32768,
+                                   BOC11_HALF)
+    return LoadChannel(ch, stream, cfg, signal, start_chunk, L1_RUN_CHUNKS, (), loop_cfg)
 
 
-def e5_channel(case, ch, stream, start_chunk, shift=0.0):
+def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     """AltBOC(15,10) on 10,230-chip LFSR pilot codes, tracked as two BPSK lobes."""
     index = ch - L1_CHANNELS
     slot_a = L1_SLOTS + index
@@ -93,7 +141,12 @@ def e5_channel(case, ch, stream, start_chunk, shift=0.0):
     cfg = LaneCfg(split=1, altboc=1, int_len=1, code_len=10230, el_off=128, vel_off=256,
                   lobe_ratio=3072, pilot_slot0=slot_a, pilot_slot1=slot_b,
                   sec_base=[0, 0, 0, 0], sec_len=[0, 0, 0, 0])
-    channel = LoadChannel(ch, stream, cfg, signal, start_chunk, E5_RUN_CHUNKS, (slot_a, slot_b))
+    loop_cfg = None
+    if closed:
+        loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_E5, signals.F_E5, 0,
+                                   ALTBOC_HALF)
+    channel = LoadChannel(ch, stream, cfg, signal, start_chunk, E5_RUN_CHUNKS, (slot_a, slot_b),
+                          loop_cfg)
     prompt = channel.nco["code_idx"]
     channel.lfsr[0] = case.codes.lfsr_state_at(slot_a, (prompt - 2) % 10230)
     channel.lfsr[2] = case.codes.lfsr_state_at(slot_b, (prompt - 2) % 10230)
@@ -117,6 +170,35 @@ def aligned(build):
         if len({boundary_chunk(channel) for channel in members}) == 1:
             return members
     raise SystemExit("full_load: no delay puts every first boundary of a band in one chunk")
+
+
+def boundary_chunks(channel, stream, chunks):
+    """Chunks in which the signal's code passes an epoch, from the signal itself."""
+    edges = [channel.signal.chip_phase((channel.start_chunk + k) * CHUNK / stream.rate)
+             // channel.cfg.code_len for k in range(chunks + 1)]
+    return [channel.start_chunk + k for k in range(chunks) if edges[k + 1] != edges[k]]
+
+
+def bursts(members, stream, chunks):
+    """Boundary bursts of a band, each with the count of chunks that its channels' boundaries
+    span."""
+    lists = [boundary_chunks(channel, stream, chunks) for channel in members]
+    return [len({chunk_list[k] for chunk_list in lists}) for k in range(len(lists[0]))]
+
+
+def e5_burst_with_l1(case, e5, e5_start, l1_chunk, closed):
+    """E5 channels whose first boundaries share one E5 chunk inside the time of L1 chunk
+    `l1_chunk`, so both bands' bursts come together. A chip of code delay moves an E5
+    boundary by eight samples."""
+    lead = 0.0
+    for _ in range(8):
+        members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift + lead, closed)
+                                         for ch in range(L1_CHANNELS, L1_CHANNELS + E5_CHANNELS)])
+        offset = boundary_chunk(members[0]) - 2 * l1_chunk
+        if offset in (0, 1):
+            return members
+        lead += 128.0 * offset
+    raise SystemExit("full_load: no delay brings the E5 burst into the L1 burst")
 
 
 def prompt_floor(records):
@@ -157,17 +239,60 @@ def search_record(cfg):
     return header | STREAM_L1 << 106, mask
 
 
-def case_full_load():
-    case = AcqCase("full_load", lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+def track_closed(case, channel, band, settings, chunks, mandatory):
+    """Model records of a closed-loop channel, with the loop and synchronization settings that
+    the script writes."""
+    block = tlm.Block(case.codes, if_rates=dict(case.if_rates))
+    block.keep_jobs = False
+    settings.apply(block)
+    nco = NcoState(**{name: list(value) if isinstance(value, list) else value
+                      for name, value in channel.nco.items()})
+    model = block.start(channel.ch, band, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                        nco, channel.state["carr_rate"], channel.state["code_rate"],
+                        lfsr=channel.state.get("lfsr"), gen=case.gen[channel.ch])
+
+    def sync_settings(block):
+        block.sync.bit_epochs, block.sync.bit_win = BIT_EPOCHS, BIT_WIN
+        block.sync.symbols_on, block.sync.sec_on = 1, 1
+
+    block.dump_hooks[(channel.ch, 0)] = sync_settings
+    for chunk in range(channel.start_chunk, channel.start_chunk + chunks):
+        job = block.job_for(model)
+        samples = [None, None]
+        for lobe in job.passes():
+            samples[lobe] = case.chunk_samples(pass_stream(job, lobe), chunk)
+        block.step(model, samples)
+    if len(model.records) < mandatory:
+        raise SystemExit("full_load: channel %d gives %d dumps, %d wanted"
+                         % (channel.ch, len(model.records), mandatory))
+    modes = {update["ctl"]["mode"] for update in model.updates[2:]}
+    if modes != {MODE_SUBCARRIER}:
+        raise SystemExit("full_load: channel %d runs in loop modes %s" % (channel.ch, modes))
+    for index, beats in enumerate(model.records):
+        case.records.append((record_word(beats), 0 if index < mandatory else 1))
+
+
+def case_full_load(closed=False):
+    name = "full_load_closed" if closed else "full_load"
+    case = AcqCase(name, lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
     l1 = signals.l1_stream(seed=81)
     e5 = signals.e5_stream(seed=82)
     l1_start = 8
     e5_start = 2 * l1_start
-    l1_members = aligned(lambda shift: [l1_channel(case, ch, l1, l1_start, shift)
+    l1_members = aligned(lambda shift: [l1_channel(case, ch, l1, l1_start, shift, closed)
                                         for ch in range(L1_CHANNELS)])
-    e5_members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift)
-                                        for ch in range(L1_CHANNELS, L1_CHANNELS + E5_CHANNELS)])
+    if closed:
+        e5_members = e5_burst_with_l1(case, e5, e5_start, boundary_chunk(l1_members[0]), closed)
+    else:
+        e5_members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift)
+                                            for ch in range(L1_CHANNELS,
+                                                            L1_CHANNELS + E5_CHANNELS)])
     channels = l1_members + e5_members
+    for band, members, stream, chunks in (("L1", l1_members, l1, L1_RUN_CHUNKS),
+                                          ("E5", e5_members, e5, E5_RUN_CHUNKS)):
+        spans = bursts(members, stream, chunks)
+        print("full_load: %s boundary bursts from chunk %d, chunks spanned by each: %s"
+              % (band, boundary_chunk(members[0]), spans))
     l1_end = l1_start + L1_RUN_CHUNKS
     e5_end = e5_start + E5_RUN_CHUNKS
     case.add_stream(STREAM_L1, l1, [channel.signal for channel in l1_members], l1_end + 4)
@@ -178,6 +303,18 @@ def case_full_load():
     # a ring of 1,023 records holds the whole run, so software reads it only at the end
     case.setup(ring_size_log2=17)
     case.load_codes()
+    settings = LoopSettings(settle_threshold=SETTLE_THRESHOLD, settle_dumps=SETTLE_DUMPS)
+    if closed:
+        settings.write(script)
+        sync_bit = BIT_EPOCHS | BIT_WIN << 8 | 1 << 16 | 1 << 17
+        script.wr(COMB_SYNC_BIT, sync_bit)
+        script.rd(COMB_SYNC_BIT, sync_bit)
+        # symbol records are taken by a ring of their own and left unread
+        base = 0x12_3600_0000
+        script.wr(reg_ring(RING_SYM, RING_BASE_LO), base & 0xFFFFF000)
+        script.wr(reg_ring(RING_SYM, RING_BASE_HI), base >> 32)
+        script.wr(reg_ring(RING_SYM, RING_SIZE), 16)
+        script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
     for channel in channels:
         case.commit(channel.ch, channel.cfg, channel.loop_cfg)
     script.note("both streams from sample 0, starts a few chunks ahead")
@@ -196,7 +333,12 @@ def case_full_load():
     case.acq_records.append(search_record(cfg))
 
     for channel in channels:
-        if channel.ch in CHECKED:
+        if channel.ch not in CHECKED:
+            continue
+        if closed:
+            track_closed(case, channel, int(channel.ch >= L1_CHANNELS), settings,
+                         channel.chunks - 2, 8)
+        else:
             case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
                        channel.state, channel.chunks - 2, 8)
     floors = {}
@@ -214,6 +356,10 @@ def case_full_load():
     script.add("dumps", "%x" % (8 * (L1_CHANNELS + E5_CHANNELS)), "%x" % 0x100000)
     script.add("acq_records", "1", "%x" % 0x800000)
     script.add("load_check", "%x" % SLACK_LIMIT_PERCENT, "%x" % LATENCY_LIMIT)
+    if closed:
+        script.note("every loop closed and tracking in subcarrier mode")
+        for channel in channels:
+            script.rd(reg_chan(channel.ch, LOOP_STATUS), MODE_SUBCARRIER, 0x7)
     for channel in channels:
         case.stop(channel.ch)
     script.add("allow_drops", "0")
@@ -229,9 +375,10 @@ def case_full_load():
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--loops", choices=("open", "closed"), default="open")
     args = parser.parse_args(argv)
-    case = case_full_load()
-    case.write(args.out, "dv/tests/top/gen_load.py")
+    case = case_full_load(args.loops == "closed")
+    case.write(args.out, "dv/tests/top/gen_load.py --loops %s" % args.loops)
     print("full_load: %d model records for channels %s" % (len(case.records), list(CHECKED)))
     return 0
 
