@@ -42,9 +42,9 @@ SLACK_LIMIT_PERCENT = 25
 # channels whose records are compared with the model bit for bit
 CHECKED = (5, L1_CHANNELS + 7)
 
-# closed loops: every split channel settles at its first dump and tracks in subcarrier mode
-# with the PLL closed; odd L1 pilots carry a secondary code that the synchronization unit
-# searches, the other channels go through bit synchronization
+# With the loops closed, every split channel settles at its first dump and then tracks in
+# subcarrier mode with the PLL closed. Odd L1 pilots carry a secondary code that the
+# synchronization unit searches, and the other channels go through bit synchronization.
 SETTLE_THRESHOLD = 0xFFFF
 SETTLE_DUMPS = 1
 SECONDARY_CHIPS = 25
