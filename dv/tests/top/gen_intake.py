@@ -429,7 +429,7 @@ def case_blank_duty():
 
     # a 120-sample pulse and 8 samples of hold in every 256 samples
     period, length, hold = 256, 120, 8
-    pulses = tuple((start, length, 6.0 + 2j) for start in range(CHUNK, chunks * CHUNK, period))
+    pulses = tuple((start, length, 8.0 + 6j) for start in range(CHUNK, chunks * CHUNK, period))
     settings = intake.Settings(blank_en=1, blank_threshold=16 * 24, blank_hold=hold)
     case.add_conditioned_stream(STREAM_L1, signals.l1_stream(seed=311), [channel.signal], chunks,
                                 settings, Interference(pulses=pulses))
@@ -450,12 +450,17 @@ def case_blank_duty():
         before = trial.blanked
         trial.sample(code_i, code_q, settings)
         blanked[index] = trial.blanked != before
+    pulsed = np.zeros(len(raw_i), dtype=bool)
+    for start, span, _ in pulses:
+        pulsed[start:start + span] = True
+    if (pulsed & ~blanked).any():
+        raise SystemExit("intake_blank_duty: a pulse sample passes the blanker")
     inside = blanked[first:first + 32 * words]
     duty = inside.mean()
 
     # Blanked samples alternate between (+1, -1) and (-1, +1), so together they add at most one
-    # level to either sum. The others are zero-mean noise, so their sum stays within five
-    # standard deviations.
+    # level to either sum. Every pulse sample is blanked, so the others are zero-mean noise and
+    # their sum stays within five standard deviations.
     clear = ~inside
     sigma = max(np.std(window_i[clear]), np.std(window_q[clear]))
     count = len(window_i)
