@@ -26,6 +26,8 @@ module tb_top;
   localparam logic [19:0] RegRingDropCount = 20'h0011C;
   localparam logic [19:0] RegRingStatus = 20'h00118;
   localparam logic [19:0] RegIrqRaw = 20'h00088;
+  localparam logic [19:0] RegIrqEnable = 20'h00084;
+  localparam logic [19:0] RegE5Mode = 20'h00014;
   localparam int unsigned IrqAxiError = 5;
   localparam logic [19:0] RegStreamCountL1 = 20'h000C0;
 
@@ -925,10 +927,50 @@ module tb_top;
   endtask
 
   // resets of one domain, with an access and a sample in the first cycle after
+  longint unsigned fe_release_cycle;
+  longint unsigned core_release_tick;
+
+  // A stream that runs after a core reset alone starts at or after the tick at which the
+  // reset ended, because the front end kept its time base and the samples that arrived
+  // during the reset were discarded. The testbench counts that tick in fe_clk cycles from the
+  // front-end reset pin, which runs ahead of the receiver time by the reset synchronizer, so
+  // eight ticks are allowed.
+  task automatic origin_after_reset(input int unsigned stream, input int line_number);
+    logic [31:0] low;
+    logic [31:0] high;
+    checked_read(20'h000C8 + 20'(16 * stream), low);
+    checked_read(20'h000CC + 20'(16 * stream), high);
+    if ({high, low} + 64'd8 < core_release_tick)
+      report($sformatf(
+             "line %0d: stream %0d origin %0d, before the core reset ended at tick %0d",
+             line_number,
+             stream,
+             {
+               high, low
+             },
+             core_release_tick
+             ));
+    else
+      $display(
+          "stream %0d origin at tick %0d, core reset ended at tick %0d",
+          stream,
+          {
+            high, low
+          },
+          core_release_tick
+      );
+  endtask
+
   task automatic reset_core(input int unsigned cycles, input int unsigned limit);
+    @(posedge core_clk);
+    reset_core_now(cycles, limit, 1'b0);
+  endtask
+
+  // the pin falls just after the current edge
+  task automatic reset_core_now(input int unsigned cycles, input int unsigned limit,
+                                input bit write_first);
     logic [31:0] value;
     logic [ 2:0] resp;
-    @(posedge core_clk);
     core_rst_n <= 1'b0;
     // the AXI valids are low at every edge from the first one with the pin low
     repeat (cycles) begin
@@ -937,32 +979,88 @@ module tb_top;
         report("AXI valid high at a core clock edge with core_rst_n low");
     end
     core_rst_n <= 1'b1;
+    core_release_tick = fe_cycle - fe_release_cycle;
     ring_read = 0;
     received_since_reset = 0;
     foreach (pending[channel])
       for (int position = 0; position < pending[channel].size(); position++)
         if (pending[channel][position] < limit)
           expected_flags[pending[channel][position]][0] = 1'b1;
+    if (write_first) begin
+      host.write(RegE5Mode, 32'd1, 4'hf, resp);
+      if (resp != 0)
+        report($sformatf("first access after core reset: E5_MODE write response %0d", resp));
+    end
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
       report($sformatf("first access after core reset: ID %h response %0d", value, resp));
   endtask
 
-  task automatic reset_fe(input int unsigned cycles);
+  // A core reset that meets a DMA burst held by the memory and an AXI4-Lite response held by
+  // the host, so both valids are high at the last edge before the pin falls.
+  task automatic reset_core_held(input bit write, input int unsigned cycles,
+                                 input int unsigned limit, input int line_number);
+    bit taken;
+    longint unsigned deadline;
+    memory.aw_stall = 100;
+    memory.w_stall  = 100;
+    if (write) host.write_held(RegIrqEnable, 32'h0000_0FFF, taken);
+    else host.read_held(RegId, taken);
+    if (!taken) report($sformatf("line %0d: held access not taken", line_number));
+    deadline = core_cycle + 64'd400_000;
+    do
+      @(posedge core_clk);
+    while (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid)) && core_cycle < deadline);
+    if (!(m_axi_awvalid && (write ? s_axil_bvalid : s_axil_rvalid))) begin
+      report($sformatf(
+             "line %0d: no DMA burst and held %s response to reset on",
+             line_number,
+             write ? "write" : "read"
+             ));
+      return;
+    end
+    $display("%0d: core reset with AWVALID %b WVALID %b BVALID %b RVALID %b", core_cycle,
+             m_axi_awvalid, m_axi_wvalid, s_axil_bvalid, s_axil_rvalid);
+    reset_core_now(cycles, limit, 1'b1);
+    memory.aw_stall = 0;
+    memory.w_stall  = 0;
+  endtask
+
+  task automatic reset_fe(input int unsigned cycles, input bit held);
     logic [31:0] value;
-    logic [ 2:0] resp;
+    logic [2:0] resp;
+    longint unsigned deadline;
+    if (held) begin
+      memory.aw_stall = 100;
+      memory.w_stall = 100;
+      deadline = core_cycle + 64'd400_000;
+      do @(posedge core_clk); while (!m_axi_awvalid && core_cycle < deadline);
+      if (!m_axi_awvalid) report("no DMA burst to hold across the front-end reset");
+    end
     @(posedge fe_clk);
     fe_rst_n <= 1'b0;
+    // the core side takes accesses while the front end is in reset
+    if (held) begin
+      @(posedge core_clk);
+      host.read(RegId, value, resp);
+      if (resp != 0 || value != IdValue || fe_rst_n)
+        report($sformatf(
+               "read during front-end reset: ID %h response %0d, reset %b", value, resp, fe_rst_n));
+    end
     repeat (cycles) @(posedge fe_clk);
     // release on the edge that presents an L1 sample, so the first cycle out of reset has one
     @(negedge fe_clk);
     if (!samples.l1_phase) @(negedge fe_clk);
     @(posedge fe_clk);
     fe_rst_n <= 1'b1;
+    fe_release_cycle = fe_cycle;
+    if (held && !m_axi_awvalid) report("DMA burst dropped during the front-end reset");
     @(posedge core_clk);
     host.read(RegId, value, resp);
     if (resp != 0 || value != IdValue)
       report($sformatf("first access after front-end reset: ID %h response %0d", value, resp));
+    memory.aw_stall = 0;
+    memory.w_stall  = 0;
   endtask
 
   // An aiding write whose register request reaches the loop in the cycle in which the loop
@@ -1017,6 +1115,25 @@ module tb_top;
           index,
           channel
       );
+  endtask
+
+  // level sums of the ring words that the acquisition snapshot read
+  task automatic snapshot_sums(input longint sum_i, input longint sum_q, input int unsigned words,
+                               input int line_number);
+    if (tb_snap_pkg::words != words || tb_snap_pkg::sum_i != sum_i || tb_snap_pkg::sum_q != sum_q)
+      report($sformatf(
+             "line %0d: snapshot read %0d words with level sums %0d %0d, want %0d words, %0d %0d",
+             line_number,
+             tb_snap_pkg::words,
+             tb_snap_pkg::sum_i,
+             tb_snap_pkg::sum_q,
+             words,
+             sum_i,
+             sum_q
+             ));
+    $display("ring mean over %0d snapshot samples: I %0.4f, Q %0.4f levels", 32 * words,
+             real'(tb_snap_pkg::sum_i) / real'(32 * words),
+             real'(tb_snap_pkg::sum_q) / real'(32 * words));
   endtask
 
   // host script
@@ -1337,8 +1454,16 @@ module tb_top;
           reset_core(a, b);
         end
         "reset_fe": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          reset_fe(a, b[0]);
+        end
+        "origin_after_reset": begin
           fields = $sscanf(line, "%s %h", command, a);
-          reset_fe(a);
+          origin_after_reset(a, line_number);
+        end
+        "reset_core_held": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          reset_core_held(a[0], b, c, line_number);
         end
         "irq": begin
           fields = $sscanf(line, "%s %h", command, a);
@@ -1349,6 +1474,10 @@ module tb_top;
         "aid_collide": begin
           fields = $sscanf(line, "%s %h %h %h %h %h", command, a, b, c, d, value);
           aid_collide(int'(a), 20'(b), c, int'(d), 20'(value), line_number);
+        end
+        "snap_sums": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          snapshot_sums(longint'($signed(a)), longint'($signed(b)), c, line_number);
         end
         "agc_free": agc_checked = 1'b0;
         "agc_port": begin
@@ -1366,6 +1495,8 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h", command, a, b);
           if (load_monitor.check(a, b) != 0)
             report($sformatf("line %0d: full-load figures outside their limits", line_number));
+          $display("load: %0d snapshot reads, least snapshot ring slack %0.1f%%",
+                   tb_snap_pkg::reads, 100.0 * tb_snap_pkg::least_slack);
         end
 `endif
         "final": begin
@@ -1403,6 +1534,7 @@ module tb_top;
       begin
         repeat ($urandom_range(3)) @(posedge fe_clk);
         fe_rst_n <= 1'b1;
+        fe_release_cycle = fe_cycle;
       end
       begin
         repeat ($urandom_range(12)) @(posedge core_clk);
@@ -1410,6 +1542,7 @@ module tb_top;
       end
     join
 
+    tb_snap_pkg::armed = 1'b1;
     run_script(dir);
     errors += memory.failures;
     if (errors == 0) $display("TEST PASSED");
