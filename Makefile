@@ -84,10 +84,11 @@ intake:
 	python3 dv/run_tests.py -k '^top_intake_'
 	@grep -h '^intake_' $(BUILD)/test/top_intake_*/sim.log
 
-# fullload: the ten-millisecond full-load run alone, then its figures
+# fullload: the ten-millisecond full-load runs, loops closed and open, then their figures
 fullload:
-	python3 dv/run_tests.py -k '^top_full_load$$'
-	@grep '^load:' $(BUILD)/test/top_full_load/sim.log
+	python3 dv/run_tests.py -k '^top_full_load(_closed)?$$'
+	@for run in top_full_load_closed top_full_load; do \
+	  echo "$$run:"; grep '^load:' $(BUILD)/test/$$run/sim.log || exit 1; done
 
 # dump-level runs of the combiner and loop in a compiled build, each with a wall-time budget
 DUMPLEVEL := python3 dv/dumplevel/run.py
