@@ -470,6 +470,11 @@
 #define RB_SYNC_BIT_WIN_MASK        0x00001F00u
 #define RB_SYNC_BIT_SYMBOLS_ON      0x00010000u
 #define RB_SYNC_BIT_SEC_ON          0x00020000u
+#define RB_COMB_CN0                 (RB_UNIT_BASE(RB_UNIT_COMB) + 0x008u)
+#define RB_COMB_CN0_AVG_MASK        0x0000000Fu
+#define RB_COMB_CN0_HYST_SHIFT      8
+#define RB_COMB_CN0_HYST_MASK       0x0000FF00u
+#define RB_COMB_CN0_RESET           0x00000004u
 
 /* memory windows */
 #define RB_CODE_RAM_WINDOW      0x20000u

@@ -61,11 +61,23 @@ Registers
      - 0
      - inter-path calibration angle ``c`` of the E5 sideband paths, unit
        2^-16 cycle: the phase of the E5L path minus that of the E5U path
+   * - ``0x04008``
+     - 3:0
+     - ``CN0_AVG``
+     - 4
+     - the C/N0 estimate averages blocks of ``2^n`` dumps, with
+       ``n = min(10, max(1, CN0_AVG))``
+   * - ``0x04008``
+     - 15:8
+     - ``CN0_HYST``
+     - 0
+     - code lock hysteresis, dB. The loss threshold is
+       ``max(0, cn0_threshold - CN0_HYST)``
 
 The range also holds ``SYNC_BIT`` at ``0x04004``, the settings of the
-synchronization unit, listed in its section. Bits 31:16 of ``SB_CAL`` read as
-zero and ignore writes. Every other offset of the range is answered with an
-error. A register access is answered one
+synchronization unit, listed in its section. Bits 31:16 of ``SB_CAL`` and
+bits 7:4 and 31:16 of the word at ``0x04008`` read as zero and ignore writes.
+Every other offset of the range is answered with an error. A register access is answered one
 cycle after it is taken, and a write takes effect for dumps taken from the
 next cycle on.
 
@@ -114,7 +126,7 @@ Every dump is processed in one of three forms.
 
    * - Form
      - Dumps
-     - Carrier, C/N0 and lock from
+     - Carrier and phase lock from
    * - single
      - ``split`` = 0
      - lobe 0 prompt
@@ -127,11 +139,10 @@ Every dump is processed in one of three forms.
      - each lobe's own prompt, summed over the lobes
 
 In the envelope form the subcarrier-delay control is held, and the FLL
-products, the C/N0 estimate and the phase lock indicator are formed per lobe
-and summed. They are never formed from the coherent split prompt, which is
+products and the phase lock indicator are formed per lobe and summed. They are never formed from the coherent split prompt, which is
 near zero at half a chip of code error and would show no signal. The code
-discriminator combines the lobes in power in every form, so its s-curve is
-the wide BPSK envelope with no false zeros.
+discriminator and the C/N0 estimate combine the lobes in power in every
+form, so the code s-curve is the wide BPSK envelope with no false zeros.
 
 Lobe rotation
 ~~~~~~~~~~~~~
@@ -184,7 +195,9 @@ multiplies ``x + jy`` by ``e^{j 2 pi a / 65536}``.
    iteration on the right-hand sides.
 3. The result is ``((X * 39797) >> 18, (Y * 39797) >> 18)``.
 
-``A_i`` and the constant 39,797 are those of the vectoring CORDIC below.
+``A_i`` are those of the vectoring CORDIC below. The product with 39,797
+removes the two guard bits and the CORDIC gain (39,797 is 2^16 divided by
+the gain of 16 iterations, 1.646760).
 
 Operands
 ~~~~~~~~
@@ -337,10 +350,9 @@ data only when the carrier and subcarrier are locked.
 CORDIC
 ~~~~~~
 
-Angles and magnitudes come from a 16-iteration vectoring CORDIC on a scaled
-pair ``(x, y)``: the prompt ``(p0, p1)`` gives ``theta`` and ``mag``, and
-the lobe prompts ``(q0, q1)`` and ``(q2, q3)`` give ``phi_a``, ``mag_a``,
-``phi_b`` and ``mag_b``.
+Angles come from a 16-iteration vectoring CORDIC on a scaled pair
+``(x, y)``: the prompt ``(p0, p1)`` gives ``theta``, and the lobe prompts
+``(q0, q1)`` and ``(q2, q3)`` give ``phi_a`` and ``phi_b``.
 
 1. Pre-rotation: if ``x < 0`` then ``X = -4*x``, ``Y = -4*y`` and
    ``Z = -32768``, else ``X = 4*x``, ``Y = 4*y`` and ``Z = 0``. X and Y are
@@ -349,10 +361,7 @@ the lobe prompts ``(q0, q1)`` and ``(q2, q3)`` give ``phi_a``, ``mag_a``,
    ``Y = Y - (X >> i)`` and ``Z = Z + A_i``, else ``X = X - (Y >> i)``,
    ``Y = Y + (X >> i)`` and ``Z = Z - A_i``. The right-hand sides use the
    values before the iteration, and ``Z`` wraps modulo 2^16.
-3. The angle is the final ``Z`` and the magnitude is
-   ``(X * 39797) >> 18``, which removes the two guard bits and the
-   CORDIC gain (39,797 is 2^16 divided by the gain of 16 iterations,
-   1.646760).
+3. The angle is the final ``Z``.
 
 .. list-table::
    :header-rows: 1
@@ -426,30 +435,94 @@ carrier leads the replica.
 C/N0 estimate
 ~~~~~~~~~~~~~
 
-The estimate is the ratio of the squared mean of the prompt envelope to its
-variance, filtered per channel. Per dump:
+The estimate is the variance summing method of the thesis on future satellite
+navigation receivers (section 5.5, equations 5.42 to 5.44), applied to the
+prompt power of each dump and averaged over blocks of dumps. For a prompt
+power ``P`` that is the sum of ``mu`` independent complex lobe powers, each
+with Gaussian noise of power ``N`` and a total signal power ``S`` over the
+lobes, the moments are ``E[P] = S + mu*N`` and ``var(P) = 2*S*N + mu*N^2``.
+Then ``E[P]^2 - mu*var(P) = S^2``, so ``S`` follows without the bias of the
+noise power, and ``mu*N = E[P] - S``. The signal-to-noise ratio of one dump is
 
-1. The prompt envelope is ``p = min(65535, floor(mag * 2^sh_p / 2^(9 + k)))``
-   in the single and coherent forms and
-   ``p = min(65535, floor((mag_a + mag_b) * 2^sh_q / 2^(10 + k)))`` in the
-   envelope form, the mean of the two lobe envelopes.
-2. ``D = p * 256 - M``, where ``M`` is the channel's mean filter (24 bits,
-   8 fraction bits). Then ``M = M + (D >> 4)``.
-3. ``e = sat16(D >> 4)`` and ``V = V + ((e*e - V) >> 4)``, where ``V`` is the
-   channel's variance filter (32 bits, 8 fraction bits).
-4. ``x = 2*lg(M) - lg(V) - 256*(9 + k)``, with the new ``M`` and ``V``.
-   ``lg(v)`` is 0 for ``v`` = 0, and otherwise ``256*b + f``, where ``b`` is
-   the index of the highest set bit of ``v`` and ``f`` the eight bits below
-   it (zeros shifted in below bit 0).
-5. ``cn0 = min(65535, max(0, ((x * 49321) >> 14) + 7680))``.
+``rho = S / N = S * (E[P] + S) / var(P)``
 
-``cn0`` is in dB-Hz with 8 fraction bits. 49,321 is ``10*log10(2)`` with 14
-fraction bits and 7,680 is 30 dB, the conversion from an integration of
-``2^k`` ms to one second. The estimate assumes that the integration lasts
-``2^k`` ms and that the envelope lies well above the noise. It reads high below
-about 30 dB-Hz, where the envelope mean is biased by noise. For a split-lobe
-channel both forms give the same envelope mean and noise when the subcarrier
-is locked, so the filters carry on across a change of form.
+and ``C/N0 = rho / 2^k`` per millisecond. For a single lobe (``mu`` = 1)
+this is the thesis's estimate with ``P_av = S`` and ``N_v = N / 2``. For a
+split-lobe channel the two lobes carry half of the signal each and
+independent noise of the same power, so ``mu`` = 2 gives the C/N0 of the
+whole signal. The lobe powers are summed in every form, so the estimate does
+not depend on the subcarrier or carrier phase, the data bits or the form.
+
+1. Dump power. ``w = q0^2 + q1^2 + q2^2 + q3^2`` from the scaled lobe prompt
+   group, so a single-lobe dump gives the power of its lobe 0 prompt. With
+   ``e = 2*sh_q - 2*k - 22``, ``P = min(2^22 - 1, w << e)`` for ``e >= 0``
+   and ``P = min(2^22 - 1, w >> -e)`` otherwise.
+2. Block sums. The channel holds ``acc_p`` (32 bits), ``acc_q`` (54 bits),
+   the dumps ``blk`` summed in the present block (11 bits), the averaging
+   setting ``blk_n`` that the block started with (4 bits), the estimate
+   ``est`` (16 bits) and the lock state ``lock``. A dump that restarts the
+   detectors takes ``acc_p = P``, ``acc_q = P*P``, ``blk = 1``,
+   ``blk_n = n``, ``est = 0`` and ``lock = 0``. Otherwise, with ``n`` from
+   ``CN0_AVG``, a dump that finds ``blk_n`` different from ``n`` starts a
+   new block the same way but keeps ``est`` and ``lock``. A dump that finds
+   ``blk = 2^n`` closes the block: it forms a new estimate from the stored
+   sums and starts a new block with its own ``P``. Any other dump adds
+   ``P`` to ``acc_p`` and ``P*P`` to ``acc_q`` and advances ``blk``.
+3. Estimate from a closed block, with ``mu`` = 2 when the closing dump is
+   split-lobe and 1 otherwise, and ``k`` of the closing dump:
+
+   * ``T = acc_p^2`` and ``D = (acc_q << n) - T``, which is never negative,
+   * ``R = T - mu*D``,
+   * if ``acc_p`` = 0 or ``R <= 0`` the estimate is 0,
+   * else if ``D`` = 0 it is 65,535,
+   * else ``s = lg(R) >> 1``, ``a = lg(acc_p)``,
+     ``x = s + a + gl(max(0, a - s)) - lg(D)`` and the estimate is
+     ``min(65535, max(0, (((x - 4096*k) * 49321) >> 18) + 7680))``.
+
+   ``T``, ``D`` and ``R`` are ``2^(2n)`` times ``E[P]^2``, ``var(P)`` and
+   ``S^2`` of the block, so ``x`` is ``log2(rho)`` with 12 fraction bits and
+   the estimate is ``10*log10(rho / 2^k) + 30`` in dB-Hz.
+
+The estimate ``cn0`` of a dump is ``est`` after the dump, in dB-Hz with 8
+fraction bits. It is 0 until the first block of the generation has closed,
+that is for the first ``2^n`` dumps. 49,321 is ``10*log10(2)`` with 14
+fraction bits, and 7,680 is 30 dB, the conversion from ``2^k`` ms to one
+second.
+
+``lg(v)`` for ``v >= 1`` is a base-2 logarithm with 12 fraction bits. With
+``b`` the index of the highest set bit of ``v``, ``f`` the 12 bits below it
+(zeros shifted in below bit 0), ``i = f >> 8`` and ``t = f & 255``,
+
+``lg(v) = 4096*b + LG[i] + (((LG[i+1] - LG[i]) * t) >> 8)``.
+
+``gl(y)`` is ``log2(1 + 2^(-y / 4096))`` with 12 fraction bits. It is 0 for
+``y >= 65536``, and otherwise, with ``j = y >> 11`` and
+``t = (y >> 3) & 255``,
+
+``gl(y) = GL[j] + (((GL[j+1] - GL[j]) * t) >> 8)``.
+
+``s + a + gl(a - s)`` is ``log2(S * (acc_p + S))`` with ``S = sqrt(R)``. The
+tables are ``LG[i] = round(4096 * log2(1 + i/16))`` and
+``GL[j] = round(4096 * log2(1 + 2^(-j/2)))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+   * - ``LG[0..16]``
+     - 0, 358, 696, 1016, 1319, 1607, 1882, 2145, 2396, 2637, 2869, 3092,
+       3307, 3514, 3715, 3908, 4096
+   * - ``GL[0..32]``
+     - 4096, 3160, 2396, 1789, 1319, 962, 696, 501, 358, 256, 182, 129, 92,
+       65, 46, 33, 23, 16, 12, 8, 6, 4, 3, 2, 1, 1, 1, 1, 0, 0, 0, 0, 0
+
+Averaged over many blocks of 128 or more dumps at 1 ms, the estimate lies
+within 1 dB of the signal's C/N0 (less the quantization loss of the samples)
+from 30 to 60 dB-Hz, and within 0.2 dB from 35 dB-Hz up. Blocks of 16 dumps
+read about 1 dB high on average, because a short block gives a noisy ``R``. On noise alone ``R`` is positive in about half of the blocks,
+and then small. The power ``P`` saturates above about 66 dB-Hz, where the
+estimate reads too high.
 
 Lock indicators
 ~~~~~~~~~~~~~~~
@@ -459,11 +532,17 @@ single and coherent forms and
 ``c = div(q0*q0 - q1*q1 + q2*q2 - q3*q3, q0*q0 + q1*q1 + q2*q2 + q3*q3)`` in
 the envelope form, the cosine of twice the carrier phase error in Q1.15. It
 is filtered per channel as ``F = F + ((c - F) >> 4)`` (16 bits signed).
-
 ``phase_lock`` is 1 when ``F`` after the update is greater than
-``pli_threshold`` (taken as a signed Q1.15 value). ``code_lock`` is 1 when
-``cn0 >> 8`` is at least ``cn0_threshold``. Both are 0 while the channel's
-dump count is below 16.
+``pli_threshold`` (taken as a signed Q1.15 value), and 0 while the
+channel's dump count is below 16.
+
+The code lock detector has hysteresis. ``lock`` changes only at a dump that
+closes a block. When ``lock`` is 0 it becomes 1 if ``est >> 8`` (the new
+estimate) is at least ``cn0_threshold``, the gain threshold. When ``lock`` is
+1 it becomes 0 if ``est >> 8`` is below the loss threshold
+``max(0, cn0_threshold - CN0_HYST)``. ``code_lock`` is ``lock`` after the
+dump. For 1 ms dumps, blocks of 128 dumps and a hysteresis of a few dB, a
+gain threshold near 37 dB-Hz refuses noise and holds a channel at 45 dB-Hz.
 
 Per-channel state
 ~~~~~~~~~~~~~~~~~
@@ -487,12 +566,24 @@ Per-channel state
    * - ``env``
      - 1
      - the previous dump was processed in the envelope form
-   * - ``M``
-     - 24
-     - envelope mean filter
-   * - ``V``
+   * - ``acc_p``
      - 32
-     - envelope variance filter
+     - sum of the dump powers of the present block
+   * - ``acc_q``
+     - 54
+     - sum of the squared dump powers of the present block
+   * - ``blk``
+     - 11
+     - dumps in the present block
+   * - ``blk_n``
+     - 4
+     - averaging setting ``n`` of the present block
+   * - ``est``
+     - 16
+     - C/N0 estimate of the last closed block
+   * - ``lock``
+     - 1
+     - code lock state
    * - ``F``
      - 16
      - phase lock filter
@@ -510,13 +601,14 @@ A start waits until no update of the channel is pending, so a clear never
 meets a dump of its own channel inside the combiner.
 The first dump of a generation takes ``seq`` = 0. A dump restarts the
 detectors when it is the first of its generation or finds ``count`` = 0. A
-restart takes the state as ``M = p * 256``, ``V = 0``, ``F = c``,
-``count = 0`` and no previous angle, and the updates above then apply. A dump
-processed in the envelope form while ``env`` is 0, or in another form while
-``env`` is 1, has no previous angle but keeps ``M``, ``V``, ``F`` and
-``count``, so the lock indicators carry on when the loop switches a split-lobe
-channel to subcarrier tracking. ``count`` advances by one per dump up to 16, and the lock indicators
-use the advanced value. Every dump stores ``seq + 1``, its own ``gen`` and
+restart takes the state as ``F = c``, ``count = 0`` and no previous angle,
+and the updates above then apply. The C/N0 block state restarts as given
+under C/N0 estimate. A dump processed in the envelope form while ``env`` is
+0, or in another form while ``env`` is 1, has no previous angle but keeps
+``F``, ``count`` and the C/N0 block state, so the lock indicators carry on
+when the loop switches a split-lobe channel to subcarrier tracking.
+``count`` advances by one per dump up to 16, and the phase lock indicator
+uses the advanced value. Every dump stores ``seq + 1``, its own ``gen`` and
 ``env``, ``phi_b`` as ``prev_b``, and ``phi_a`` (envelope form) or
 ``theta`` (other forms) as ``theta_prev``.
 

@@ -84,7 +84,7 @@ lie in registers CFG8 to CFG15.
    * - CFG8
      - 15:8
      - ``cn0_threshold``
-     - code lock threshold, dB-Hz
+     - code lock gain threshold, dB-Hz (combiner)
    * - CFG8
      - 31:16
      - ``lobe_phase``
@@ -254,8 +254,14 @@ Gains
 A gain field ``G`` holds a shift ``s = G[15:11]`` and a mantissa
 ``m = G[10:0]``. A gain applied to a discriminator ``e`` gives the term
 ``g(G, e) = (m * e) << (12 - s)`` for ``s <= 12`` and
-``(m * e) >> (s - 12)`` for ``s > 12``, rounded toward minus infinity. A gain
-of 0 turns its term off.
+``(m * e + 2^(s - 13)) >> (s - 12)`` for ``s > 12``, that is rounded to
+nearest with a half rounded up. A gain of 0 turns its term off.
+
+The carrier rate ``res`` and the code aiding term ``aid`` below are rounded
+the same way. Every term of the carrier, code and subcarrier rates is
+therefore rounded to nearest and none is truncated, because the bias of a
+truncation leaves a first-order loop with a standing error that cancels it.
+The lock filter ``cf`` is not a rate and keeps its truncation.
 
 Loop state
 ~~~~~~~~~~
@@ -435,7 +441,7 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    * ``a' = sat48(a0 + P(pll_k3) + F(fll_k2))``
    * ``w' = sat48(w0 + h + P(pll_k2) + F(fll_k1))``, with ``h = 0`` in
      ``MODE_COAST`` and ``h = a'`` otherwise
-   * ``res = sat32((w' + P(pll_k1)) >> 16)``
+   * ``res = sat32((w' + P(pll_k1) + 2^15) >> 16)``
    * ``f = sat32(A + res)`` when ``V`` = 1, else ``f = res``, the carrier
      rate
 
@@ -444,9 +450,10 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
 4. Code loop. ``D = dll_k2`` for a split-lobe set with ``C`` other than
    ``MODE_CODE_ONLY``, else ``D = dll_k1``. The DLL term is
    ``d = g(D, e_c)``, or 0 in ``MODE_COAST``.
-   ``aid = (f * carrier_to_code) >> 32`` with ``f`` signed and
-   ``carrier_to_code`` unsigned, the exact 64-bit product, and the code rate
-   is ``r = min(2^30 + 2^16, max(0, code_rate_nominal + aid + d))``. The
+   ``aid = (f * carrier_to_code + 2^31) >> 32`` with ``f`` signed and
+   ``carrier_to_code`` unsigned, formed from the exact 64-bit product, and
+   the code rate is
+   ``r = min(2^30 + 2^16, max(0, code_rate_nominal + aid + d))``. The
    limit lies 61 ppm above one chip per four samples, so an E5 sideband
    channel (four samples a chip at zero Doppler) can follow positive code
    Doppler.

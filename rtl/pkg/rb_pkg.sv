@@ -276,7 +276,7 @@ package rb_pkg;
     logic [15:0]       pll_k2;
     logic [15:0]       pll_k1;
     logic [15:0]       lobe_phase;
-    logic [7:0]        cn0_threshold;
+    logic [CN0_THRESHOLD_W-1:0] cn0_threshold;
     logic [3:0]        dump_ms_log2;
     logic              loop_closed;
     pll_type_t         pll_type;
@@ -417,6 +417,19 @@ package rb_pkg;
   // combiner to loop
   localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned CN0_THRESHOLD_W = 8;
+
+  // C/N0 block averaging and code lock hysteresis, combiner register COMB_CN0
+  localparam int unsigned CN0_AVG_W = 4;
+  localparam int unsigned CN0_AVG_MIN = 1;
+  localparam int unsigned CN0_AVG_MAX = 10;
+  localparam logic [CN0_AVG_W-1:0] CN0_AVG_RESET = 4'd4;
+
+  typedef struct packed {
+    logic [CN0_THRESHOLD_W-1:0] hysteresis;
+    logic [CN0_AVG_W-1:0]       avg_log2;
+  } cn0_ctl_t;
   localparam int unsigned CORDIC_STEPS = 16;
 
   // atan(2^-i) in binary angle units, rounded to nearest, for both CORDICs of the combiner
@@ -458,7 +471,7 @@ package rb_pkg;
     logic                     prev_valid;
     logic                     code_lock;
     logic                     phase_lock;
-    logic [15:0]              cn0;
+    logic [CN0_W-1:0]         cn0;
     logic signed [DISC_W-1:0] sym_dp;
     logic signed [DISC_W-1:0] sym_p;
     logic signed [DISC_W-1:0] sp_disc;
