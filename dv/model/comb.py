@@ -5,7 +5,12 @@ from dataclasses import dataclass
 from .lane import N_TAPS, TAP_DP, TAP_E, TAP_L, TAP_P, TAP_VE, TAP_VL
 
 ATAN_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0)
+LG_TABLE = (0, 358, 696, 1016, 1319, 1607, 1882, 2145, 2396, 2637, 2869, 3092, 3307, 3514, 3715,
+            3908, 4096)
+GL_TABLE = (4096, 3160, 2396, 1789, 1319, 962, 696, 501, 358, 256, 182, 129, 92, 65, 46, 33, 23, 16,
+            12, 8, 6, 4, 3, 2, 1, 1, 1, 1, 0, 0, 0, 0, 0)
 MASK32 = (1 << 32) - 1
+POWER_MAX = (1 << 22) - 1
 
 
 def sat16(value):
@@ -34,7 +39,7 @@ def div(numerator, denominator):
 
 
 def cordic(p0, p1):
-    """Angle (binary, 16 bits) and magnitude of the scaled prompt."""
+    """Angle of a scaled pair, 16-bit binary angle."""
     if p0 < 0:
         x, y, z = -4 * p0, -4 * p1, -32768
     else:
@@ -45,7 +50,7 @@ def cordic(p0, p1):
         else:
             x, y, z = x - (y >> i), y + (x >> i), z - step
         z = wrap16(z)
-    return z, (x * 39797) >> 18
+    return z
 
 
 def fold(angle):
@@ -57,10 +62,46 @@ def fold(angle):
 
 
 def lg(value):
-    if value == 0:
-        return 0
+    """Base-2 logarithm of a positive integer, 12 fraction bits."""
     top = value.bit_length() - 1
-    return 256 * top + (((value << 8) >> top) & 0xFF)
+    fraction = ((value << 12) >> top) & 0xFFF
+    index, step = fraction >> 8, fraction & 0xFF
+    return 4096 * top + LG_TABLE[index] + (((LG_TABLE[index + 1] - LG_TABLE[index]) * step) >> 8)
+
+
+def gl(value):
+    """log2(1 + 2^(-value / 4096)) for value >= 0, 12 fraction bits."""
+    if value >= 65536:
+        return 0
+    index, step = value >> 11, (value >> 3) & 0xFF
+    return GL_TABLE[index] + (((GL_TABLE[index + 1] - GL_TABLE[index]) * step) >> 8)
+
+
+def dump_power(q, shift_q, k):
+    """Prompt power of a dump from the scaled lobe prompt group."""
+    power = sum(value * value for value in q)
+    exponent = 2 * shift_q - 2 * k - 22
+    power = power << exponent if exponent >= 0 else power >> -exponent
+    return min(POWER_MAX, power)
+
+
+def cn0_estimate(acc_p, acc_q, n, k, lobes):
+    """Variance summing estimate of a closed block of 2^n dump powers, dB-Hz with 8 fraction bits."""
+    total = acc_p * acc_p
+    spread = (acc_q << n) - total
+    signal = total - lobes * spread
+    if acc_p == 0 or signal <= 0:
+        return 0
+    if spread == 0:
+        return 65535
+    root = lg(signal) >> 1
+    mean = lg(acc_p)
+    x = root + mean + gl(max(0, mean - root)) - lg(spread)
+    return min(65535, max(0, (((x - 4096 * k) * 49321) >> 18) + 7680))
+
+
+def cn0_block_length(setting):
+    return min(10, max(1, setting & 0xF))
 
 
 def rotate(value, angle):
@@ -195,8 +236,12 @@ class ChannelState:
     theta_prev: int = 0
     prev_b: int = 0
     env: int = 0
-    mean: int = 0
-    variance: int = 0
+    acc_p: int = 0
+    acc_q: int = 0
+    blk: int = 0
+    blk_n: int = 0
+    est: int = 0
+    lock: int = 0
     lock_filter: int = 0
     count: int = 0
     gen: int = 0
@@ -208,13 +253,16 @@ class Combiner:
 
     ``process(dump)`` takes a dump dict as ``tlm.dump_of`` builds it (``sums[lobe][tap]``
     as (I, Q), ``split``, ``band``, ``lobe_ratio``, ``ctl``, ``cfg`` with the loop
-    configuration) and returns the discriminator set and the record beats. ``sb_cal`` and
-    ``e5_mode`` are the SB_CAL register and the E5 mode.
+    configuration) and returns the discriminator set and the record beats. ``sb_cal``,
+    ``cn0_avg`` and ``cn0_hyst`` are the SB_CAL and COMB_CN0 register fields and ``e5_mode``
+    the E5 mode.
     """
 
     def __init__(self, channels=128):
         self.state = [ChannelState() for _ in range(channels)]
         self.sb_cal = 0
+        self.cn0_avg = 4
+        self.cn0_hyst = 0
         self.e5_mode = 0
 
     def clear(self, channel):
@@ -239,24 +287,21 @@ class Combiner:
                "sec_idx": (dump.get("sec_idx") or [0])[0],
                "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
 
-        p, shift_p = scaled(list(ops["X"]))
-        theta, magnitude = cordic(p[0], p[1])
+        p, _ = scaled(list(ops["X"]))
+        theta = cordic(p[0], p[1])
         q, shift_q = scaled([*ops["Pa"], *ops["Pb"]])
-        phi_a, magnitude_a = cordic(q[0], q[1])
-        phi_b, magnitude_b = cordic(q[2], q[3])
+        phi_a = cordic(q[0], q[1])
+        phi_b = cordic(q[2], q[3])
         if envelope:
-            level = min(65535, ((magnitude_a + magnitude_b) << shift_q) >> (10 + k))
             lock = div(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
                        sum(value * value for value in q))
         else:
-            level = min(65535, (magnitude << shift_p) >> (9 + k))
             lock = div(p[0] * p[0] - p[1] * p[1], p[0] * p[0] + p[1] * p[1])
+        power = dump_power(q, shift_q, k)
 
         restart = first or state.count == 0
         fresh = restart or bool(state.env) != envelope
         if restart:
-            state.mean = level * 256
-            state.variance = 0
             state.lock_filter = lock
             state.count = 0
 
@@ -274,19 +319,33 @@ class Combiner:
                 out["fll_disc"] = carrier(wrap16(theta - state.theta_prev))
             out["prev_valid"] = 1
 
-        delta = level * 256 - state.mean
-        state.mean += delta >> 4
-        error = sat16(delta >> 4)
-        state.variance += (error * error - state.variance) >> 4
-        x = 2 * lg(state.mean) - lg(state.variance) - 256 * (9 + k)
-        out["cn0"] = min(65535, max(0, ((x * 49321) >> 14) + 7680))
+        # c/n0 blocks
+        n = cn0_block_length(self.cn0_avg)
+        if restart:
+            state.est, state.lock = 0, 0
+            state.acc_p, state.acc_q, state.blk, state.blk_n = power, power * power, 1, n
+        elif state.blk_n != n:
+            state.acc_p, state.acc_q, state.blk, state.blk_n = power, power * power, 1, n
+        elif state.blk == 1 << n:
+            state.est = cn0_estimate(state.acc_p, state.acc_q, n, k, 2 if split else 1)
+            gain_threshold = cfg["cn0_threshold"] & 0xFF
+            loss_threshold = max(0, gain_threshold - (self.cn0_hyst & 0xFF))
+            if state.lock:
+                state.lock = int((state.est >> 8) >= loss_threshold)
+            else:
+                state.lock = int((state.est >> 8) >= gain_threshold)
+            state.acc_p, state.acc_q, state.blk = power, power * power, 1
+        else:
+            state.acc_p += power
+            state.acc_q += power * power
+            state.blk += 1
+        out["cn0"] = state.est
+        out["code_lock"] = state.lock
 
         state.lock_filter = wrap16(state.lock_filter + ((lock - state.lock_filter) >> 4))
         state.count = min(16, state.count + 1)
         if state.count >= 16:
-            pli_threshold = wrap16(cfg["pli_threshold"])
-            out["phase_lock"] = int(state.lock_filter > pli_threshold)
-            out["code_lock"] = int((out["cn0"] >> 8) >= cfg["cn0_threshold"])
+            out["phase_lock"] = int(state.lock_filter > wrap16(cfg["pli_threshold"]))
 
         state.theta_prev = phi_a if envelope else theta
         state.prev_b = phi_b

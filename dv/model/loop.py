@@ -34,7 +34,9 @@ def gain(field_value, error):
     shift = (field_value >> 11) & 0x1F
     mantissa = field_value & 0x7FF
     product = mantissa * error
-    return product << (12 - shift) if shift <= 12 else product >> (shift - 12)
+    if shift <= 12:
+        return product << (12 - shift)
+    return (product + (1 << (shift - 13))) >> (shift - 12)
 
 
 @dataclass
@@ -210,13 +212,13 @@ class Loop:
         a1 = saturate(a0 + pll("pll_k3") + fll("fll_k2"), 48)
         hold = 0 if chosen == MODE_COAST else a1
         w1 = saturate(w0 + hold + pll("pll_k2") + fll("fll_k1"), 48)
-        residual = saturate((w1 + pll("pll_k1")) >> 16, 32)
+        residual = saturate((w1 + pll("pll_k1") + (1 << 15)) >> 16, 32)
         carrier = saturate(rate + residual, 32) if valid else residual
 
         # code loop
         code_gain = cfg.get("dll_k2", 0) if split and chosen != MODE_CODE_ONLY else cfg["dll_k1"]
         dll = 0 if chosen == MODE_COAST else gain(code_gain, e_c)
-        aiding = (carrier * (cfg["carrier_to_code"] & MASK32)) >> 32
+        aiding = (carrier * (cfg["carrier_to_code"] & MASK32) + (1 << 31)) >> 32
         code = min((1 << 30) + (1 << 16), max(0, (cfg["code_rate_nominal"] & MASK32) + aiding
                                                 + dll))
 

@@ -18,14 +18,13 @@ def gain_field(value):
 
 
 class CombinerArithmetic(unittest.TestCase):
-    def test_cordic_angle_and_magnitude(self):
+    def test_cordic_angle(self):
         for angle in np.linspace(-np.pi, np.pi, 37)[:-1]:
             p0 = int(round(12000 * np.cos(angle)))
             p1 = int(round(12000 * np.sin(angle)))
-            theta, magnitude = comb.cordic(p0, p1)
+            theta = comb.cordic(p0, p1)
             expected = int(round(angle / (2 * np.pi) * 65536))
             self.assertLessEqual(abs(comb.wrap16(theta - expected)), 4)
-            self.assertAlmostEqual(magnitude, 12000, delta=3)
 
     def test_divider_and_scaling(self):
         self.assertEqual(comb.div(1, 2), 16384)
@@ -36,11 +35,13 @@ class CombinerArithmetic(unittest.TestCase):
         self.assertEqual(comb.block_shift([-(1 << 14) - 1]), 0)
         self.assertEqual(comb.block_shift([0, 0]), 0)
         self.assertEqual(comb.lg(1), 0)
-        self.assertEqual(comb.lg(3), 256 + 128)
+        self.assertEqual(comb.lg(3), 4096 + 2396)
 
     def test_gain(self):
         self.assertEqual(loop.gain((12 << 11) | 5, -3), -15)
         self.assertEqual(loop.gain((14 << 11) | 5, -3), -4)
+        self.assertEqual(loop.gain((13 << 11) | 3, 1), 2)
+        self.assertEqual(loop.gain((13 << 11) | 3, -1), -1)
         self.assertEqual(loop.gain((10 << 11) | 5, 3), 60)
         self.assertEqual(loop.gain(0, 1000), 0)
 

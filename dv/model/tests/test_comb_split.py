@@ -178,13 +178,11 @@ class Forms(unittest.TestCase):
         self.assertAlmostEqual(second["fll_disc"] / 65536, (angle_a + angle_b) / 2, delta=2e-4)
         self.assertEqual(coherent["prev_valid"], 0)
         self.assertEqual(coherent["fll_disc"], 0)
-        # the coherent dump has no previous angle but carries the filters on: the mean moves
-        # from the mean lobe envelope a sixteenth of the way to the coherent prompt's, whose
-        # lobes lie 0.42 cycle apart
-        envelope = 2e5 / 512
-        coherent = 2e5 * abs(math.cos(math.pi * 0.42)) / 512
-        self.assertAlmostEqual(combiner.state[5].mean / 256,
-                               envelope + (coherent - envelope) / 16, delta=1)
+        # the coherent dump has no previous angle but carries the c/n0 block on, with the
+        # same lobe power as the envelope dumps although its lobes lie 0.42 cycle apart
+        power = comb.dump_power([int(2e5 // 16)] + [0] * 3, 4, 0)
+        self.assertEqual(combiner.state[5].blk, 4)
+        self.assertAlmostEqual(combiner.state[5].acc_p / 4, 2 * power, delta=2)
         self.assertEqual(combiner.state[5].count, 4)
         beat = records[1][1][1]
         self.assertEqual(beat >> 48 & 0xFFFF, second["sc_disc"] & 0xFFFF)
@@ -196,10 +194,10 @@ class Forms(unittest.TestCase):
         lower = {TAP_P: complex(1e5, 0)}
         upper = {TAP_P: complex(-1e5, 0)}
         disc, _ = combiner.process(split_dump(lower, upper, mode=MODE_OPEN))
-        # opposite lobes cancel in the coherent prompt but not in the envelope
+        # opposite lobes cancel in the coherent prompt but not in the lobe powers
         self.assertEqual(combiner.state[5].env, 1)
-        self.assertGreater(disc["cn0"], 0)
-        self.assertGreater(combiner.state[5].mean, 256 * 150)
+        self.assertEqual(disc["cn0"], 0)
+        self.assertAlmostEqual(combiner.state[5].acc_p, 2 * (10 ** 10 >> 22), delta=2)
 
     def test_single_lobe_unchanged(self):
         combiner = Combiner()

@@ -32,8 +32,55 @@ class Gains(unittest.TestCase):
     def test_unit_gain(self):
         self.assertEqual(loop.gain(unit_gain(22), 7), 7)
         self.assertEqual(loop.gain(unit_gain(22), -7), -7)
-        self.assertEqual(loop.gain(unit_gain(23), -7), -4)
+        self.assertEqual(loop.gain(unit_gain(23), -7), -3)
+        self.assertEqual(loop.gain(unit_gain(23), 7), 4)
+        self.assertEqual(loop.gain(unit_gain(24), -6), -1)
+        self.assertEqual(loop.gain(unit_gain(24), -5), -1)
+        self.assertEqual(loop.gain(unit_gain(24), 5), 1)
         self.assertEqual(loop.gain(unit_gain(12), 3), 3 << 10)
+
+
+class Rounding(unittest.TestCase):
+    def setUp(self):
+        self.loop = Loop()
+        self.loop.start(3, 1, 0, 1 << 28)
+
+    def carrier_rate(self, w):
+        self.loop.state[3].w = w
+        self.loop.state[3].a = 0
+        return loop.to_signed(self.loop.update(disc(split=0))["ctl"]["carr_rate"], 32)
+
+    def test_carrier_rate_to_nearest(self):
+        self.assertEqual(self.carrier_rate(0x8000), 1)
+        self.assertEqual(self.carrier_rate(0x7FFF), 0)
+        self.assertEqual(self.carrier_rate(-0x8000), 0)
+        self.assertEqual(self.carrier_rate(-0x8001), -1)
+        self.assertEqual(self.carrier_rate((5 << 16) + 0xC000), 6)
+
+    def test_proportional_term_rounds_with_the_integrator(self):
+        cfg = loop_cfg(pll_k1=unit_gain(6))
+        self.loop.state[3].w = 0x4000
+        update = self.loop.update(disc(split=0, pll=1, cfg=cfg))
+        self.assertEqual(update["ctl"]["carr_rate"], 1)
+
+    def test_code_aiding_to_nearest(self):
+        cfg = loop_cfg(carrier_to_code=1 << 31)
+        for w, code in ((1 << 16, 1001), (-1 << 16, 1000), (3 << 16, 1002), (-3 << 16, 999)):
+            self.loop.state[3].w = w
+            self.loop.state[3].a = 0
+            update = self.loop.update(disc(split=0, cfg=cfg))
+            self.assertEqual(update["ctl"]["code_rate"], code, w)
+
+    def test_subcarrier_term_to_nearest(self):
+        self.loop.state[3].mode = MODE_SUBCARRIER
+        cfg = loop_cfg(sdll_k1=unit_gain(24), dll_k2=unit_gain(24))
+        offsets = []
+        for error in (2, -2, 1, -1, 3):
+            update = self.loop.update(disc(sc=error, code=error, mode=MODE_SUBCARRIER, sc_offset=100,
+                                           cfg=cfg))
+            offsets.append((loop.to_signed(update["ctl"]["sc_offset"], 32),
+                            update["ctl"]["code_rate"] - 1000))
+        self.assertEqual(offsets, [(101, 1), (100, 0), (100, 0), (100, 0), (101, 1)])
 
 
 class Aiding(unittest.TestCase):
