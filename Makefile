@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint format-check elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -91,6 +91,7 @@ fullload:
 
 # dump-level runs of the combiner and loop in a compiled build, each with a wall-time budget
 DUMPLEVEL := python3 dv/dumplevel/run.py
+CN0_SETTING := --cn0-threshold 37 --cn0-hysteresis 4 --cn0-avg 7
 
 dumplevel-scurves:
 	python3 -m dv.model.dumpgen --cn0 27 --spacing 0.1 --realizations 1000
@@ -105,12 +106,15 @@ dumplevel-pullin:
 	$(DUMPLEVEL) altboc_pullin --trials 100 --ms 700 --budget 180
 
 dumplevel-outage:
-	$(DUMPLEVEL) dr4 --trials 12 --budget 180
+	$(DUMPLEVEL) dr4 --trials 12 $(CN0_SETTING) --budget 180
 
 dumplevel-lobes:
 	$(DUMPLEVEL) dr6_boc11 --trials 24 --ms 500 --budget 120
 	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --doppler-center -1750 --doppler-span 1250 --budget 120
 	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --budget 120
+
+dumplevel-cn0:
+	$(DUMPLEVEL) cn0 --trials 64 --ms 2000 --settle 400 $(CN0_SETTING) --cn0-blocks 12 --cn0-channels 12 --budget 300
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

@@ -351,6 +351,7 @@ def aid_ctl_address(channel):
 
 SIDEBAND_PATH_PHASE = 0.3
 SB_CAL = 0
+COMB_CN0 = 0x08 // 4
 LOOP_FLOCK = 0x04 // 4
 LOOP_COAST = 0x08 // 4
 LOOP_EVENTS = 0x14 // 4
@@ -598,6 +599,7 @@ def monitored_run(binary, arguments, count, aided, script, total_ms, coast_timeo
                                       arguments.cn0, arguments.seed, doppler_rate=doppler_rate)
     harness = Harness(binary, package())
     run = Run(harness, setup, trials)
+    harness.write("c", COMB_CN0, cn0_word(arguments))
     run.write_loop(LOOP_COAST, (arguments.pll_grace << 16) | coast_timeout)
     run.write_loop(LOOP_FLOCK, (arguments.flock_dumps << 16) | arguments.flock_threshold)
     for channel in range(count):
@@ -605,14 +607,17 @@ def monitored_run(binary, arguments, count, aided, script, total_ms, coast_timeo
         run.write_loop(aid_ctl_address(channel), 2 | int(aided[channel]))
     run.start(carr, code)
 
-    history = {"mode": [], "fine": [], "cn0": [], "carr": [], "doppler": []}
+    history = {"mode": [], "fine": [], "cn0": [], "code_lock": [], "carr": [], "doppler": []}
     locks = []
     for index in range(total_ms):
         script(index, run, trials, setup)
         records = run.step()
         cn0 = np.zeros(count)
+        code_lock = np.zeros(count, dtype=int)
         for record in records:
             cn0[record["ch"]] = record["cn0"]
+            code_lock[record["ch"]] = record["code_lock"]
+        history["code_lock"].append(code_lock)
         history["mode"].append(run.modes())
         history["fine"].append(trials.fine_error().copy())
         history["cn0"].append(cn0)
@@ -630,6 +635,34 @@ def monitored_run(binary, arguments, count, aided, script, total_ms, coast_timeo
     return history
 
 
+def cn0_word(arguments):
+    return (arguments.cn0_hysteresis & 0xFF) << 8 | (arguments.cn0_avg & 0xF)
+
+
+def block_dumps(arguments):
+    return 1 << min(10, max(1, arguments.cn0_avg))
+
+
+def threshold_setting(arguments):
+    loss = max(0, arguments.cn0_threshold - arguments.cn0_hysteresis)
+    return (f"code lock at {arguments.cn0_threshold} dB-Hz, lost below {loss} dB-Hz, "
+            f"blocks of {block_dumps(arguments)} dumps")
+
+
+def coast_entries(mode):
+    """Per dump and trial, whether the trial entered coast at that dump."""
+    entered = mode == MODE_COAST
+    entered[1:] &= mode[:-1] != MODE_COAST
+    return entered
+
+
+def coast_timeouts(mode):
+    """Per dump and trial, whether a coast ended in code-only mode at that dump."""
+    ended = np.zeros_like(mode, dtype=bool)
+    ended[1:] = (mode[:-1] == MODE_COAST) & (mode[1:] == MODE_CODE_ONLY)
+    return ended
+
+
 def update_aiding(run, trials, setup, channels):
     doppler = trials.truth.doppler + trials.truth.doppler_rate * trials.time
     for channel in channels:
@@ -643,9 +676,10 @@ def first_index(condition, start):
     return np.where(found, np.argmax(hits, axis=0) + start, -1)
 
 
-def check_outage(name, history, channels, track, outage, timeout):
+def check_outage(name, history, channels, track, outage, timeout, arguments):
     mode, fine = history["mode"][:, channels], history["fine"][:, channels]
     back = track + outage
+    lag = 2 * block_dumps(arguments) + 2
     locked = np.all(mode[track - 1] == MODE_SUBCARRIER)
     coast_at = first_index(mode == MODE_COAST, track) - track
     recovered_at = first_index(mode == MODE_SUBCARRIER, back) - back
@@ -658,18 +692,29 @@ def check_outage(name, history, channels, track, outage, timeout):
     print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
           f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
     print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}")
+
+    # the estimate that ends code lock covers a whole block, so the loss may come two blocks late
+    timeouts = np.sum(coast_timeouts(mode), axis=0)
+    entries = coast_entries(mode)
+    entries[track:back + lag] = False
+    stray = int(np.count_nonzero(entries))
+    print(f"  coast within {lag} dumps of the outage: {np.all(coast_at <= lag)}; coast timeouts per trial "
+          f"{timeouts.min()} to {timeouts.max()}, limit 1; coast entered with the signal at "
+          f"{arguments.cn0:.0f} dB-Hz: {stray} times, limit 0")
     ok = locked and np.all(coast_at >= 0) and np.all(recovered_at >= 0) and np.all(final_peak)
+    ok = ok and np.all(coast_at <= lag) and timeouts.max() <= 1 and stray == 0
     if name == "timeout":
         code_only = first_index(mode == MODE_CODE_ONLY, track) - track
         print(f"  code-only mode {np.min(code_only - coast_at)} to {np.max(code_only - coast_at)} dumps "
               f"after the coast began; coast timeouts: {history['coast_events']} interrupts, "
               f"counter {history['coast_total']}")
-        ok = ok and history["coast_events"] >= len(channels) and history["coast_total"] == history["coast_events"]
+        ok = ok and history["coast_events"] == np.sum(timeouts) and timeouts.min() == 1
+        ok = ok and history["coast_total"] == history["coast_events"]
         return ok and np.all(np.abs(code_only - coast_at - timeout) <= 1)
-    return ok and np.all(coast_at < 100) and drift.max() < 0.05
+    return ok and drift.max() < 0.05
 
 
-def check_aiding(history, channels, on, off):
+def check_aiding(history, channels, on, off, arguments):
     mode, fine = history["mode"][:, channels], history["fine"][:, channels]
     rate_hz = history["rate_hz"]
     offset_hz = history["carr"][:, channels] * rate_hz - history["doppler"][:, channels]
@@ -678,12 +723,14 @@ def check_aiding(history, channels, on, off):
     after = np.max(np.abs(offset_hz[off:]))
     locked = np.all(mode[on - 1:] == MODE_SUBCARRIER)
     peak = np.all(np.abs(fine[on:]) < history["quarter"])
+    stray = int(np.count_nonzero(coast_entries(mode)))
+    print(f"  coast entered with the signal at {arguments.cn0:.0f} dB-Hz: {stray} times, limit 0")
     print(f"aiding switched on at {on} ms and off at {off} ms: {len(channels)} trials, Doppler up to "
           f"{np.max(np.abs(history['doppler'][:, channels])):.0f} Hz")
     print(f"  carrier rate minus Doppler: up to {before:.2f} Hz before, {during:.2f} Hz with aiding, "
           f"{after:.2f} Hz after")
     print(f"  subcarrier mode throughout: {locked}; main peak throughout: {peak}")
-    return locked and peak and during < 20.0 and after < 20.0
+    return locked and peak and during < 20.0 and after < 20.0 and stray == 0
 
 
 def dr4(binary, arguments):
@@ -716,9 +763,10 @@ def dr4(binary, arguments):
                 run.write_loop(aid_ctl_address(channel), 2)
 
     history = monitored_run(binary, arguments, 3 * count, aided, outages, track + outage + recover, 2000)
-    passed = check_outage("aided", history, aided_group, track, outage, 2000)
-    passed = check_outage("unaided", history, unaided_group, track, outage, 2000) and passed
-    passed = check_aiding(history, switched_group, on, off) and passed
+    print(f"one threshold setting for every channel of both runs: {threshold_setting(arguments)}")
+    passed = check_outage("aided", history, aided_group, track, outage, 2000, arguments)
+    passed = check_outage("unaided", history, unaided_group, track, outage, 2000, arguments) and passed
+    passed = check_aiding(history, switched_group, on, off, arguments) and passed
     lost_lock = history["locks"][-1]
     print(f"  lock-loss interrupts over the run: {lost_lock}; coast timeouts: {history['coast_events']}")
     passed = passed and history["coast_events"] == 0
@@ -732,7 +780,151 @@ def dr4(binary, arguments):
     limit = 400
     history = monitored_run(binary, arguments, count, np.zeros(count, dtype=bool), timeout_outage,
                             track + outage + 1500, limit)
-    return check_outage("timeout", history, np.arange(count), track, outage, limit) and passed
+    return check_outage("timeout", history, np.arange(count), track, outage, limit, arguments) and passed
+
+
+CN0_LEVELS = (30.0, 35.0, 40.0, 45.0, 50.0)
+
+
+def reference_cn0(setup, cn0_input):
+    """C/N0 of the pilot that the prompt correlates, as the samples carry it after quantization."""
+    generator = dumpgen.DumpGenerator(setup.spec, setup.offsets, 0)
+    pilot = setup.spec.pilot_power * (2 if setup.kind == "split" else 1)
+    return cn0_input + 10.0 * math.log10(pilot * quantization_loss(generator))
+
+
+def estimator_run(binary, arguments, kind, per_level, noise_channels, seed):
+    """Open-loop channels on an exact replica at each level and on noise alone; readings of every block."""
+    if kind == "split":
+        setup = altboc_setup(45.0, 0.02, 0.001)
+    else:
+        setup = Setup("bpsk", el_offset=0.25, vel_offset=0.5)
+    setup.cfg["loop_closed"] = 0
+    setup.cfg["cn0_threshold"] = arguments.cn0_threshold
+    offset = reference_cn0(setup, 0.0)
+    levels = np.repeat(CN0_LEVELS, per_level)
+    inputs = np.concatenate((levels - offset, np.full(noise_channels, -np.inf)))
+    count = len(inputs)
+    rng = np.random.Generator(np.random.PCG64(seed))
+    generator = dumpgen.DumpGenerator(setup.spec, setup.offsets, seed)
+    truth = dumpgen.Truth(code_error=np.zeros(count), phase_error=rng.uniform(0, 1, count),
+                          doppler=np.zeros(count), doppler_rate=np.zeros(count))
+    carr = np.zeros(count)
+    code = np.full(count, setup.nominal)
+    trials = dumpgen.Trials(generator, truth, carr, code, setup.ms, inputs, seed + 1)
+    harness = Harness(binary, package())
+    run = Run(harness, setup, trials)
+    harness.write("c", COMB_CN0, cn0_word(arguments))
+    run.start(carr, code)
+
+    length = block_dumps(arguments)
+    readings, locks = [], []
+    for index in range(1, (arguments.cn0_blocks + 1) * length + 1):
+        records = run.step()
+        if index % length == 0:
+            closed = np.zeros(count)
+            code_lock = np.zeros(count, dtype=int)
+            for record in records:
+                closed[record["ch"]] = record["cn0"]
+                code_lock[record["ch"]] = record["code_lock"]
+            readings.append(closed)
+            locks.append(code_lock)
+    harness.close()
+    return {"kind": kind, "levels": levels, "offset": offset, "readings": np.array(readings)[1:],
+            "locks": np.array(locks)[1:], "count": count, "per_level": per_level}
+
+
+def lock_loss_run(binary, arguments, count, total_ms):
+    """Monitored AltBOC channels at the run's C/N0 with one threshold setting, no outage."""
+    history = monitored_run(binary, arguments, count, np.zeros(count, dtype=bool),
+                            lambda index, run, trials, setup: None, total_ms, 2000, doppler_rate=2.0)
+    setup = altboc_setup(arguments.cn0, 0.02, 0.001)
+    history["reference"] = reference_cn0(setup, arguments.cn0)
+    return history
+
+
+def cn0_worker(job):
+    binary, arguments, name = job
+    if name == "lock":
+        return name, lock_loss_run(binary, arguments, arguments.trials, arguments.ms)
+    return name, estimator_run(binary, arguments, name, arguments.cn0_channels, arguments.cn0_channels,
+                               arguments.seed + (31 if name == "split" else 37))
+
+
+def report_estimates(result, arguments):
+    names = {"bpsk": "single (BPSK pilot)", "split": "envelope (AltBOC lobes)"}
+    readings = result["readings"]
+    per_level = result["per_level"]
+    met = True
+    print(f"  {names[result['kind']]}: {per_level} channels per level, {readings.shape[0]} blocks each, "
+          f"input C/N0 = level + {-result['offset']:.2f} dB")
+    print(f"    {'level':>6} {'mean':>7} {'bias':>6} {'spread':>7} {'std err':>8} {'zero':>6}")
+    for index, level in enumerate(CN0_LEVELS):
+        values = readings[:, index * per_level:(index + 1) * per_level].reshape(-1)
+        bias = float(np.mean(values)) - level
+        spread = float(np.std(values))
+        standard_error = spread / math.sqrt(values.size)
+        zero = np.count_nonzero(values == 0) / values.size
+        miss = abs(bias) > arguments.cn0_bound
+        met = met and not miss
+        print(f"    {level:6.1f} {level + bias:7.2f} {bias:+6.2f} {spread:7.2f} {standard_error:8.2f} "
+              f"{zero:6.1%}" + ("  MISS" if miss else ""))
+    return met
+
+
+def cn0(binary, arguments):
+    """C/N0 estimate: bias and spread from 30 to 50 dB-Hz, false code lock on noise, lock loss at 45 dB-Hz."""
+    import concurrent.futures
+
+    jobs = [(binary, arguments, name) for name in ("lock", "bpsk", "split")]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=2) as pool:
+        results = dict(pool.map(cn0_worker, jobs))
+
+    print(f"C/N0 estimate at 1 ms, {threshold_setting(arguments)}; the level is the C/N0 of the pilot "
+          f"that the prompt correlates, after quantization; bias bound {arguments.cn0_bound:.1f} dB")
+    met = True
+    for name in ("bpsk", "split"):
+        met = report_estimates(results[name], arguments) and met
+
+    decisions = 0
+    false_locks = 0
+    highest = 0.0
+    for name in ("bpsk", "split"):
+        result = results[name]
+        noise = slice(len(result["levels"]), result["count"])
+        locks = result["locks"][:, noise]
+        decisions += locks.size
+        false_locks += int(np.count_nonzero(locks))
+        highest = max(highest, float(np.max(result["readings"][:, noise])))
+    probability = (f"probability {false_locks / decisions:.4f}" if false_locks
+                   else f"probability below {3.0 / decisions:.4f} at 95% confidence")
+    print(f"false code lock on noise alone: {false_locks} of {decisions} block decisions ({probability}); "
+          f"highest noise reading {highest:.1f} dB-Hz")
+
+    history = results["lock"]
+    warm = arguments.settle
+    mode = history["mode"][warm:]
+    code_lock = history["code_lock"][warm:]
+    seconds = mode.size * 1e-3
+    tracking = np.all(history["mode"][warm - 1] == MODE_SUBCARRIER)
+    drops = int(np.count_nonzero((code_lock[1:] == 0) & (code_lock[:-1] == 1)))
+    interrupts = int(history["locks"][-1] - history["locks"][warm - 1])
+    coasts = int(np.count_nonzero(coast_entries(history["mode"])[warm:]))
+    closing = history["cn0"][warm:][::block_dumps(arguments)]
+    losses = drops + interrupts + coasts
+    rate = (f"{losses / seconds * 100.0:.2f} per 100 s" if losses
+            else f"below {300.0 / seconds:.2f} per 100 s at 95% confidence")
+    print(f"lock loss at {arguments.cn0:.0f} dB-Hz (AltBOC(15,10), monitor on, coherent form): "
+          f"{history['mode'].shape[1]} channels, {seconds:.1f} s of dumps after {warm} dumps of settling, "
+          f"all in subcarrier mode then: {tracking}")
+    print(f"  code lock lost {drops} times, lock-loss interrupts {interrupts}, coast entered {coasts} times: "
+          f"{rate}")
+    bias = float(np.mean(closing)) - history["reference"]
+    print(f"  estimate {np.mean(closing):.2f} dB-Hz for a pilot at {history['reference']:.2f} dB-Hz, "
+          f"bias {bias:+.2f} dB, spread {np.std(closing):.2f} dB")
+    met = met and abs(bias) <= arguments.cn0_bound and tracking
+    print(f"bias bound {arguments.cn0_bound:.1f} dB: {'met' if met else 'missed'}")
+    return met
 
 
 def report_jitter(name, errors, theory, arguments):
@@ -742,16 +934,38 @@ def report_jitter(name, errors, theory, arguments):
     print(f"{name}: {errors.shape[1]} trials, {errors.shape[0]} dumps each after settling")
     print(f"  jitter measured {measured:.5f} chip, theory {theory:.5f} chip, ratio {ratio:.3f}, "
           f"mean offset {bias:+.5f} chip")
-    return abs(ratio - 1.0) <= arguments.tolerance
+    centred = report_mean_error(errors)
+    return abs(ratio - 1.0) <= arguments.tolerance and centred
+
+
+def report_mean_error(errors):
+    """Mean code error and its standard error, taken over the trial means.
+
+    The errors of one trial are correlated over the loop's time constant, so
+    the standard error comes from the spread of the independent trial means.
+    """
+    trial_means = np.mean(errors, axis=0)
+    mean = float(np.mean(trial_means))
+    standard_error = float(np.std(trial_means, ddof=1) / math.sqrt(len(trial_means)))
+    centred = abs(mean) <= 2.0 * standard_error
+    print(f"  mean code error {mean:+.6f} chip, standard error {standard_error:.6f} chip "
+          f"({len(trial_means)} trial means), {abs(mean) / standard_error:.2f} standard errors from zero, "
+          f"limit 2: {'met' if centred else 'missed'}")
+    return centred
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario", choices=["bpsk_jitter", "altboc_jitter", "altboc_pullin", "dr4", "dr6_boc11",
-                                                 "dr6_sideband"])
+                                                 "dr6_sideband", "cn0"])
     parser.add_argument("--doppler-span", type=float, default=3000.0, help="Doppler drawn within plus or minus, Hz")
     parser.add_argument("--doppler-center", type=float, default=0.0, help="centre of the Doppler span, Hz")
-    parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock threshold, dB-Hz")
+    parser.add_argument("--cn0-threshold", type=int, default=37, help="code lock gain threshold, dB-Hz")
+    parser.add_argument("--cn0-hysteresis", type=int, default=4, help="gain less loss threshold, dB")
+    parser.add_argument("--cn0-avg", type=int, default=7, help="C/N0 blocks of 2^n dumps")
+    parser.add_argument("--cn0-blocks", type=int, default=12, help="blocks read per estimator channel")
+    parser.add_argument("--cn0-channels", type=int, default=12, help="estimator channels per level")
+    parser.add_argument("--cn0-bound", type=float, default=1.0, help="bias bound of the estimate, dB")
     parser.add_argument("--flock-threshold", type=int, default=4000, help="frequency lock bound, 2^-16 cycle")
     parser.add_argument("--flock-dumps", type=int, default=8)
     parser.add_argument("--pll-grace", type=int, default=200, help="dumps before a low phase lock opens the PLL")
