@@ -381,9 +381,10 @@ def case_side_peak():
         if switch is None or switch > dumps - 4 or abs(fine) > 0.05:
             raise SystemExit("%s: channel %d settles at update %s, fine delay offset %.3f chip"
                              % (case.name, split.ch, switch, fine))
-        # the per-lobe C/N0 shows the signal from the third dump on, long before the
-        # code error is small enough for the coherent prompt to show it
-        readings = [disc["cn0"] >> 8 for disc in channel.discs[2:switch]]
+        # the C/N0 of the lobe powers shows the signal from the first closed block (16 dumps at
+        # the reset averaging) on, long before the code error is small enough for the coherent
+        # prompt to show it
+        readings = [disc["cn0"] >> 8 for disc in channel.discs[16:max(switch, 17)]]
         if min(readings) < split.loop_cfg["cn0_threshold"]:
             raise SystemExit("%s: channel %d code-only C/N0 readings %s"
                              % (case.name, split.ch, readings))
