@@ -88,14 +88,14 @@ class SpecLoop(Loop):
         a1 = saturate(a0 + p_term("pll_k3") + f_term("fll_k2"), 48)
         w1 = saturate(w0 + (0 if run == MODE_COAST else a1) + p_term("pll_k2")
                       + f_term("fll_k1"), 48)
-        residual = saturate((w1 + p_term("pll_k1")) >> 16, 32)
+        residual = saturate((w1 + p_term("pll_k1") + (1 << 15)) >> 16, 32)
         carrier = saturate(rate + residual, 32) if valid else residual
 
         # 4. code loop
         dll_gain = cfg["dll_k2"] if split and run != MODE_CODE_ONLY else cfg["dll_k1"]
         dll = 0 if run == MODE_COAST else gain(dll_gain, e_c)
-        code = min((1 << 30) + (1 << 16), max(0, cfg["code_rate_nominal"] + ((carrier * cfg["carrier_to_code"])
-                                                                >> 32) + dll))
+        aiding = (carrier * cfg["carrier_to_code"] + (1 << 31)) >> 32
+        code = min((1 << 30) + (1 << 16), max(0, cfg["code_rate_nominal"] + aiding + dll))
 
         # 5. subcarrier loop and side-peak check
         offset, event = sc, False
