@@ -625,7 +625,9 @@ def monitored_run(binary, arguments, count, aided, script, total_ms, coast_timeo
         history["doppler"].append(trials.truth.doppler + trials.truth.doppler_rate * trials.time)
         locks.append(harness.lock_events)
     events = harness.read("l", LOOP_EVENTS)
+    setting = harness.read("c", COMB_CN0)
     history = {key: np.array(value) for key, value in history.items()}
+    history["setting"] = (setting, setup.cfg["cn0_threshold"])
     history["locks"] = np.array(locks)
     history["coast_events"] = harness.coast_events
     history["coast_total"] = events >> 16
@@ -764,7 +766,8 @@ def dr4(binary, arguments):
 
     history = monitored_run(binary, arguments, 3 * count, aided, outages, track + outage + recover, 2000)
     print(f"one threshold setting for every channel of both runs: {threshold_setting(arguments)}")
-    passed = check_outage("aided", history, aided_group, track, outage, 2000, arguments)
+    passed = history["setting"] == (cn0_word(arguments), arguments.cn0_threshold)
+    passed = check_outage("aided", history, aided_group, track, outage, 2000, arguments) and passed
     passed = check_outage("unaided", history, unaided_group, track, outage, 2000, arguments) and passed
     passed = check_aiding(history, switched_group, on, off, arguments) and passed
     lost_lock = history["locks"][-1]
@@ -780,6 +783,8 @@ def dr4(binary, arguments):
     limit = 400
     history = monitored_run(binary, arguments, count, np.zeros(count, dtype=bool), timeout_outage,
                             track + outage + 1500, limit)
+    passed = history["setting"] == (cn0_word(arguments), arguments.cn0_threshold) and passed
+    print(f"  COMB_CN0 read back as {history['setting'][0]:#06x} in both runs: {passed}")
     return check_outage("timeout", history, np.arange(count), track, outage, limit, arguments) and passed
 
 
@@ -911,14 +916,16 @@ def cn0(binary, arguments):
     interrupts = int(history["locks"][-1] - history["locks"][warm - 1])
     coasts = int(np.count_nonzero(coast_entries(history["mode"])[warm:]))
     closing = history["cn0"][warm:][::block_dumps(arguments)]
-    losses = drops + interrupts + coasts
-    rate = (f"{losses / seconds * 100.0:.2f} per 100 s" if losses
-            else f"below {300.0 / seconds:.2f} per 100 s at 95% confidence")
+    def rate(events):
+        if events:
+            return f"{events} times, {events / seconds * 100.0:.2f} per 100 s"
+        return f"0 times, below {300.0 / seconds:.2f} per 100 s at 95% confidence"
+
     print(f"lock loss at {arguments.cn0:.0f} dB-Hz (AltBOC(15,10), monitor on, coherent form): "
           f"{history['mode'].shape[1]} channels, {seconds:.1f} s of dumps after {warm} dumps of settling, "
           f"all in subcarrier mode then: {tracking}")
-    print(f"  code lock lost {drops} times, lock-loss interrupts {interrupts}, coast entered {coasts} times: "
-          f"{rate}")
+    print(f"  code lock lost {rate(drops)}; lock-loss interrupts {rate(interrupts)}; coast entered "
+          f"{coasts} times")
     bias = float(np.mean(closing)) - history["reference"]
     print(f"  estimate {np.mean(closing):.2f} dB-Hz for a pilot at {history['reference']:.2f} dB-Hz, "
           f"bias {bias:+.2f} dB, spread {np.std(closing):.2f} dB")
