@@ -93,11 +93,46 @@ def fold(angle):
     return angle
 
 
-def log_approx(value):
-    if value == 0:
-        return 0
+LOG_STEPS = [0, 358, 696, 1016, 1319, 1607, 1882, 2145, 2396, 2637, 2869, 3092, 3307, 3514, 3715,
+             3908, 4096]
+SUM_STEPS = [4096, 3160, 2396, 1789, 1319, 962, 696, 501, 358, 256, 182, 129, 92, 65, 46, 33, 23,
+             16, 12, 8, 6, 4, 3, 2, 1, 1, 1, 1, 0, 0, 0, 0, 0]
+
+
+def log2_fixed(value):
     top = value.bit_length() - 1
-    return 256 * top + (((value << 8) >> top) & 255)
+    if top >= 12:
+        fraction = (value >> (top - 12)) & 0xFFF
+    else:
+        fraction = (value << (12 - top)) & 0xFFF
+    low = LOG_STEPS[fraction >> 8]
+    return 4096 * top + low + (((LOG_STEPS[(fraction >> 8) + 1] - low) * (fraction & 255)) >> 8)
+
+
+def log2_one_plus(value):
+    if value >= 65536:
+        return 0
+    low = SUM_STEPS[value >> 11]
+    return low + (((SUM_STEPS[(value >> 11) + 1] - low) * ((value >> 3) & 255)) >> 8)
+
+
+def cn0_from_block(total, squares, length_log2, k, lobes):
+    mean_square = total * total
+    spread = (squares << length_log2) - mean_square
+    signal = mean_square - lobes * spread
+    if total == 0 or signal <= 0:
+        hits["cn0_zero"] += 1
+        return 0
+    if spread == 0:
+        hits["cn0_no_spread"] += 1
+        return 65535
+    root = log2_fixed(signal) >> 1
+    level = log2_fixed(total)
+    ratio = root + level + log2_one_plus(max(0, level - root)) - log2_fixed(spread)
+    value = (((ratio - 4096 * k) * 49321) >> 18) + 7680
+    if value != clamp(value, 0, 65535):
+        hits["cn0_clamp"] += 1
+    return clamp(value, 0, 65535)
 
 
 def rotate(x_in, y_in, angle):
@@ -131,8 +166,12 @@ class CombChannel:
         self.angle = 0
         self.angle_b = 0
         self.envelope = 0
-        self.mean = 0
-        self.variance = 0
+        self.total = 0
+        self.squares = 0
+        self.dumps = 0
+        self.length_log2 = 0
+        self.cn0 = 0
+        self.code_lock = 0
         self.lock = 0
         self.count = 0
         self.gen = 0
@@ -177,7 +216,7 @@ def operands(dump, sideband_cal):
                 s=full(half_sum(TAP_DP, 1)))
 
 
-def comb_dump(state, dump, sideband_cal=0):
+def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
     """Return the discriminator values of one dump and update the channel."""
     cfg = dump["cfg"]
     first = state.cleared or state.gen != dump["gen"]
@@ -237,16 +276,12 @@ def comb_dump(state, dump, sideband_cal=0):
     phi_a, mag_a = cordic(q[0], q[1])
     phi_b, mag_b = cordic(q[2], q[3])
     if envelope:
-        level = min(65535, ((mag_a + mag_b) << lobe_shift) >> (10 + k))
         lock_raw = divide(q[0] * q[0] - q[1] * q[1] + q[2] * q[2] - q[3] * q[3],
                           sum(value * value for value in q), "lock_div")
     else:
-        level = min(65535, (magnitude << prompt_shift) >> (9 + k))
         lock_raw = divide(p[0] * p[0] - p[1] * p[1], p[0] * p[0] + p[1] * p[1], "lock_div")
     if prompt_shift == 16 and p[0] == -32768:
         hits["cordic_full_scale_left"] += 1
-    if level == 65535:
-        hits["envelope_clamp"] += 1
 
     restart = first or state.count == 0
     no_prev = restart or state.envelope != envelope
@@ -258,9 +293,9 @@ def comb_dump(state, dump, sideband_cal=0):
 
     out["pll"] = g(theta)
     if restart:
-        mean, variance, lock, count = level * 256, 0, lock_raw, 0
+        lock, count = lock_raw, 0
     else:
-        mean, variance, lock, count = state.mean, state.variance, state.lock, state.count
+        lock, count = state.lock, state.count
     if no_prev:
         out["fll"] = 0
         if not restart:
@@ -272,30 +307,45 @@ def comb_dump(state, dump, sideband_cal=0):
         out["fll"] = g(theta - state.angle)
     out["prev_valid"] = 0 if no_prev else 1
 
-    # C/N0
-    difference = level * 256 - mean
-    mean = mean + (difference >> 4)
-    deviation = sat16(difference >> 4)
-    if deviation != difference >> 4:
-        hits["deviation_sat16"] += 1
-    variance = variance + ((deviation * deviation - variance) >> 4)
-    ratio = 2 * log_approx(mean) - log_approx(variance) - 256 * (9 + k)
-    cn0 = clamp(((ratio * 49321) >> 14) + 7680, 0, 65535)
-    if cn0 == 0:
-        hits["cn0_zero"] += 1
+    # C/N0 over blocks of dump powers
+    shift = 2 * lobe_shift - 2 * k - 22
+    power = sum(value * value for value in q)
+    power = power << shift if shift >= 0 else power >> -shift
+    if power > (1 << 22) - 1:
+        hits["power_clamp"] += 1
+    power = min(power, (1 << 22) - 1)
+    length_log2 = clamp(cn0_ctl[0], 1, 10)
+    if restart:
+        state.cn0, state.code_lock = 0, 0
+        state.total, state.squares, state.dumps, state.length_log2 = power, power * power, 1, length_log2
+    elif state.length_log2 != length_log2:
+        hits["cn0_setting_change"] += 1
+        state.total, state.squares, state.dumps, state.length_log2 = power, power * power, 1, length_log2
+    elif state.dumps == 1 << length_log2:
+        hits["cn0_block"] += 1
+        state.cn0 = cn0_from_block(state.total, state.squares, length_log2, k, 2 if split else 1)
+        if state.code_lock:
+            state.code_lock = int(state.cn0 >> 8 >= max(0, cfg["cn0_threshold"] - cn0_ctl[1]))
+            hits["code_lock_held" if state.code_lock else "code_lock_lost"] += 1
+        else:
+            state.code_lock = int(state.cn0 >> 8 >= cfg["cn0_threshold"])
+        state.total, state.squares, state.dumps = power, power * power, 1
+    else:
+        state.total += power
+        state.squares += power * power
+        state.dumps += 1
 
     # lock indicators
     lock = lock + ((lock_raw - lock) >> 4)
     count = min(16, count + 1)
-    warm = count >= 16
-    out["cn0"] = cn0
-    out["phase_lock"] = int(warm and lock > wrap(cfg["pli_threshold"], 16))
-    out["code_lock"] = int(warm and (cn0 >> 8) >= cfg["cn0_threshold"])
+    out["cn0"] = state.cn0
+    out["phase_lock"] = int(count >= 16 and lock > wrap(cfg["pli_threshold"], 16))
+    out["code_lock"] = state.code_lock
 
     state.angle = (phi_a if envelope else theta) & 0xFFFF
     state.angle_b = phi_b & 0xFFFF
     state.envelope = envelope
-    state.mean, state.variance, state.lock, state.count = mean, variance, lock, count
+    state.lock, state.count = lock, count
     return out
 
 
@@ -304,7 +354,9 @@ def comb_dump(state, dump, sideband_cal=0):
 def gain_term(gain, error):
     shift, mantissa = gain >> 11, gain & 0x7FF
     product = mantissa * error
-    return product << (12 - shift) if shift <= 12 else product >> (shift - 12)
+    if shift <= 12:
+        return product << (12 - shift)
+    return (product + (1 << (shift - 13))) >> (shift - 12)
 
 
 class LoopChannel:
@@ -337,9 +389,9 @@ def loop_update(state, dump, disc):
     vel_sum = state.vel + acc + gain_term(cfg["pll_k2"], e_p) + gain_term(cfg["fll_k1"], e_f)
     vel = clamp(vel_sum, -limit, limit - 1)
     state.carrier_sum = vel + gain_term(cfg["pll_k1"], e_p)
-    carr_sum = state.carrier_sum >> 16
+    carr_sum = (state.carrier_sum + (1 << 15)) >> 16
     carr = clamp(carr_sum, -(1 << 31), (1 << 31) - 1)
-    aid = (carr * cfg["carrier_to_code"]) >> 32
+    aid = (carr * cfg["carrier_to_code"] + (1 << 31)) >> 32
     code_sum = cfg["code_rate_nominal"] + aid + gain_term(cfg["dll_k1"], e_c)
     code = clamp(code_sum, 0, (1 << 30) + (1 << 16))
     for name, exact, value, held in (("a", acc_sum, acc, state.acc), ("w", vel_sum, vel, state.vel),
@@ -626,6 +678,7 @@ class Case:
         self.lanes = lanes
         self.e5_mode = 0
         self.sideband_cal = 0
+        self.cn0_ctl = (4, 0)
         self.l1_channels = 48
         self.comb = {}
         self.loop = {}
@@ -662,7 +715,7 @@ class Case:
                     sec_len=(len(self.dumps) * 11) % 4096,
                     sideband=int(ch >= self.l1_channels and self.e5_mode == 1),
                     sums=signal.sums())
-        disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump, self.sideband_cal)
+        disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump, self.sideband_cal, self.cn0_ctl)
         ctl = loop_update(self.loop.setdefault(ch, LoopChannel()), dump, disc)
         word, bits = dump_word(dump)
         self.sample = dump
@@ -675,8 +728,8 @@ class Case:
     def probe(self, ch, gen, cfg, lane, fraction):
         """A dump whose carrier sum has the given low 16 bits before the shift to the rate.
 
-        With the fraction at 0 (or 0xFFFF) an integrator that is one unit low (or high)
-        moves the carrier rate by one, which the truncated rate would otherwise hide.
+        With the fraction at 0x8000 (or 0x7FFF) an integrator that is one unit low (or high)
+        moves the carrier rate by one, which the rounded rate would otherwise hide.
         Only pll_k1 of this dump is changed, because it alone does not reach the state.
         """
         rng = self.rng
@@ -895,7 +948,7 @@ def build(name, seed, lanes):
                     if ch in probed and (steers[ch].remaining() % 10 == 0 or
                                          ch in clamped and inside):
                         case.probe(ch, gens[ch], cfgs[ch], rng.randrange(lanes),
-                                   rng.choice([0, 0xFFFF]))
+                                   rng.choice([0x8000, 0x7FFF]))
         required = ["%s_%s" % (name, side) for name in ("a", "w", "carr", "code")
                     for side in ("high", "low")]
         required += ["%s_held_%s" % (name, side) for name in ("a", "w") for side in ("high", "low")]
@@ -913,7 +966,7 @@ def build(name, seed, lanes):
                 case.dump(ch, gens[ch], cfg, signal, rng.randrange(lanes), saturated=3)
         required = ["code_div_full_scale", "lock_div_full_scale", "dot_difference_33_bits",
                     "code_operand_sat16", "nemlp_denominator_2_32", "code_disc_sat16",
-                    "cordic_full_scale_left", "envelope_clamp", "deviation_sat16", "cn0_zero"]
+                    "cordic_full_scale_left", "power_clamp", "cn0_zero", "cn0_block"]
     elif name in ("split", "split_sideband"):
         case.e5_mode = int(name == "split_sideband")
         case.sideband_cal = rng.getrandbits(16)
