@@ -116,6 +116,11 @@ module tb_combloop;
     int fd;
     int count;
     string path;
+    logic [CH_W+GEN_W+63:0] request_word;
+    update_bits_t update_word;
+    dump_bits_t dump_word;
+    record_bits_t record_word;
+    disc_bits_t disc_word;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("RECORD_STALL=%d", record_stall));
     void'($value$plusargs("UPDATE_STALL=%d", update_stall));
@@ -160,12 +165,14 @@ module tb_combloop;
 
     init_request = new[init_count];
     init_update = new[init_count];
+    // wide values are scanned into plain variables and then copied, because one simulator leaves
+    // a dynamic array element wider than 64 bits unwritten when it is the target of $fscanf
     fd = $fopen({case_dir, "/inits.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open inits");
     foreach (init_request[index]) begin
-      if ($fscanf(fd, "%h %h", init_request[index], init_update[index]) != 2) begin
-        $fatal(1, "short inits file");
-      end
+      if ($fscanf(fd, "%h %h", request_word, update_word) != 2) $fatal(1, "short inits file");
+      init_request[index] = request_word;
+      init_update[index]  = update_word;
     end
     $fclose(fd);
 
@@ -173,6 +180,12 @@ module tb_combloop;
     record_done = new[dump_count];
     update_done = new[dump_count];
     dropped = new[dump_count];
+    foreach (pushed[index]) begin
+      pushed[index] = 1'b0;
+      record_done[index] = 1'b0;
+      update_done[index] = 1'b0;
+      dropped[index] = 1'b0;
+    end
     dump_value = new[dump_count];
     dump_record = new[dump_count];
     dump_update = new[dump_count];
@@ -180,16 +193,13 @@ module tb_combloop;
     fd = $fopen({case_dir, "/dumps.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open dumps");
     foreach (dump_value[index]) begin
-      if ($fscanf(
-              fd,
-              "%h %h %h %h",
-              dump_value[index],
-              dump_record[index],
-              dump_update[index],
-              dump_disc[index]
-          ) != 4) begin
+      if ($fscanf(fd, "%h %h %h %h", dump_word, record_word, update_word, disc_word) != 4) begin
         $fatal(1, "short dumps file");
       end
+      dump_value[index]  = dump_word;
+      dump_record[index] = record_word;
+      dump_update[index] = update_word;
+      dump_disc[index]   = disc_word;
     end
     $fclose(fd);
   endtask
@@ -268,6 +278,9 @@ module tb_combloop;
     init_port.code_rate <= request[31:0];
     do @(posedge clk); while (!init_port.ready);
     init_port.valid <= 1'b0;
+
+    // one idle cycle, so that the next request never drives valid low and high in one time step
+    @(posedge clk);
   endtask
 
   // core reset in mid-traffic; the dumps not yet answered are dropped
@@ -506,6 +519,12 @@ module tb_combloop;
     comb_regs.req_addr = '0;
     comb_regs.req_wdata = '0;
     comb_regs.req_wstrb = '0;
+    // every flag is cleared here, because a simulator may start even two-state variables at random
+    for (int ch = 0; ch < Channels; ch++) begin
+      outstanding[ch] = 1'b0;
+      expect_dump[ch] = 1'b0;
+      offered_at[ch]  = 0;
+    end
     load_case();
     e5_mode = e5_mode_t'(case_e5_mode);
     repeat (8) @(posedge clk);
