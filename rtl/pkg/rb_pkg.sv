@@ -94,6 +94,12 @@ package rb_pkg;
   localparam int unsigned CHIP_IDX_W = 14;
   localparam int unsigned CHIP_FRAC_W = 32;
   localparam int unsigned RATE_W = 32;
+
+  // loop configuration fields
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned MS_LOG2_W = 4;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned CN0_THRESHOLD_W = 8;
   localparam int unsigned IF_RATE_W = 48;
   localparam int unsigned LOBE_RATIO_W = 16;
   localparam int unsigned LOBE_RATIO_FRAC = 11;
@@ -263,25 +269,25 @@ package rb_pkg;
   } pll_type_t;
 
   typedef struct packed {
-    logic [15:0]       dll_k2;
-    logic [15:0]       sc_half_period;
-    logic [15:0]       sdll_k1;
-    logic [15:0]       pli_threshold;
-    logic [RATE_W-1:0] carrier_to_code;
-    logic [RATE_W-1:0] code_rate_nominal;
-    logic [15:0]       dll_k1;
-    logic [15:0]       fll_k2;
-    logic [15:0]       fll_k1;
-    logic [15:0]       pll_k3;
-    logic [15:0]       pll_k2;
-    logic [15:0]       pll_k1;
-    logic [15:0]       lobe_phase;
+    logic [GAIN_W-1:0]          dll_k2;
+    logic [15:0]                sc_half_period;
+    logic [GAIN_W-1:0]          sdll_k1;
+    logic [15:0]                pli_threshold;
+    logic [RATE_W-1:0]          carrier_to_code;
+    logic [RATE_W-1:0]          code_rate_nominal;
+    logic [GAIN_W-1:0]          dll_k1;
+    logic [GAIN_W-1:0]          fll_k2;
+    logic [GAIN_W-1:0]          fll_k1;
+    logic [GAIN_W-1:0]          pll_k3;
+    logic [GAIN_W-1:0]          pll_k2;
+    logic [GAIN_W-1:0]          pll_k1;
+    logic [15:0]                lobe_phase;
     logic [CN0_THRESHOLD_W-1:0] cn0_threshold;
-    logic [3:0]        dump_ms_log2;
-    logic              loop_closed;
-    pll_type_t         pll_type;
-    logic              dll_norm;
-    dll_type_t         dll_type;
+    logic [MS_LOG2_W-1:0]       dump_ms_log2;
+    logic                       loop_closed;
+    pll_type_t                  pll_type;
+    logic                       dll_norm;
+    dll_type_t                  dll_type;
   } loop_cfg_t;
 
   typedef struct packed {
@@ -417,8 +423,11 @@ package rb_pkg;
   // combiner to loop
   localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
-  localparam int unsigned CN0_W = 16;
-  localparam int unsigned CN0_THRESHOLD_W = 8;
+
+  // block-scaled operands of the discriminators, and the combiner pipeline's state access
+  localparam int unsigned COMB_SCALED_W = 16;
+  localparam int unsigned COMB_STAGE_READ = 20;
+  localparam int unsigned COMB_STAGE_WRITE = 34;
 
   // C/N0 block averaging and code lock hysteresis, combiner register COMB_CN0
   localparam int unsigned CN0_AVG_W = 4;
@@ -430,6 +439,84 @@ package rb_pkg;
     logic [CN0_THRESHOLD_W-1:0] hysteresis;
     logic [CN0_AVG_W-1:0]       avg_log2;
   } cn0_ctl_t;
+
+  // C/N0 block sums of one channel
+  localparam int unsigned CN0_POWER_W = 22;
+  localparam int unsigned CN0_SQUARE_W = 2 * CN0_POWER_W;
+  localparam int unsigned CN0_SUM_W = CN0_POWER_W + CN0_AVG_MAX;
+  localparam int unsigned CN0_SQUARE_SUM_W = CN0_SQUARE_W + CN0_AVG_MAX;
+  localparam int unsigned CN0_BLOCK_W = CN0_AVG_MAX + 1;
+
+  typedef struct packed {
+    logic                        lock;
+    logic [CN0_W-1:0]            estimate;
+    logic [CN0_AVG_W-1:0]        avg_log2;
+    logic [CN0_BLOCK_W-1:0]      dumps;
+    logic [CN0_SQUARE_SUM_W-1:0] square_total;
+    logic [CN0_SUM_W-1:0]        total;
+  } cn0_block_t;
+
+  // base-2 logarithms with 12 fraction bits: log2(1 + i/16) and log2(1 + 2^(-j/2))
+  localparam int unsigned CN0_LOG_FRAC_W = 12;
+  localparam int unsigned CN0_LOG_ENTRY_W = CN0_LOG_FRAC_W + 1;
+  localparam int unsigned CN0_LOG_STEPS = 16;
+  localparam int unsigned CN0_GAUSS_STEPS = 32;
+
+  localparam logic [CN0_LOG_ENTRY_W-1:0] CN0_LOG_TABLE[CN0_LOG_STEPS+1] = '{
+      13'd0,
+      13'd358,
+      13'd696,
+      13'd1016,
+      13'd1319,
+      13'd1607,
+      13'd1882,
+      13'd2145,
+      13'd2396,
+      13'd2637,
+      13'd2869,
+      13'd3092,
+      13'd3307,
+      13'd3514,
+      13'd3715,
+      13'd3908,
+      13'd4096
+  };
+
+  localparam logic [CN0_LOG_ENTRY_W-1:0] CN0_GAUSS_TABLE[CN0_GAUSS_STEPS+1] = '{
+      13'd4096,
+      13'd3160,
+      13'd2396,
+      13'd1789,
+      13'd1319,
+      13'd962,
+      13'd696,
+      13'd501,
+      13'd358,
+      13'd256,
+      13'd182,
+      13'd129,
+      13'd92,
+      13'd65,
+      13'd46,
+      13'd33,
+      13'd23,
+      13'd16,
+      13'd12,
+      13'd8,
+      13'd6,
+      13'd4,
+      13'd3,
+      13'd2,
+      13'd1,
+      13'd1,
+      13'd1,
+      13'd1,
+      13'd0,
+      13'd0,
+      13'd0,
+      13'd0,
+      13'd0
+  };
   localparam int unsigned CORDIC_STEPS = 16;
 
   // atan(2^-i) in binary angle units, rounded to nearest, for both CORDICs of the combiner
@@ -485,6 +572,10 @@ package rb_pkg;
 
   // combiner operands, rotated lobe values at the scale of the sums
   localparam int unsigned COMB_OP_W = 34;
+  localparam int unsigned COMB_SHIFT_W = 5;
+  localparam int unsigned COMB_PRODUCT_W = 2 * COMB_SCALED_W;
+  localparam int unsigned COMB_PAIR_W = COMB_PRODUCT_W + 2;
+  localparam int unsigned COMB_NUM_W = COMB_PAIR_W + 1;
 
   typedef struct packed {
     logic signed [COMB_OP_W-1:0] q;
