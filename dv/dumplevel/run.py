@@ -852,7 +852,7 @@ def cn0_worker(job):
     binary, arguments, name = job
     if name == "lock":
         return name, lock_loss_run(binary, arguments, arguments.trials, arguments.ms)
-    return name, estimator_run(binary, arguments, name, arguments.cn0_channels, arguments.cn0_channels,
+    return name, estimator_run(binary, arguments, name, arguments.cn0_channels, arguments.cn0_noise,
                                arguments.seed + (31 if name == "split" else 37))
 
 
@@ -972,6 +972,7 @@ def main():
     parser.add_argument("--cn0-avg", type=int, default=7, help="C/N0 blocks of 2^n dumps")
     parser.add_argument("--cn0-blocks", type=int, default=12, help="blocks read per estimator channel")
     parser.add_argument("--cn0-channels", type=int, default=12, help="estimator channels per level")
+    parser.add_argument("--cn0-noise", type=int, default=16, help="estimator channels on noise alone")
     parser.add_argument("--cn0-bound", type=float, default=1.0, help="bias bound of the estimate, dB")
     parser.add_argument("--flock-threshold", type=int, default=4000, help="frequency lock bound, 2^-16 cycle")
     parser.add_argument("--flock-dumps", type=int, default=8)
