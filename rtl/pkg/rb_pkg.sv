@@ -96,7 +96,7 @@ package rb_pkg;
   localparam int unsigned RATE_W = 32;
 
   // loop configuration fields
-  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned LOOP_GAIN_W = 16;
   localparam int unsigned MS_LOG2_W = 4;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned CN0_THRESHOLD_W = 8;
@@ -269,18 +269,18 @@ package rb_pkg;
   } pll_type_t;
 
   typedef struct packed {
-    logic [GAIN_W-1:0]          dll_k2;
+    logic [LOOP_GAIN_W-1:0]     dll_k2;
     logic [15:0]                sc_half_period;
-    logic [GAIN_W-1:0]          sdll_k1;
+    logic [LOOP_GAIN_W-1:0]     sdll_k1;
     logic [15:0]                pli_threshold;
     logic [RATE_W-1:0]          carrier_to_code;
     logic [RATE_W-1:0]          code_rate_nominal;
-    logic [GAIN_W-1:0]          dll_k1;
-    logic [GAIN_W-1:0]          fll_k2;
-    logic [GAIN_W-1:0]          fll_k1;
-    logic [GAIN_W-1:0]          pll_k3;
-    logic [GAIN_W-1:0]          pll_k2;
-    logic [GAIN_W-1:0]          pll_k1;
+    logic [LOOP_GAIN_W-1:0]     dll_k1;
+    logic [LOOP_GAIN_W-1:0]     fll_k2;
+    logic [LOOP_GAIN_W-1:0]     fll_k1;
+    logic [LOOP_GAIN_W-1:0]     pll_k3;
+    logic [LOOP_GAIN_W-1:0]     pll_k2;
+    logic [LOOP_GAIN_W-1:0]     pll_k1;
     logic [15:0]                lobe_phase;
     logic [CN0_THRESHOLD_W-1:0] cn0_threshold;
     logic [MS_LOG2_W-1:0]       dump_ms_log2;
