@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT))
 
 from dv.model import dumpgen  # noqa: E402
+from dv.model.comb import Combiner  # noqa: E402
 from dv.model.packing import Package  # noqa: E402
 
 LANES = 8
@@ -314,6 +315,7 @@ class Run:
     def step(self):
         boundary = self.trials.boundary + self.trials.samples
         sums = self.trials.step()
+        self.dumped = (boundary, sums, [dict(ctl) for ctl in self.ctl])
         for channel in range(self.count):
             chunk, offset = divmod(int(boundary[channel]), dumpgen.CHUNK_SAMPLES)
             bits = self.packer.pack(channel, self.gen, chunk, offset, self.ctl_bits[channel], sums[channel])
@@ -822,10 +824,32 @@ def estimator_run(binary, arguments, kind, per_level, noise_channels, seed):
     harness.write("c", COMB_CN0, cn0_word(arguments))
     run.start(carr, code)
 
+    # every eighth channel is also run through the model, record by record
+    model = Combiner()
+    model.cn0_avg, model.cn0_hyst = arguments.cn0_avg, arguments.cn0_hysteresis
+    checked = range(0, count, 8)
+    mismatches = []
+
     length = block_dumps(arguments)
     readings, locks = [], []
     for index in range(1, (arguments.cn0_blocks + 1) * length + 1):
         records = run.step()
+        boundary, sums, ctls = run.dumped
+        by_channel = {record["ch"]: record for record in records}
+        for channel in checked:
+            chunk, position = divmod(int(boundary[channel]), dumpgen.CHUNK_SAMPLES)
+            dump = {"ch": channel, "gen": run.gen, "chunk": chunk, "offset": position,
+                    "split": int(kind == "split"), "band": 1, "lobe_ratio": setup.lobe_ratio,
+                    "saturated": 0, "overrun": 0, "sync_applied": 0, "ctl": ctls[channel],
+                    "cfg": setup.cfg, "sums": [[list(map(int, sums[channel, lobe, tap])) for tap in range(6)]
+                                               for lobe in range(2)]}
+            disc, _ = model.process(dump)
+            record = by_channel[channel]
+            expected = {name: signed(disc[name], 16) for name in ("code_disc", "pll_disc", "fll_disc", "sc_disc")}
+            expected.update(cn0=disc["cn0"] / 256.0, phase_lock=disc["phase_lock"], code_lock=disc["code_lock"])
+            differ = {name: (value, record[name]) for name, value in expected.items() if record[name] != value}
+            if differ:
+                mismatches.append((channel, index, differ))
         if index % length == 0:
             closed = np.zeros(count)
             code_lock = np.zeros(count, dtype=int)
@@ -836,7 +860,8 @@ def estimator_run(binary, arguments, kind, per_level, noise_channels, seed):
             locks.append(code_lock)
     harness.close()
     return {"kind": kind, "levels": levels, "offset": offset, "readings": np.array(readings)[1:],
-            "locks": np.array(locks)[1:], "count": count, "per_level": per_level}
+            "locks": np.array(locks)[1:], "count": count, "per_level": per_level,
+            "checked": len(checked) * (arguments.cn0_blocks + 1) * length, "mismatches": mismatches}
 
 
 def lock_loss_run(binary, arguments, count, total_ms):
@@ -887,6 +912,14 @@ def cn0(binary, arguments):
 
     print(f"C/N0 estimate at 1 ms, {threshold_setting(arguments)}; the level is the C/N0 of the pilot "
           f"that the prompt correlates, after quantization; bias bound {arguments.cn0_bound:.1f} dB")
+    exact = True
+    for name in ("bpsk", "split"):
+        result = results[name]
+        print(f"  {name} records against the model: {len(result['mismatches'])} of {result['checked']} differ")
+        for channel, index, differ in result["mismatches"][:5]:
+            print(f"    channel {channel}, dump {index}: " + ", ".join(
+                f"{field} model {want} design {got}" for field, (want, got) in differ.items()))
+        exact = exact and not result["mismatches"]
     met = True
     for name in ("bpsk", "split"):
         met = report_estimates(results[name], arguments) and met
@@ -931,7 +964,7 @@ def cn0(binary, arguments):
           f"bias {bias:+.2f} dB, spread {np.std(closing):.2f} dB")
     met = met and abs(bias) <= arguments.cn0_bound and tracking
     print(f"bias bound {arguments.cn0_bound:.1f} dB: {'met' if met else 'missed'}")
-    return met
+    return met and exact
 
 
 def report_jitter(name, errors, theory, arguments):
