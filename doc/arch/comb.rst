@@ -71,18 +71,29 @@ Detector pipeline
        15 quotient bits each
    * - 5 to 21
      - three vectoring CORDICs (coherent prompt and the two lobe prompts)
-   * - 20
-     - per-channel state read
-   * - 22 to 32
-     - envelope, carrier and frequency discriminators, mean and variance
-       filters, logarithms, C/N0 product and limits, lock filter
-   * - 33
+   * - 6 to 7
+     - dump power at the fixed scale and its limit
+   * - 20 to 21
+     - per-channel state read, squared dump power from 11-bit halves
+   * - 22 to 33
+     - carrier and frequency discriminators, lock filter, C/N0 block sums,
+       squared block sum, ``D`` and ``R``, three logarithms, Gaussian
+       logarithm, decibel product and limits, code lock
+   * - 34
      - state write and slot result
 
 The code, subcarrier and side-peak groups with their three dividers form
-``rb_comb_ratio``, and the C/N0 chain from the mean filter to the limits forms
-``rb_comb_cn0``; ``rb_comb_calc`` keeps the operands, the prompt groups, the
+``rb_comb_ratio``, and the C/N0 estimate from the block sums to the code lock
+forms ``rb_comb_cn0``, with one ``rb_comb_log`` per logarithm.
+``rb_comb_calc`` keeps the operands, the prompt groups, the dump power, the
 phase lock divider, the CORDICs and the per-channel state.
+
+The estimate works on 64-bit values (``T``, ``D`` and ``R`` of a block of up
+to 1,024 dumps of 22-bit powers). The square of the 32-bit block sum is
+formed from three 16 x 16 products and added in the next stage, and each
+logarithm takes three stages (leading one and normalization, table and
+interpolation product, sum), so no stage holds more than one 66-bit
+carry-propagate add.
 
 Every stage holds at most one carry-propagate add of up to 35 bits or one
 16 x 16 (at most 20 x 17) multiply, except stage 6, whose four-term sums of
@@ -96,11 +107,11 @@ into the slot from stage 1, because they need no per-channel state.
 Storage
 ~~~~~~~
 
-The per-channel detector state (128 bits) is an ``rb_ram_sp`` of 128 words
-of 128 bits, two 128x64 macros. A reset flop per channel marks state written
+The per-channel detector state (190 bits) is an ``rb_ram_sp`` of 128 words
+of 192 bits, three 128x64 macros. A reset flop per channel marks state written
 since the last clear, so the RAM contents after power-up are never used. The
-read at stage 20 and the write at stage 33 share the single port. A dump is
-therefore not taken 13 cycles after another, which would put its read on top
+read at stage 20 and the write at stage 34 share the single port. A dump is
+therefore not taken 14 cycles after another, which would put its read on top
 of that dump's write. Same-channel hazards cannot arise, because a channel's
 next dump comes only after its update has been written, hundreds of cycles
 after the write.

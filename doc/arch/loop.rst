@@ -6,7 +6,13 @@ shared 17 x 17 signed multiplier, which serves the unsigned halves of
 32-bit operands and the signed gain products. The multiplier has an operand
 register and a product register, and gain products pass a third register that
 applies the gain shift, so a product issued at step ``n`` is used at step
-``n + 3``. A closed update takes 20 cycles including the take and the
+``n + 3``. The rounding of a gain term is added inside the multiplier as a
+single bit at ``2^(s - 13)``, so the shift register that follows drops only
+whole units. The ``pll_k1`` product also carries ``2^(s + 3)``, which the
+shift turns into the half unit that rounds ``res``, and its mantissa is
+forced to zero when the PLL term is off, so the half unit is added in every
+mode. The half unit of the aiding term enters with the low partial product
+at step 13. A closed update takes 20 cycles including the take and the
 update handshake, so the unit answers the one dump per 32 cycles of the full
 build with margin, and the eight dumps of a burst from every lane within one
 job. A second request in flight would need a second state read port and

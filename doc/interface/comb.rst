@@ -95,13 +95,13 @@ records and updates of one channel leave in boundary order.
 
 The combiner holds up to four dumps. It takes at most one dump per four
 cycles and sustains one dump per eight cycles, the length of a record, when
-the record port and the loop are ready. A dump is not taken in the cycle 13
+the record port and the loop are ready. A dump is not taken in the cycle 14
 cycles after the previous take, because its per-channel state read would then
-meet that dump's state write. A dump's discriminator set is offered 62 cycles
+meet that dump's state write. A dump's discriminator set is offered 63 cycles
 after the dump is taken, and its record from the same cycle. When every lane
 offers a dump at once, the last of ``LANES`` dumps is taken within
-``4 * LANES + 1`` cycles and offered within ``66 + 8 * LANES`` cycles when the
-record port accepts at once (130 cycles for eight lanes), which is well below
+``4 * LANES + 1`` cycles and offered within ``67 + 8 * LANES`` cycles when the
+record port accepts at once (131 cycles for eight lanes), which is well below
 one job of 256 cycles.
 
 Notation

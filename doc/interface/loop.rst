@@ -557,15 +557,15 @@ set is taken while an AID_RATE write with some strobes low is between its
 read and its write.
 
 The combiner takes at most one dump per 4 cycles and offers a dump's
-discriminator set 62 cycles after taking it. A dump therefore reaches its
+discriminator set 63 cycles after taking it. A dump therefore reaches its
 written update within 8,184 cycles of the lane offering it, with a wide
 margin. The worst case is a dump from every lane at once. Each lane offers at
 most one dump per job of at least 256 cycles, and the last of ``LANES``
-simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
+simultaneous dumps is answered within ``65 + 20 * LANES`` cycles (225 for
 eight lanes) when the record port and the update port accept at once. The
 synchronization unit between the update port and the scheduler passes each
 update on 4 cycles later and takes one update at a time, so the last update
-is written within ``68 + 20 * LANES`` cycles (228). That is less than a job,
+is written within ``69 + 20 * LANES`` cycles (229). That is less than a job,
 so no queue carries over from one burst to the next.
 
 Where requests meet

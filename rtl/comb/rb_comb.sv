@@ -21,29 +21,39 @@ module rb_comb
   localparam int SlotW = $clog2(Slots);
   localparam int LaneW = LANES > 1 ? $clog2(LANES) : 1;
   // a take this many cycles after another puts its state read on that dump's state write
-  localparam int StateClash = 13;
+  localparam int StateClash = COMB_STAGE_WRITE - COMB_STAGE_READ;
   localparam int TakeGap = 4;
 
   // combiner registers
-  localparam logic [REG_ADDR_W-1:0] RegSidebandCal = 16'd0;
-  localparam logic [REG_ADDR_W-1:0] RegSyncBit = 16'd1;
-  localparam logic [4:0] BitWinReset = 5'd8;
+  localparam logic [REG_ADDR_W-1:0] RegSidebandCal = REG_ADDR_W'(0);
+  localparam logic [REG_ADDR_W-1:0] RegSyncBit = REG_ADDR_W'(1);
+  localparam logic [REG_ADDR_W-1:0] RegCn0 = REG_ADDR_W'(2);
+  localparam int BitEpochsW = 6;
+  localparam int BitWinW = 5;
+  localparam logic [BitWinW-1:0] BitWinReset = BitWinW'(8);
+  localparam int HysteresisLsb = 8;
+  localparam int RegDataW = 32;
 
   logic [ANGLE_W-1:0] sideband_cal_q;
-  logic [5:0] bit_epochs_q;
-  logic [4:0] bit_win_q;
+  logic [BitEpochsW-1:0] bit_epochs_q;
+  logic [BitWinW-1:0] bit_win_q;
   logic symbols_on_q;
   logic sec_on_q;
+  cn0_ctl_t cn0_ctl_q;
   logic reg_answer_q;
   logic reg_error_q;
-  logic [31:0] reg_rdata_q;
+  logic [RegDataW-1:0] reg_rdata_q;
   logic cal_hit;
   logic sync_hit;
-  logic [31:0] sync_word;
+  logic cn0_hit;
+  logic [RegDataW-1:0] sync_word;
+  logic [RegDataW-1:0] cn0_word;
 
   assign cal_hit = regs.req_addr == RegSidebandCal;
   assign sync_hit = regs.req_addr == RegSyncBit;
+  assign cn0_hit = regs.req_addr == RegCn0;
   assign sync_word = {14'd0, sec_on_q, symbols_on_q, 3'd0, bit_win_q, 2'd0, bit_epochs_q};
+  assign cn0_word = {16'd0, cn0_ctl_q.hysteresis, 4'd0, cn0_ctl_q.avg_log2};
   assign regs.req_ready = rst_n;
 
   always_ff @(posedge clk) begin
@@ -53,16 +63,18 @@ module rb_comb
       bit_win_q <= BitWinReset;
       symbols_on_q <= 1'b0;
       sec_on_q <= 1'b0;
+      cn0_ctl_q <= '{hysteresis: '0, avg_log2: CN0_AVG_RESET};
       reg_answer_q <= 1'b0;
       reg_error_q <= 1'b0;
       reg_rdata_q <= '0;
     end else begin
       reg_answer_q <= regs.req_valid;
       if (regs.req_valid) begin
-        reg_error_q <= !cal_hit && !sync_hit;
+        reg_error_q <= !cal_hit && !sync_hit && !cn0_hit;
         if (regs.req_write) reg_rdata_q <= '0;
-        else if (cal_hit) reg_rdata_q <= 32'(sideband_cal_q);
+        else if (cal_hit) reg_rdata_q <= RegDataW'(sideband_cal_q);
         else if (sync_hit) reg_rdata_q <= sync_word;
+        else if (cn0_hit) reg_rdata_q <= cn0_word;
         else reg_rdata_q <= '0;
         if (cal_hit && regs.req_write) begin
           if (regs.req_wstrb[0]) sideband_cal_q[7:0] <= regs.req_wdata[7:0];
@@ -74,6 +86,12 @@ module rb_comb
           if (regs.req_wstrb[2]) begin
             symbols_on_q <= regs.req_wdata[16];
             sec_on_q <= regs.req_wdata[17];
+          end
+        end
+        if (cn0_hit && regs.req_write) begin
+          if (regs.req_wstrb[0]) cn0_ctl_q.avg_log2 <= regs.req_wdata[CN0_AVG_W-1:0];
+          if (regs.req_wstrb[1]) begin
+            cn0_ctl_q.hysteresis <= regs.req_wdata[HysteresisLsb+:CN0_THRESHOLD_W];
           end
         end
       end
@@ -117,6 +135,7 @@ module rb_comb
   // the slots stay a packed array, because synthesis takes an unpacked array of this size for a
   // memory and refuses it without a macro
   dump_t [Slots-1:0] slot_dump_q;
+  cn0_ctl_t slot_cn0_ctl_q[Slots];
   result_t slot_result_q[Slots];
   logic [Slots-1:0] slot_done_q;
   logic [SlotW:0] write_ptr_q;
@@ -162,7 +181,10 @@ module rb_comb
   end
 
   always_ff @(posedge clk) begin
-    if (take) slot_dump_q[write_ptr_q[SlotW-1:0]] <= taken;
+    if (take) begin
+      slot_dump_q[write_ptr_q[SlotW-1:0]] <= taken;
+      slot_cn0_ctl_q[write_ptr_q[SlotW-1:0]] <= cn0_ctl_q;
+    end
   end
 
   // takes are at least four cycles apart for the lobe rotations and never meet a state write
@@ -298,6 +320,7 @@ module rb_comb
       .in_very_late  (very_late_op),
       .in_coherent   (coherent_op),
       .in_quadrature (quadrature_op),
+      .in_cn0_ctl    (slot_cn0_ctl_q[split_slot]),
       .in_data       (data_op),
       .in_cfg        (calc_dump.cfg),
       .clear         (disc.clear),

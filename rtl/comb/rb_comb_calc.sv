@@ -18,6 +18,7 @@ module rb_comb_calc
     input  comb_op_t                       in_very_late  [N_LOBES],
     input  comb_op_t                       in_coherent,
     input  comb_op_t                       in_quadrature,
+    input  cn0_ctl_t                       in_cn0_ctl,
     // verilator lint_off UNUSEDSIGNAL
     // the configuration arrives whole and the loop fields are not needed here, nor the data
     // prompt's quadrature part
@@ -38,95 +39,108 @@ module rb_comb_calc
     output logic signed [      DISC_W-1:0] out_fll_disc,
     output logic signed [      DISC_W-1:0] out_sc_disc,
     output logic signed [      DISC_W-1:0] out_sp_disc,
-    output logic        [            15:0] out_cn0,
+    output logic        [       CN0_W-1:0] out_cn0,
     output logic                           out_phase_lock,
     output logic                           out_code_lock,
     output logic                           out_prev_valid
 );
 
   // stage numbers
-  localparam int StageCordicIn = 3;
   localparam int StageQuotient = 24;
   localparam int StageCordicOut = 21;
-  localparam int StageRead = 20;
-  localparam int StageWrite = 33;
+  localparam int StageRead = COMB_STAGE_READ;
+  localparam int StageState = StageRead + 2;
+  localparam int StageWrite = COMB_STAGE_WRITE;
+  localparam int StagePower = 7;
   localparam int Stages = StageWrite + 1;
   localparam int StateDepth = 128;
-  localparam int StateWidth = 128;
+  localparam int StateWidth = 192;
   localparam int WarmDumps = 16;
+  localparam int CountW = $clog2(WarmDumps) + 1;
   localparam int LobeOps = 4;
   localparam int SideOps = 8;
+  localparam int SymShiftW = 6;
+  localparam int SymShiftBase = 9;
+  localparam int PowerShiftBase = 22;
+  localparam int PowerExpW = 8;
+  localparam int HalfPowerW = CN0_POWER_W / 2;
+  localparam int LockDiffW = DISC_W + 1;
+  localparam int FilterShift = 4;
+  localparam int AngleSumW = ANGLE_W + 1;
 
   typedef struct packed {
-    logic [SLOT_INDEX_W-1:0] slot;
-    logic [CH_W-1:0]         ch;
-    logic [GEN_W-1:0]        gen;
-    logic                    split;
-    logic                    envelope;
-    logic                    dot;
-    logic                    norm;
-    logic                    four_quad;
-    logic [3:0]              ms_log2;
-    logic [7:0]              cn0_threshold;
-    logic [15:0]             pli_threshold;
+    logic [SLOT_INDEX_W-1:0]    slot;
+    logic [CH_W-1:0]            ch;
+    logic [GEN_W-1:0]           gen;
+    logic                       split;
+    logic                       envelope;
+    logic                       dot;
+    logic                       norm;
+    logic                       four_quad;
+    logic [MS_LOG2_W-1:0]       ms_log2;
+    logic [CN0_THRESHOLD_W-1:0] cn0_threshold;
+    logic [DISC_W-1:0]          pli_threshold;
+    cn0_ctl_t                   cn0_ctl;
   } ctx_t;
 
   typedef struct packed {
-    logic        envelope;
-    logic [15:0] angle_b;
-    logic [4:0]  count;
-    logic [15:0] lock_filter;
-    logic [31:0] variance;
-    logic [23:0] mean;
-    logic [15:0] angle;
-    logic [15:0] seq;
-    logic [1:0]  gen;
+    logic               envelope;
+    logic [ANGLE_W-1:0] angle_b;
+    logic [CountW-1:0]  count;
+    logic [DISC_W-1:0]  lock_filter;
+    cn0_block_t         cn0;
+    logic [ANGLE_W-1:0] angle;
+    logic [SEQ_W-1:0]   seq;
+    logic [GEN_W-1:0]   gen;
   } state_t;
 
   logic [Stages-1:0] valid_q;
   ctx_t ctx_q[Stages];
 
   // delayed operands of the later stages
-  state_t state_d_q[24:StageWrite];
+  logic [CountW-1:0] count_d_q[24:StageWrite];
   logic restart_d_q[24:StageWrite];
-  logic [23:0] mean_d_q[26:StageWrite];
-  logic [31:0] variance_d_q[29:StageWrite];
-  logic signed [15:0] lock_filter_d_q[27:StageWrite];
+  logic signed [DISC_W-1:0] lock_filter_d_q[27:StageWrite];
   logic phase_above_d_q[28:StageWrite];
   logic signed [ANGLE_W-1:0] pll_d_q[24:StageWrite];
   logic signed [ANGLE_W-1:0] fll_d_q[24:StageWrite];
   logic signed [ANGLE_W-1:0] angle_d_q[23:StageWrite];
   logic signed [ANGLE_W-1:0] angle_b_d_q[23:StageWrite];
   logic prev_valid_d_q[24:StageWrite];
-  logic [15:0] seq_d_q[24:StageWrite];
+  logic [SEQ_W-1:0] seq_d_q[24:StageWrite];
   logic signed [DISC_W-1:0] code_d_q[25:StageWrite];
   logic signed [DISC_W-1:0] sc_d_q[25:StageWrite];
   logic signed [DISC_W-1:0] sp_d_q[25:StageWrite];
-  logic [15:0] cn0_d_q[33:StageWrite];
+
+  // bit index of a scaled operand's top magnitude bit, signed for the compare with -1
+  localparam int ScaledTop = int'(COMB_SCALED_W) - 2;
 
   // index of the highest set bit, -1 for zero
-  function automatic int highest_bit(input logic [33:0] value);
+  function automatic int highest_bit(input logic [COMB_OP_W-1:0] value);
     int position = -1;
-    for (int index = 0; index < 34; index++) begin
+    for (int index = 0; index < COMB_OP_W; index++) begin
       if (value[index]) position = index;
     end
     return position;
   endfunction
 
-  function automatic logic [33:0] ones_magnitude(input logic signed [33:0] value);
-    return value ^ {34{value[33]}};
+  function automatic logic [COMB_OP_W-1:0] ones_magnitude(input logic signed [COMB_OP_W-1:0] value);
+    return value ^ {COMB_OP_W{value[COMB_OP_W-1]}};
   endfunction
 
-  function automatic logic [4:0] block_shift(input logic [33:0] mask);
+  function automatic logic [COMB_SHIFT_W-1:0] block_shift(input logic [COMB_OP_W-1:0] mask);
     int top;
     top = highest_bit(mask);
-    return top > 14 ? 5'(top - 14) : '0;
+    return top > ScaledTop ? COMB_SHIFT_W'(top - ScaledTop) : '0;
   endfunction
 
-  function automatic logic signed [15:0] sat16(input logic signed [33:0] value);
-    if (value > 34'sd32767) return 16'sd32767;
-    if (value < -34'sd32768) return -16'sd32768;
-    return value[15:0];
+  localparam logic signed [COMB_OP_W-1:0] ScaledMax = (COMB_OP_W'(1) <<< (COMB_SCALED_W - 1)) - 1;
+
+  function automatic logic signed [COMB_SCALED_W-1:0] sat16(
+      input logic signed [COMB_OP_W-1:0] value);
+    if (value > ScaledMax) return ScaledMax[COMB_SCALED_W-1:0];
+    if (value < ~ScaledMax) return ~ScaledMax[COMB_SCALED_W-1:0];
+    return value[COMB_SCALED_W-1:0];
   endfunction
 
   // stage valid and context
@@ -150,7 +164,8 @@ module rb_comb_calc
         four_quad: in_cfg.pll_type == PLL_FOUR_QUAD,
         ms_log2: in_cfg.dump_ms_log2,
         cn0_threshold: in_cfg.cn0_threshold,
-        pli_threshold: in_cfg.pli_threshold
+        pli_threshold: in_cfg.pli_threshold,
+        cn0_ctl: in_cn0_ctl
     };
     for (int stage = 1; stage < Stages; stage++) ctx_q[stage] <= ctx_q[stage-1];
   end
@@ -179,18 +194,18 @@ module rb_comb_calc
   // stage 1: early-minus-late differences, symbol values
   // the differences are formed whatever the discriminator type and selected a stage later, because
   // a select folded into the subtract becomes its carry-in and synthesis may then build a ripple
-  logic signed [      33:0] diff_q       [N_LOBES] [2];
-  logic signed [      33:0] early_op_q   [N_LOBES] [2];
-  logic signed [      33:0] late_op_q    [N_LOBES] [2];
-  logic signed [      33:0] lobe_op_q    [N_LOBES] [2];
-  logic signed [      33:0] side_op_q    [SideOps];
-  logic signed [      33:0] prompt_op_q  [      2];
-  logic signed [      33:0] quad_op_q    [      2];
-  logic signed [DISC_W-1:0] sym_prompt_q;
-  logic signed [DISC_W-1:0] sym_data_q;
-  logic        [       5:0] sym_shift;
+  logic signed [COMB_OP_W-1:0] diff_q       [N_LOBES] [2];
+  logic signed [COMB_OP_W-1:0] early_op_q   [N_LOBES] [2];
+  logic signed [COMB_OP_W-1:0] late_op_q    [N_LOBES] [2];
+  logic signed [COMB_OP_W-1:0] lobe_op_q    [N_LOBES] [2];
+  logic signed [COMB_OP_W-1:0] side_op_q    [SideOps];
+  logic signed [COMB_OP_W-1:0] prompt_op_q  [      2];
+  logic signed [COMB_OP_W-1:0] quad_op_q    [      2];
+  logic signed [   DISC_W-1:0] sym_prompt_q;
+  logic signed [   DISC_W-1:0] sym_data_q;
+  logic        [SymShiftW-1:0] sym_shift;
 
-  assign sym_shift = 6'd9 + 6'(ctx_q[0].ms_log2);
+  assign sym_shift = SymShiftW'(SymShiftBase) + SymShiftW'(ctx_q[0].ms_log2);
 
   always_ff @(posedge clk) begin
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
@@ -245,12 +260,12 @@ module rb_comb_calc
   );
 
   // stage 2: prompt groups and block shifts
-  logic signed [33:0] prompt_op2_q[2];
-  logic signed [33:0] lobe_op2_q[LobeOps];
-  logic [4:0] prompt_shift_q;
-  logic [4:0] lobe_shift_q;
-  logic [33:0] prompt_mask;
-  logic [33:0] lobe_mask;
+  logic signed [COMB_OP_W-1:0] prompt_op2_q[2];
+  logic signed [COMB_OP_W-1:0] lobe_op2_q[LobeOps];
+  logic [COMB_SHIFT_W-1:0] prompt_shift_q;
+  logic [COMB_SHIFT_W-1:0] lobe_shift_q;
+  logic [COMB_OP_W-1:0] prompt_mask;
+  logic [COMB_OP_W-1:0] lobe_mask;
 
   always_comb begin
     prompt_mask = ones_magnitude(prompt_op_q[0]) | ones_magnitude(prompt_op_q[1]);
@@ -271,10 +286,9 @@ module rb_comb_calc
   end
 
   // stage 3: scaled operands
-  logic signed [15:0] prompt_s_q[2];
-  logic signed [15:0] lobe_s_q[LobeOps];
-  logic [4:0] prompt_shift3_q;
-  logic [4:0] lobe_shift3_q;
+  logic signed [COMB_SCALED_W-1:0] prompt_s_q[2];
+  logic signed [COMB_SCALED_W-1:0] lobe_s_q[LobeOps];
+  logic [COMB_SHIFT_W-1:0] lobe_shift3_q;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
@@ -283,49 +297,99 @@ module rb_comb_calc
     for (int index = 0; index < LobeOps; index++) begin
       lobe_s_q[index] <= sat16(lobe_op2_q[index] >>> lobe_shift_q);
     end
-    prompt_shift3_q <= prompt_shift_q;
-    lobe_shift3_q   <= lobe_shift_q;
+    lobe_shift3_q <= lobe_shift_q;
   end
 
   // stage 4: products
-  logic signed [31:0] prompt_product_q[2];
-  logic signed [31:0] lobe_product_q[LobeOps];
+  logic signed [COMB_PRODUCT_W-1:0] prompt_product_q[2];
+  logic signed [COMB_PRODUCT_W-1:0] lobe_product_q[LobeOps];
+  logic [COMB_SHIFT_W-1:0] lobe_shift4_q;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
-      prompt_product_q[index] <= 32'(prompt_s_q[index]) * 32'(prompt_s_q[index]);
+      prompt_product_q[index] <= COMB_PRODUCT_W'(prompt_s_q[index]) *
+          COMB_PRODUCT_W'(prompt_s_q[index]);
     end
     for (int index = 0; index < LobeOps; index++) begin
-      lobe_product_q[index] <= 32'(lobe_s_q[index]) * 32'(lobe_s_q[index]);
+      lobe_product_q[index] <= COMB_PRODUCT_W'(lobe_s_q[index]) * COMB_PRODUCT_W'(lobe_s_q[index]);
     end
+    lobe_shift4_q <= lobe_shift3_q;
   end
 
   // stage 5: pair sums
-  logic signed [33:0] pli_num5_q, pli_den5_q;
-  logic signed [33:0] lobe_num5_q[N_LOBES];
-  logic signed [33:0] lobe_den5_q[N_LOBES];
+  logic signed [COMB_PAIR_W-1:0] pli_num5_q, pli_den5_q;
+  logic signed [COMB_PAIR_W-1:0] lobe_num5_q[N_LOBES];
+  logic signed [COMB_PAIR_W-1:0] lobe_den5_q[N_LOBES];
+  logic [COMB_SHIFT_W-1:0] lobe_shift5_q;
 
   always_ff @(posedge clk) begin
-    pli_num5_q <= 34'(prompt_product_q[0]) - 34'(prompt_product_q[1]);
-    pli_den5_q <= 34'(prompt_product_q[0]) + 34'(prompt_product_q[1]);
+    pli_num5_q <= COMB_PAIR_W'(prompt_product_q[0]) - COMB_PAIR_W'(prompt_product_q[1]);
+    pli_den5_q <= COMB_PAIR_W'(prompt_product_q[0]) + COMB_PAIR_W'(prompt_product_q[1]);
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
-      lobe_num5_q[lobe] <= 34'(lobe_product_q[2*lobe]) - 34'(lobe_product_q[2*lobe+1]);
-      lobe_den5_q[lobe] <= 34'(lobe_product_q[2*lobe]) + 34'(lobe_product_q[2*lobe+1]);
+      lobe_num5_q[lobe] <= COMB_PAIR_W'(lobe_product_q[2*lobe]) -
+          COMB_PAIR_W'(lobe_product_q[2*lobe+1]);
+      lobe_den5_q[lobe] <= COMB_PAIR_W'(lobe_product_q[2*lobe]) +
+          COMB_PAIR_W'(lobe_product_q[2*lobe+1]);
     end
+    lobe_shift5_q <= lobe_shift4_q;
   end
 
-  // stage 6: phase lock numerator and denominator
-  logic signed [34:0] pli_num_q;
-  logic [33:0] pli_den_q;
+  // stage 6: phase lock numerator and denominator, dump power and its scale
+  logic signed [COMB_NUM_W-1:0] pli_num_q;
+  logic [COMB_PAIR_W-1:0] pli_den_q;
+  logic [COMB_PAIR_W-1:0] power_raw_q;
+  logic signed [PowerExpW-1:0] power_exp_q;
 
   always_ff @(posedge clk) begin
     if (ctx_q[5].envelope) begin
-      pli_num_q <= 35'(lobe_num5_q[0]) + 35'(lobe_num5_q[1]);
-      pli_den_q <= 34'(lobe_den5_q[0] + lobe_den5_q[1]);
+      pli_num_q <= COMB_NUM_W'(lobe_num5_q[0]) + COMB_NUM_W'(lobe_num5_q[1]);
+      pli_den_q <= COMB_PAIR_W'(lobe_den5_q[0] + lobe_den5_q[1]);
     end else begin
-      pli_num_q <= 35'(pli_num5_q);
+      pli_num_q <= COMB_NUM_W'(pli_num5_q);
       pli_den_q <= pli_den5_q;
     end
+    power_raw_q <= COMB_PAIR_W'(lobe_den5_q[0] + lobe_den5_q[1]);
+    power_exp_q <= (PowerExpW'(lobe_shift5_q) <<< 1) - (PowerExpW'(ctx_q[5].ms_log2) <<< 1) -
+        PowerExpW'(PowerShiftBase);
+  end
+
+  // stage 7: dump power at the fixed scale, limited
+  localparam int PowerLeftMax = 2 * ((1 << COMB_SHIFT_W) - 1) - PowerShiftBase;
+  localparam int PowerWideW = COMB_PAIR_W + PowerLeftMax;
+  localparam logic [CN0_POWER_W-1:0] PowerMax = '1;
+
+  logic [ PowerWideW-1:0] power_wide;
+  logic [CN0_POWER_W-1:0] power_d_q  [StagePower:StageState];
+
+  always_comb begin
+    if (power_exp_q >= 0) power_wide = PowerWideW'(power_raw_q) << power_exp_q;
+    else power_wide = PowerWideW'(power_raw_q) >> (-power_exp_q);
+  end
+
+  always_ff @(posedge clk) begin
+    power_d_q[StagePower] <= power_wide > PowerWideW'(PowerMax) ? PowerMax :
+        power_wide[CN0_POWER_W-1:0];
+    for (int stage = StagePower + 1; stage <= StageState; stage++) begin
+      power_d_q[stage] <= power_d_q[stage-1];
+    end
+  end
+
+  // squared power, from halves in the two stages before the state read
+  logic [2*HalfPowerW-1:0] square_part_q  [3];
+  logic [CN0_SQUARE_W-1:0] power_square_q;
+  logic [  HalfPowerW-1:0] power_low;
+  logic [  HalfPowerW-1:0] power_high;
+
+  assign power_low  = power_d_q[StageState-2][HalfPowerW-1:0];
+  assign power_high = power_d_q[StageState-2][CN0_POWER_W-1:HalfPowerW];
+
+  always_ff @(posedge clk) begin
+    square_part_q[0] <= power_low * power_low;
+    square_part_q[1] <= power_low * power_high;
+    square_part_q[2] <= power_high * power_high;
+    power_square_q <= CN0_SQUARE_W'(square_part_q[0]) +
+        (CN0_SQUARE_W'(square_part_q[1]) << (HalfPowerW + 1)) +
+        (CN0_SQUARE_W'(square_part_q[2]) << (2 * HalfPowerW));
   end
 
   // phase lock quotient
@@ -338,39 +402,24 @@ module rb_comb_calc
       .quotient   (pli_quotient)
   );
 
-  // prompt angle and envelope, lobe angles and envelopes
+  // prompt angle and lobe angles
   logic signed [ANGLE_W-1:0] angle;
-  logic [16:0] magnitude;
   logic signed [ANGLE_W-1:0] lobe_angle[N_LOBES];
-  logic [16:0] lobe_magnitude[N_LOBES];
-  logic [4:0] prompt_shift_d_q[StageCordicIn+1:StageCordicOut];
-  logic [4:0] lobe_shift_d_q[StageCordicIn+1:StageCordicOut];
 
   rb_comb_cordic u_cordic (
-      .clk      (clk),
-      .x_in     (prompt_s_q[0]),
-      .y_in     (prompt_s_q[1]),
-      .angle    (angle),
-      .magnitude(magnitude)
+      .clk  (clk),
+      .x_in (prompt_s_q[0]),
+      .y_in (prompt_s_q[1]),
+      .angle(angle)
   );
 
   for (genvar lobe = 0; lobe < N_LOBES; lobe++) begin : g_lobe_cordic
     rb_comb_cordic u_cordic (
-        .clk      (clk),
-        .x_in     (lobe_s_q[2*lobe]),
-        .y_in     (lobe_s_q[2*lobe+1]),
-        .angle    (lobe_angle[lobe]),
-        .magnitude(lobe_magnitude[lobe])
+        .clk  (clk),
+        .x_in (lobe_s_q[2*lobe]),
+        .y_in (lobe_s_q[2*lobe+1]),
+        .angle(lobe_angle[lobe])
     );
-  end
-
-  always_ff @(posedge clk) begin
-    prompt_shift_d_q[StageCordicIn+1] <= prompt_shift3_q;
-    lobe_shift_d_q[StageCordicIn+1]   <= lobe_shift3_q;
-    for (int stage = StageCordicIn + 2; stage <= StageCordicOut; stage++) begin
-      prompt_shift_d_q[stage] <= prompt_shift_d_q[stage-1];
-      lobe_shift_d_q[stage]   <= lobe_shift_d_q[stage-1];
-    end
   end
 
   // per-channel state
@@ -379,7 +428,11 @@ module rb_comb_calc
   logic ram_we;
   logic [$clog2(StateDepth)-1:0] ram_addr;
   logic [StateWidth-1:0] ram_wdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // spare bits of the state word
   logic [StateWidth-1:0] ram_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+  state_t state_read;
   state_t state_write;
 
   rb_ram_sp #(
@@ -401,6 +454,8 @@ module rb_comb_calc
     ram_wdata = StateWidth'(state_write);
   end
 
+  assign state_read = state_t'(ram_rdata[$bits(state_t)-1:0]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q <= '0;
@@ -410,111 +465,107 @@ module rb_comb_calc
     end
   end
 
-  // stage 22: state, envelope and carrier discriminators
+  // stage 22: state, carrier discriminators, C/N0 block
+  // verilator lint_off UNUSEDSIGNAL
+  // the generation is compared as the state is read
   state_t state_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic first_q;
   logic restart_q;
   logic no_prev;
   logic signed [ANGLE_W-1:0] angle_q;
   logic signed [ANGLE_W-1:0] lobe_angle_q[N_LOBES];
-  logic [16:0] magnitude_q;
-  logic [17:0] lobe_magnitude_q;
-  logic [4:0] prompt_shift22_q;
-  logic [4:0] lobe_shift22_q;
+  logic signed [DISC_W-1:0] filter_prev_q[StageState+1:24];
 
   always_ff @(posedge clk) begin
-    state_q <= state_t'(ram_rdata);
-    first_q <= !seen_q[ctx_q[StageCordicOut].ch] || ram_rdata[1:0] != ctx_q[StageCordicOut].gen;
+    filter_prev_q[StageState+1] <= state_q.lock_filter;
+    filter_prev_q[24] <= filter_prev_q[StageState+1];
+  end
+
+  always_ff @(posedge clk) begin
+    state_q <= state_read;
+    first_q <= !seen_q[ctx_q[StageCordicOut].ch] || state_read.gen != ctx_q[StageCordicOut].gen;
     angle_q <= angle;
     lobe_angle_q <= lobe_angle;
-    magnitude_q <= magnitude;
-    lobe_magnitude_q <= 18'(lobe_magnitude[0]) + 18'(lobe_magnitude[1]);
-    prompt_shift22_q <= prompt_shift_d_q[StageCordicOut];
-    lobe_shift22_q <= lobe_shift_d_q[StageCordicOut];
   end
 
   // a change between the envelope and the other forms only drops the previous angles
   assign restart_q = first_q || state_q.count == '0;
-  assign no_prev   = restart_q || state_q.envelope != ctx_q[22].envelope;
+  assign no_prev   = restart_q || state_q.envelope != ctx_q[StageState].envelope;
 
   // stage 23
-  logic [15:0] envelope_q;
   logic signed [ANGLE_W-1:0] pll_q;
   logic signed [ANGLE_W-1:0] fll_q;
   logic prev_valid_q;
-  logic [15:0] seq_q;
-  state_t state23_q;
+  logic [SEQ_W-1:0] seq_q;
+  logic [CountW-1:0] count23_q;
   logic restart23_q;
-  logic [5:0] envelope_shift;
-  logic [63:0] envelope_wide;
   logic signed [ANGLE_W-1:0] angle_step;
   logic signed [ANGLE_W-1:0] lobe_step[N_LOBES];
   logic signed [ANGLE_W-1:0] lobe_fll_q[N_LOBES];
 
+  localparam logic signed [ANGLE_W-1:0] QuarterCycle = ANGLE_W'(1) <<< (ANGLE_W - 2);
+  localparam logic signed [ANGLE_W-1:0] HalfCycle = ANGLE_W'(1) <<< (ANGLE_W - 1);
+
   function automatic logic signed [ANGLE_W-1:0] fold(input logic signed [ANGLE_W-1:0] value);
-    if (value >= 16'sd16384) return value - 16'sh8000;
-    if (value < -16'sd16384) return value + 16'sh8000;
+    if (value >= QuarterCycle) return value - HalfCycle;
+    if (value < -QuarterCycle) return value + HalfCycle;
     return value;
   endfunction
 
   always_comb begin
-    envelope_shift = 6'd9 + 6'(ctx_q[22].ms_log2);
-    if (ctx_q[22].envelope) begin
-      envelope_wide = (64'(lobe_magnitude_q) << lobe_shift22_q) >> (envelope_shift + 6'd1);
-    end else begin
-      envelope_wide = (64'(magnitude_q) << prompt_shift22_q) >> envelope_shift;
-    end
     angle_step   = angle_q - state_q.angle;
     lobe_step[0] = lobe_angle_q[0] - state_q.angle;
     lobe_step[1] = lobe_angle_q[1] - state_q.angle_b;
   end
 
   always_ff @(posedge clk) begin
-    envelope_q <= envelope_wide > 64'd65535 ? 16'hffff : envelope_wide[15:0];
-    pll_q <= ctx_q[22].four_quad ? angle_q : fold(angle_q);
+    pll_q <= ctx_q[StageState].four_quad ? angle_q : fold(angle_q);
     prev_valid_q <= !no_prev;
     if (no_prev) fll_q <= '0;
-    else fll_q <= ctx_q[22].four_quad ? angle_step : fold(angle_step);
+    else fll_q <= ctx_q[StageState].four_quad ? angle_step : fold(angle_step);
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
-      lobe_fll_q[lobe] <= ctx_q[22].four_quad ? lobe_step[lobe] : fold(lobe_step[lobe]);
+      lobe_fll_q[lobe] <= ctx_q[StageState].four_quad ? lobe_step[lobe] : fold(lobe_step[lobe]);
     end
     seq_q <= first_q ? '0 : state_q.seq;
-    state23_q <= state_q;
+    count23_q <= state_q.count;
     restart23_q <= restart_q;
   end
 
-  // C/N0 estimate, stages 24 to 32
-  logic [23:0] mean_q;
-  logic [31:0] variance_q;
-  logic [15:0] cn0_q;
+  // C/N0 estimate and code lock, stages 22 to 34
+  cn0_block_t cn0_block;
+  logic [CN0_W-1:0] cn0;
+  logic code_lock;
 
   rb_comb_cn0 u_cn0 (
-      .clk          (clk),
-      .restart      (restart23_q),
-      .envelope     (envelope_q),
-      .mean_prev    (state23_q.mean),
-      .variance_prev(state23_q.variance),
-      .ms_log2      (ctx_q[23].ms_log2),
-      .mean         (mean_q),
-      .variance     (variance_q),
-      .cn0          (cn0_q)
+      .clk         (clk),
+      .restart     (restart_q),
+      .power       (power_d_q[StageState]),
+      .power_square(power_square_q),
+      .block_prev  (state_q.cn0),
+      .ctl         (ctx_q[StageState].cn0_ctl),
+      .threshold   (ctx_q[StageState].cn0_threshold),
+      .two_lobes   (ctx_q[StageState].split),
+      .ms_log2     (ctx_q[StageState].ms_log2),
+      .block       (cn0_block),
+      .cn0         (cn0),
+      .code_lock   (code_lock)
   );
 
   // stage 25: lock filter difference
-  logic signed [16:0] lock_diff_q;
-  logic signed [15:0] lock_base_q;
+  logic signed [LockDiffW-1:0] lock_diff_q;
+  logic signed [DISC_W-1:0] lock_base_q;
 
   always_ff @(posedge clk) begin
-    lock_base_q <= restart_d_q[24] ? pli_quotient : signed'(state_d_q[24].lock_filter);
-    lock_diff_q <= restart_d_q[24] ? '0 :
-        17'(pli_quotient) - 17'(signed'(state_d_q[24].lock_filter));
+    lock_base_q <= restart_d_q[24] ? pli_quotient : filter_prev_q[24];
+    lock_diff_q <= restart_d_q[24] ? '0 : LockDiffW'(pli_quotient) - LockDiffW'(filter_prev_q[24]);
   end
 
   // stage 26: lock filter
-  logic signed [15:0] lock_filter_q;
+  logic signed [DISC_W-1:0] lock_filter_q;
 
   always_ff @(posedge clk) begin
-    lock_filter_q <= 16'(17'(lock_base_q) + (lock_diff_q >>> 4));
+    lock_filter_q <= DISC_W'(LockDiffW'(lock_base_q) + (lock_diff_q >>> FilterShift));
   end
 
   // stage 27: phase lock compare
@@ -525,20 +576,20 @@ module rb_comb_calc
   end
 
   always_ff @(posedge clk) begin
-    state_d_q[24] <= state23_q;
+    count_d_q[24] <= count23_q;
     restart_d_q[24] <= restart23_q;
     pll_d_q[24] <= pll_q;
     if (ctx_q[23].envelope && prev_valid_q) begin
-      fll_d_q[24] <= 16'((17'(lobe_fll_q[0]) + 17'(lobe_fll_q[1])) >>> 1);
+      fll_d_q[24] <= ANGLE_W'((AngleSumW'(lobe_fll_q[0]) + AngleSumW'(lobe_fll_q[1])) >>> 1);
     end else begin
       fll_d_q[24] <= fll_q;
     end
     prev_valid_d_q[24] <= prev_valid_q;
     seq_d_q[24] <= seq_q;
-    angle_d_q[23] <= ctx_q[22].envelope ? lobe_angle_q[0] : angle_q;
+    angle_d_q[23] <= ctx_q[StageState].envelope ? lobe_angle_q[0] : angle_q;
     angle_b_d_q[23] <= lobe_angle_q[1];
     for (int stage = 25; stage <= StageWrite; stage++) begin
-      state_d_q[stage] <= state_d_q[stage-1];
+      count_d_q[stage] <= count_d_q[stage-1];
       restart_d_q[stage] <= restart_d_q[stage-1];
       pll_d_q[stage] <= pll_d_q[stage-1];
       fll_d_q[stage] <= fll_d_q[stage-1];
@@ -559,14 +610,6 @@ module rb_comb_calc
       sp_d_q[stage]   <= sp_d_q[stage-1];
     end
 
-    mean_d_q[26] <= mean_q;
-    for (int stage = 27; stage <= StageWrite; stage++) mean_d_q[stage] <= mean_d_q[stage-1];
-
-    variance_d_q[29] <= variance_q;
-    for (int stage = 30; stage <= StageWrite; stage++) begin
-      variance_d_q[stage] <= variance_d_q[stage-1];
-    end
-
     lock_filter_d_q[27] <= lock_filter_q;
     for (int stage = 28; stage <= StageWrite; stage++) begin
       lock_filter_d_q[stage] <= lock_filter_d_q[stage-1];
@@ -576,31 +619,28 @@ module rb_comb_calc
     for (int stage = 29; stage <= StageWrite; stage++) begin
       phase_above_d_q[stage] <= phase_above_d_q[stage-1];
     end
-
-    cn0_d_q[33] <= cn0_q;
   end
 
-  // stage 33: results and state write
-  logic [4:0] count_next;
+  // stage 34: results and state write
+  logic [CountW-1:0] count_next;
   logic warm;
-  state_t state33;
 
   always_comb begin
-    state33 = state_d_q[StageWrite];
-    count_next = restart_d_q[StageWrite] ? 5'd1 :
-        (state33.count >= 5'(WarmDumps) ? 5'(WarmDumps) : state33.count + 5'd1);
-    warm = count_next >= 5'(WarmDumps);
+    count_next = restart_d_q[StageWrite] ? CountW'(1) :
+        (count_d_q[StageWrite] >= CountW'(WarmDumps) ? CountW'(WarmDumps) :
+        count_d_q[StageWrite] + 1'b1);
+    warm = count_next >= CountW'(WarmDumps);
 
-    state_write = state33;
-    state_write.gen = ctx_q[StageWrite].gen;
-    state_write.seq = seq_d_q[StageWrite] + 16'd1;
-    state_write.envelope = ctx_q[StageWrite].envelope;
-    state_write.count = count_next;
-    state_write.angle = angle_d_q[StageWrite];
-    state_write.angle_b = angle_b_d_q[StageWrite];
-    state_write.mean = mean_d_q[StageWrite];
-    state_write.variance = variance_d_q[StageWrite];
-    state_write.lock_filter = lock_filter_d_q[StageWrite];
+    state_write = '{
+        envelope: ctx_q[StageWrite].envelope,
+        angle_b: angle_b_d_q[StageWrite],
+        count: count_next,
+        lock_filter: lock_filter_d_q[StageWrite],
+        cn0: cn0_block,
+        angle: angle_d_q[StageWrite],
+        seq: seq_d_q[StageWrite] + 1'b1,
+        gen: ctx_q[StageWrite].gen
+    };
   end
 
   always_comb begin
@@ -612,9 +652,9 @@ module rb_comb_calc
     out_fll_disc = fll_d_q[StageWrite];
     out_sc_disc = sc_d_q[StageWrite];
     out_sp_disc = sp_d_q[StageWrite];
-    out_cn0 = cn0_d_q[StageWrite];
+    out_cn0 = cn0;
     out_phase_lock = warm && phase_above_d_q[StageWrite];
-    out_code_lock = warm && (cn0_d_q[StageWrite][15:8] >= ctx_q[StageWrite].cn0_threshold);
+    out_code_lock = code_lock;
     out_prev_valid = prev_valid_d_q[StageWrite];
   end
 

@@ -1,14 +1,15 @@
 module rb_comb_div
   import rb_pkg::*;
 (
-    input  logic                     clk,
-    input  logic signed [      34:0] numerator,
-    input  logic        [      33:0] denominator,
-    output logic signed [DISC_W-1:0] quotient
+    input  logic                          clk,
+    input  logic signed [ COMB_NUM_W-1:0] numerator,
+    input  logic        [COMB_PAIR_W-1:0] denominator,
+    output logic signed [     DISC_W-1:0] quotient
 );
 
-  localparam int Bits = 15;
-  localparam int Width = 35;
+  localparam int Bits = DISC_W - 1;
+  localparam int Width = COMB_NUM_W;
+  localparam logic signed [DISC_W-1:0] FullScale = (DISC_W'(1) <<< Bits) - 1;
 
   logic [Width-1:0] magnitude_q;
   logic [Width-1:0] divisor_q[Bits+2];
@@ -65,7 +66,7 @@ module rb_comb_div
     if (zero_q[Bits+1]) begin
       quotient_q <= '0;
     end else if (saturate_q[Bits+1]) begin
-      quotient_q <= negative_q[Bits+1] ? -16'sd32767 : 16'sd32767;
+      quotient_q <= negative_q[Bits+1] ? -FullScale : FullScale;
     end else begin
       quotient_q <= negative_q[Bits+1] ? -$signed({1'b0, bits_q[Bits+1]}) :
           $signed({1'b0, bits_q[Bits+1]});

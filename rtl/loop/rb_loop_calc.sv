@@ -24,6 +24,13 @@ module rb_loop_calc
 );
 
   localparam int Wide = 50;
+  localparam int ProductW = 36;
+  localparam int GainShiftW = 5;
+  localparam logic [GainShiftW-1:0] GainUnity = GainShiftW'(12);
+  // 2^15 at the scale of w, half a unit of the carrier rate
+  localparam int CarrierHalfShift = 3;
+  // 2^31 of the aiding product, added below its low 16 bits
+  localparam logic signed [33:0] AidHalf = 34'sd32768;
   localparam int Low = 25;
   localparam int High = Wide - Low;
   localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
@@ -62,13 +69,23 @@ module rb_loop_calc
     return value[31:0];
   endfunction
 
-  // gain product scaled by 2^(12 - shift)
-  function automatic logic signed [Wide-1:0] scale(input logic signed [33:0] product,
-                                                   input logic [4:0] shift);
+  // gain product scaled by 2^(12 - shift), its rounding already added
+  function automatic logic signed [Wide-1:0] scale(input logic signed [ProductW-1:0] product,
+                                                   input logic [GainShiftW-1:0] shift);
     logic signed [Wide-1:0] wide;
     wide = Wide'(product);
-    if (shift <= 5'd12) return wide <<< (5'd12 - shift);
-    return wide >>> (shift - 5'd12);
+    if (shift <= GainUnity) return wide <<< (GainUnity - shift);
+    return wide >>> (shift - GainUnity);
+  endfunction
+
+  // half of the unit that the scaling drops, plus the carrier rate's own half unit when asked
+  function automatic logic [ProductW-1:0] round_addend(input logic [GainShiftW-1:0] shift,
+                                                       input logic carrier_half);
+    logic [ProductW-1:0] addend;
+    addend = '0;
+    if (shift > GainUnity) addend[int'(shift)-int'(GainUnity)-1] = 1'b1;
+    if (carrier_half) addend[int'(shift)+CarrierHalfShift] = 1'b1;
+    return addend;
   endfunction
 
   function automatic logic signed [31:0] clamp_rate(input logic signed [Wide-1:0] value);
@@ -191,7 +208,8 @@ module rb_loop_calc
   logic signed [16:0] mul_a_q;
   logic signed [16:0] mul_b_q;
   logic [4:0] mul_shift_q;
-  logic signed [33:0] product_q;
+  logic [ProductW-1:0] mul_round_q;
+  logic signed [ProductW-1:0] product_q;
   logic [4:0] product_shift_q;
   logic signed [Wide-1:0] term_q;
   logic signed [16:0] operand_a;
@@ -228,7 +246,7 @@ module rb_loop_calc
         operand_shift = job.cfg.fll_k1[15:11];
       end
       5'd5: begin
-        operand_a = gain_mantissa(job.cfg.pll_k1[10:0]);
+        operand_a = pll_on_q ? gain_mantissa(job.cfg.pll_k1[10:0]) : '0;
         operand_b = 17'(job.pll_disc);
         operand_shift = job.cfg.pll_k1[15:11];
       end
@@ -266,7 +284,8 @@ module rb_loop_calc
     mul_a_q <= operand_a;
     mul_b_q <= operand_b;
     mul_shift_q <= operand_shift;
-    product_q <= 34'(mul_a_q) * 34'(mul_b_q);
+    mul_round_q <= step <= 5'd7 ? round_addend(operand_shift, step == 5'd5) : '0;
+    product_q <= ProductW'(mul_a_q) * ProductW'(mul_b_q) + signed'(mul_round_q);
     product_shift_q <= mul_shift_q;
     term_q <= scale(product_q, product_shift_q);
   end
@@ -397,9 +416,9 @@ module rb_loop_calc
       5'd8: begin
         vel_high_q <= high_sum(vel_high_q, hold_q, vel_carry_q);
         {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, acc_feed[Low-1:0]);
-        pll_term_q <= pll_term;
-        {term_aid_carry_q, term_aid_low_q} <= low_sum(pll_term[Low-1:0], aid_wide[Low-1:0]);
-        term_aid_hold_q <= pll_term[Wide-1:Low];
+        pll_term_q <= term_q;
+        {term_aid_carry_q, term_aid_low_q} <= low_sum(term_q[Low-1:0], aid_wide[Low-1:0]);
+        term_aid_hold_q <= term_q[Wide-1:Low];
       end
       5'd9: begin
         vel_new_q <= 48'(sat48({vel_top, vel_low_q}));
@@ -422,9 +441,9 @@ module rb_loop_calc
       5'd11: begin
         base_high_q <= high_sum(nominal[Wide-1:Low], dll_term_q[Wide-1:Low], base_carry_q);
       end
-      5'd13:   upper_q <= 34'(product_q[31:16]);
-      5'd14:   cross_q <= product_q;
-      5'd15:   cross_q <= cross_q + product_q;
+      5'd13:   upper_q <= 34'(product_q[31:16]) + AidHalf;
+      5'd14:   cross_q <= 34'(product_q);
+      5'd15:   cross_q <= cross_q + 34'(product_q);
       5'd16: begin
         upper_q <= upper_q + cross_q;
         {base_carry_q, base_low_q} <= low_sum(base_low_q, product_wide[Low-1:0]);

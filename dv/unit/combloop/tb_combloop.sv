@@ -334,7 +334,13 @@ module tb_combloop;
     if (error || rdata != 32'(case_sideband_cal)) begin
       fail($sformatf("SB_CAL read %h, expected %h", rdata, case_sideband_cal));
     end
-    reg_access(1'b1, 16'h0002, 32'h1234, rdata, error);
+    reg_access(1'b0, 16'h0002, '0, rdata, error);
+    if (error || rdata != 32'h0000_0004) fail($sformatf("COMB_CN0 after reset %h", rdata));
+    reg_access(1'b1, 16'h0002, 32'hffff_ffff, rdata, error);
+    reg_access(1'b0, 16'h0002, '0, rdata, error);
+    if (error || rdata != 32'h0000_ff0f) fail($sformatf("COMB_CN0 read %h", rdata));
+    reg_access(1'b1, 16'h0002, 32'h0000_0004, rdata, error);
+    reg_access(1'b1, 16'h0003, 32'h1234, rdata, error);
     if (!error) fail("unmapped combiner register write answered without error");
     reg_access(1'b0, 16'h0040, '0, rdata, error);
     if (!error) fail("unmapped combiner register read answered without error");
