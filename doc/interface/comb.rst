@@ -450,7 +450,7 @@ and ``C/N0 = rho / 2^k`` per millisecond. For a single lobe (``mu`` = 1)
 this is the thesis's estimate with ``P_av = S`` and ``N_v = N / 2``. For a
 split-lobe channel the two lobes carry half of the signal each and
 independent noise of the same power, so ``mu`` = 2 gives the C/N0 of the
-whole signal. The lobe powers are summed in every form, so the estimate does
+correlated component over both lobes. The lobe powers are summed in every form, so the estimate does
 not depend on the subcarrier or carrier phase, the data bits or the form.
 
 1. Dump power. ``w = q0^2 + q1^2 + q2^2 + q3^2`` from the scaled lobe prompt
@@ -517,12 +517,19 @@ tables are ``LG[i] = round(4096 * log2(1 + i/16))`` and
      - 4096, 3160, 2396, 1789, 1319, 962, 696, 501, 358, 256, 182, 129, 92,
        65, 46, 33, 23, 16, 12, 8, 6, 4, 3, 2, 1, 1, 1, 1, 0, 0, 0, 0, 0
 
-Averaged over many blocks of 128 or more dumps at 1 ms, the estimate lies
-within 1 dB of the signal's C/N0 (less the quantization loss of the samples)
-from 30 to 60 dB-Hz, and within 0.2 dB from 35 dB-Hz up. Blocks of 16 dumps
-read about 1 dB high on average, because a short block gives a noisy ``R``. On noise alone ``R`` is positive in about half of the blocks,
-and then small. The power ``P`` saturates above about 66 dB-Hz, where the
-estimate reads too high.
+The estimate refers to the component that the prompt correlates, which is
+the pilot of a signal with a pilot and a data component, and includes the
+quantization and wipeoff loss of the samples. Its bias is that of the ratio
+``rho`` averaged over blocks, that is of the mean of ``10^(est / 2560)``,
+expressed in dB. With blocks of 128 or more dumps at 1 ms it lies within
+1 dB from 30 to 60 dB-Hz and within 0.2 dB from 35 dB-Hz up, for single-lobe
+and split-lobe channels (``make dumplevel-cn0``). The mean of the readings in
+dB is lower where ``R`` can come out negative. A split-lobe channel at
+30 dB-Hz gives ``R <= 0`` in about one block in eight at 128 dumps, and the
+block readings then need 1,024 dumps to average within 1 dB in dB. Blocks of
+16 dumps read about 1 dB high. On noise alone ``R`` is positive in about half
+of the blocks, and then small. The power ``P`` saturates above about
+66 dB-Hz, where the estimate reads too high.
 
 Lock indicators
 ~~~~~~~~~~~~~~~

@@ -425,10 +425,11 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_FLL``
 
    The lock indicators lag the loop. The phase lock indicator is filtered,
-   and the combiner restarts both indicators (0 for 16 dumps) when a
-   split-lobe channel changes between the envelope and the coherent form.
-   A channel that has just entered its tracking mode therefore keeps it for
-   ``pll_grace`` dumps whatever the indicators show. Lock is lost when
+   the code lock changes only when a C/N0 block closes, and the phase lock
+   indicator of a split-lobe channel changes its operands when the channel
+   changes between the envelope and the coherent form. A channel that has
+   just entered its tracking mode therefore keeps it for ``pll_grace`` dumps
+   whatever the indicators show. Lock is lost when
    ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C`` is ``MODE_FLL``
    or ``MODE_COAST``, or when ``M = MODE_FLL`` and ``C = MODE_COAST``. The
    counter entering the update is ``n0 = count`` if ``C = M`` and 0
