@@ -696,6 +696,10 @@ def check_outage(name, history, channels, track, outage, timeout, arguments):
     print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
           f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
     print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}")
+    for index in np.flatnonzero(~final_peak):
+        modes_seen = [MODE_NAMES[value] for value in dict.fromkeys(mode[back:, index])]
+        print(f"    trial {channels[index]}: modes after the signal returned {', '.join(modes_seen)}, "
+              f"fine delay {fine[-1, index]:+.4f} chip at the end")
 
     # the estimate that ends code lock covers a whole block, so the loss may come two blocks late
     timeouts = np.sum(coast_timeouts(mode), axis=0)
@@ -768,7 +772,8 @@ def dr4(binary, arguments):
 
     history = monitored_run(binary, arguments, 3 * count, aided, outages, track + outage + recover, 2000)
     print(f"one threshold setting for every channel of both runs: {threshold_setting(arguments)}")
-    passed = history["setting"] == (cn0_word(arguments), arguments.cn0_threshold)
+    same_setting = history["setting"] == (cn0_word(arguments), arguments.cn0_threshold)
+    passed = True
     passed = check_outage("aided", history, aided_group, track, outage, 2000, arguments) and passed
     passed = check_outage("unaided", history, unaided_group, track, outage, 2000, arguments) and passed
     passed = check_aiding(history, switched_group, on, off, arguments) and passed
@@ -785,9 +790,11 @@ def dr4(binary, arguments):
     limit = 400
     history = monitored_run(binary, arguments, count, np.zeros(count, dtype=bool), timeout_outage,
                             track + outage + 1500, limit)
-    passed = history["setting"] == (cn0_word(arguments), arguments.cn0_threshold) and passed
-    print(f"  COMB_CN0 read back as {history['setting'][0]:#06x} in both runs: {passed}")
-    return check_outage("timeout", history, np.arange(count), track, outage, limit, arguments) and passed
+    same_setting = same_setting and history["setting"] == (cn0_word(arguments), arguments.cn0_threshold)
+    print(f"  COMB_CN0 read back as {history['setting'][0]:#06x} and cn0_threshold {history['setting'][1]} "
+          f"in both runs: {same_setting}")
+    passed = check_outage("timeout", history, np.arange(count), track, outage, limit, arguments) and passed
+    return passed and same_setting
 
 
 CN0_LEVELS = (30.0, 35.0, 40.0, 45.0, 50.0)
