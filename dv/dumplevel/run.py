@@ -895,18 +895,23 @@ def report_estimates(result, arguments):
     met = True
     print(f"  {names[result['kind']]}: {per_level} channels per level, {readings.shape[0]} blocks each, "
           f"input C/N0 = level + {-result['offset']:.2f} dB")
-    print(f"    {'level':>6} {'mean':>7} {'bias':>6} {'spread':>7} {'std err':>8} {'zero':>6}")
+    print(f"    {'level':>6} {'bias':>6} {'dB mean':>8} {'spread':>7} {'std err':>8} {'zero':>6}")
     for index, level in enumerate(CN0_LEVELS):
         values = readings[:, index * per_level:(index + 1) * per_level].reshape(-1)
-        bias = float(np.mean(values)) - level
+        bias = ratio_mean(values) - level
         spread = float(np.std(values))
         standard_error = spread / math.sqrt(values.size)
         zero = np.count_nonzero(values == 0) / values.size
         miss = abs(bias) > arguments.cn0_bound
         met = met and not miss
-        print(f"    {level:6.1f} {level + bias:7.2f} {bias:+6.2f} {spread:7.2f} {standard_error:8.2f} "
-              f"{zero:6.1%}" + ("  MISS" if miss else ""))
+        print(f"    {level:6.1f} {bias:+6.2f} {float(np.mean(values)) - level:+8.2f} {spread:7.2f} "
+              f"{standard_error:8.2f} {zero:6.1%}" + ("  MISS" if miss else ""))
     return met
+
+
+def ratio_mean(values):
+    """Mean of the readings taken as ratios, in dB-Hz."""
+    return 10.0 * math.log10(float(np.mean(10.0 ** (np.asarray(values) / 10.0))))
 
 
 def cn0(binary, arguments):
@@ -918,7 +923,8 @@ def cn0(binary, arguments):
         results = dict(pool.map(cn0_worker, jobs))
 
     print(f"C/N0 estimate at 1 ms, {threshold_setting(arguments)}; the level is the C/N0 of the pilot "
-          f"that the prompt correlates, after quantization; bias bound {arguments.cn0_bound:.1f} dB")
+          f"that the prompt correlates, after quantization; the bias is that of the mean ratio over the "
+          f"blocks, bound {arguments.cn0_bound:.1f} dB, and the dB mean is that of the readings")
     exact = True
     for name in ("bpsk", "split"):
         result = results[name]
@@ -966,9 +972,10 @@ def cn0(binary, arguments):
           f"all in subcarrier mode then: {tracking}")
     print(f"  code lock lost {rate(drops)}; lock-loss interrupts {rate(interrupts)}; coast entered "
           f"{coasts} times")
-    bias = float(np.mean(closing)) - history["reference"]
-    print(f"  estimate {np.mean(closing):.2f} dB-Hz for a pilot at {history['reference']:.2f} dB-Hz, "
-          f"bias {bias:+.2f} dB, spread {np.std(closing):.2f} dB")
+    bias = ratio_mean(closing) - history["reference"]
+    print(f"  estimate {ratio_mean(closing):.2f} dB-Hz for a pilot at {history['reference']:.2f} dB-Hz, "
+          f"bias {bias:+.2f} dB (dB mean {float(np.mean(closing)) - history['reference']:+.2f} dB), "
+          f"spread {np.std(closing):.2f} dB")
     met = met and abs(bias) <= arguments.cn0_bound and tracking
     print(f"bias bound {arguments.cn0_bound:.1f} dB: {'met' if met else 'missed'}")
     return met and exact
