@@ -11,8 +11,8 @@ module rb_comb
     rb_record_if.source record,
     rb_reg_if.unit regs,
     input e5_mode_t e5_mode,
-    output logic [5:0] sync_bit_epochs,
-    output logic [4:0] sync_bit_win,
+    output logic [COMB_SYNC_EPOCHS_W-1:0] sync_bit_epochs,
+    output logic [COMB_SYNC_WIN_W-1:0] sync_bit_win,
     output logic sync_symbols_on,
     output logic sync_sec_on
 );
@@ -28,11 +28,50 @@ module rb_comb
   localparam logic [REG_ADDR_W-1:0] RegSidebandCal = REG_ADDR_W'(0);
   localparam logic [REG_ADDR_W-1:0] RegSyncBit = REG_ADDR_W'(1);
   localparam logic [REG_ADDR_W-1:0] RegCn0 = REG_ADDR_W'(2);
-  localparam int BitEpochsW = 6;
-  localparam int BitWinW = 5;
+  localparam int BitEpochsW = COMB_SYNC_EPOCHS_W;
+  localparam int BitWinW = COMB_SYNC_WIN_W;
   localparam logic [BitWinW-1:0] BitWinReset = BitWinW'(8);
-  localparam int HysteresisLsb = 8;
   localparam int RegDataW = 32;
+  localparam int ByteW = 8;
+  localparam int BeatIndexW = $clog2(DUMP_BEATS);
+  localparam int FlagsW = 8;
+
+  // register word layouts
+  typedef struct packed {
+    logic [13:0]           reserved_high;
+    logic                  sec_on;
+    logic                  symbols_on;
+    logic [2:0]            reserved_mid;
+    logic [BitWinW-1:0]    bit_win;
+    logic [1:0]            reserved_low;
+    logic [BitEpochsW-1:0] bit_epochs;
+  } sync_word_t;
+
+  typedef struct packed {
+    logic [15:0]                reserved_high;
+    logic [CN0_THRESHOLD_W-1:0] hysteresis;
+    logic [3:0]                 reserved_low;
+    logic [CN0_AVG_W-1:0]       avg_log2;
+  } cn0_word_t;
+
+  // record beat 1, the dump's discriminators and detectors
+  typedef struct packed {
+    logic                     prev_valid;
+    loop_mode_t               mode;
+    logic                     code_lock;
+    logic                     phase_lock;
+    logic [CN0_W-1:0]         cn0;
+    logic signed [DISC_W-1:0] sc_disc;
+    logic signed [DISC_W-1:0] fll_disc;
+    logic signed [DISC_W-1:0] pll_disc;
+    logic signed [DISC_W-1:0] code_disc;
+  } disc_fields_t;
+
+  typedef struct packed {
+    logic signed [SC_OFFSET_W-1:0]                      sc_offset;
+    logic [BEAT_W-SC_OFFSET_W-$bits(disc_fields_t)-1:0] reserved;
+    disc_fields_t                                       fields;
+  } disc_beat_t;
 
   logic [ANGLE_W-1:0] sideband_cal_q;
   logic [BitEpochsW-1:0] bit_epochs_q;
@@ -46,14 +85,31 @@ module rb_comb
   logic cal_hit;
   logic sync_hit;
   logic cn0_hit;
-  logic [RegDataW-1:0] sync_word;
-  logic [RegDataW-1:0] cn0_word;
+  sync_word_t sync_word;
+  cn0_word_t cn0_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of a written word
+  sync_word_t sync_write;
+  cn0_word_t cn0_write;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign cal_hit = regs.req_addr == RegSidebandCal;
   assign sync_hit = regs.req_addr == RegSyncBit;
   assign cn0_hit = regs.req_addr == RegCn0;
-  assign sync_word = {14'd0, sec_on_q, symbols_on_q, 3'd0, bit_win_q, 2'd0, bit_epochs_q};
-  assign cn0_word = {16'd0, cn0_ctl_q.hysteresis, 4'd0, cn0_ctl_q.avg_log2};
+  assign sync_word = '{
+          sec_on: sec_on_q,
+          symbols_on: symbols_on_q,
+          bit_win: bit_win_q,
+          bit_epochs: bit_epochs_q,
+          default: '0
+      };
+  assign cn0_word = '{
+          hysteresis: cn0_ctl_q.hysteresis,
+          avg_log2: cn0_ctl_q.avg_log2,
+          default: '0
+      };
+  assign sync_write = regs.req_wdata;
+  assign cn0_write = regs.req_wdata;
   assign regs.req_ready = rst_n;
 
   always_ff @(posedge clk) begin
@@ -77,22 +133,23 @@ module rb_comb
         else if (cn0_hit) reg_rdata_q <= cn0_word;
         else reg_rdata_q <= '0;
         if (cal_hit && regs.req_write) begin
-          if (regs.req_wstrb[0]) sideband_cal_q[7:0] <= regs.req_wdata[7:0];
-          if (regs.req_wstrb[1]) sideband_cal_q[15:8] <= regs.req_wdata[15:8];
+          for (int lane = 0; lane < ANGLE_W / ByteW; lane++) begin
+            if (regs.req_wstrb[lane]) begin
+              sideband_cal_q[ByteW*lane+:ByteW] <= regs.req_wdata[ByteW*lane+:ByteW];
+            end
+          end
         end
         if (sync_hit && regs.req_write) begin
-          if (regs.req_wstrb[0]) bit_epochs_q <= regs.req_wdata[5:0];
-          if (regs.req_wstrb[1]) bit_win_q <= regs.req_wdata[12:8];
+          if (regs.req_wstrb[0]) bit_epochs_q <= sync_write.bit_epochs;
+          if (regs.req_wstrb[1]) bit_win_q <= sync_write.bit_win;
           if (regs.req_wstrb[2]) begin
-            symbols_on_q <= regs.req_wdata[16];
-            sec_on_q <= regs.req_wdata[17];
+            symbols_on_q <= sync_write.symbols_on;
+            sec_on_q <= sync_write.sec_on;
           end
         end
         if (cn0_hit && regs.req_write) begin
-          if (regs.req_wstrb[0]) cn0_ctl_q.avg_log2 <= regs.req_wdata[CN0_AVG_W-1:0];
-          if (regs.req_wstrb[1]) begin
-            cn0_ctl_q.hysteresis <= regs.req_wdata[HysteresisLsb+:CN0_THRESHOLD_W];
-          end
+          if (regs.req_wstrb[0]) cn0_ctl_q.avg_log2 <= cn0_write.avg_log2;
+          if (regs.req_wstrb[1]) cn0_ctl_q.hysteresis <= cn0_write.hysteresis;
         end
       end
     end
@@ -114,7 +171,7 @@ module rb_comb
     logic signed [DISC_W-1:0] fll_disc;
     logic signed [DISC_W-1:0] sc_disc;
     logic signed [DISC_W-1:0] sp_disc;
-    logic [15:0]              cn0;
+    logic [CN0_W-1:0]         cn0;
     logic                     phase_lock;
     logic                     code_lock;
     logic                     prev_valid;
@@ -200,11 +257,11 @@ module rb_comb
   logic [SlotW-1:0] split_read_slot;
   logic split_valid;
   logic [SlotW-1:0] split_slot;
-  logic [4:0] split_shift;
-  logic signed [15:0] rotated[N_LOBES][3][2];
-  logic signed [15:0] prompt_sum[2];
-  logic signed [15:0] prompt_diff[2];
-  logic signed [15:0] data_sum[2];
+  logic [COMB_SHIFT_W-1:0] split_shift;
+  logic signed [COMB_SCALED_W-1:0] rotated[N_LOBES][3][2];
+  logic signed [COMB_SCALED_W-1:0] prompt_sum[2];
+  logic signed [COMB_SCALED_W-1:0] prompt_diff[2];
+  logic signed [COMB_SCALED_W-1:0] data_sum[2];
 
   assign sideband = int'(taken.ch) >= L1_CHANNELS && e5_mode == E5_SIDEBAND;
 
@@ -249,8 +306,8 @@ module rb_comb
     return '{q: COMB_OP_W'(sum.q), i: COMB_OP_W'(sum.i)};
   endfunction
 
-  function automatic comb_op_t scaled_op(input logic signed [15:0] value[2],
-                                         input logic [4:0] shift);
+  function automatic comb_op_t scaled_op(input logic signed [COMB_SCALED_W-1:0] value[2],
+                                         input logic [COMB_SHIFT_W-1:0] shift);
     return '{q: COMB_OP_W'(value[1]) <<< shift, i: COMB_OP_W'(value[0]) <<< shift};
   endfunction
 
@@ -354,7 +411,7 @@ module rb_comb
   // head slot out as record and discriminator set
   logic [SlotW-1:0] head;
   logic head_ready;
-  logic [2:0] beat_q;
+  logic [BeatIndexW-1:0] beat_q;
   logic record_sent_q;
   logic disc_sent_q;
   logic record_done;
@@ -366,6 +423,7 @@ module rb_comb
   // verilator lint_on UNUSEDSIGNAL
   result_t head_result;
   rec_header_t header;
+  disc_beat_t disc_beat;
   logic [BEAT_W-1:0] beat_data;
 
   assign head = read_ptr_q[SlotW-1:0];
@@ -378,39 +436,46 @@ module rb_comb
     header.rec_type = REC_DUMP;
     header.ch = head_dump.ch;
     header.gen = head_dump.gen;
-    header.length_beats = 4'(DUMP_BEATS);
+    header.length_beats = $bits(header.length_beats)'(DUMP_BEATS);
     header.seq = head_result.seq;
     header.flags = {
-      4'd0, head_dump.sync_applied, |head_dump.saturated, head_dump.overrun, head_dump.split
+      (FlagsW - 4)'(0),
+      head_dump.sync_applied,
+      |head_dump.saturated,
+      head_dump.overrun,
+      head_dump.split
+    };
+
+    disc_beat = '{
+        sc_offset: head_dump.ctl.sc_offset,
+        reserved: '0,
+        fields: '{
+            prev_valid: head_result.prev_valid,
+            mode: head_dump.ctl.mode,
+            code_lock: head_result.code_lock,
+            phase_lock: head_result.phase_lock,
+            cn0: head_result.cn0,
+            sc_disc: head_result.sc_disc,
+            fll_disc: head_result.fll_disc,
+            pll_disc: head_result.pll_disc,
+            code_disc: head_result.code_disc
+        }
     };
 
     unique case (beat_q)
-      3'd0: beat_data = {22'd0, head_dump.chunk, head_dump.offset, header};
-      3'd1:
-      beat_data = {
-        head_dump.ctl.sc_offset,
-        10'd0,
-        head_result.prev_valid,
-        head_dump.ctl.mode,
-        head_result.code_lock,
-        head_result.phase_lock,
-        head_result.cn0,
-        head_result.sc_disc,
-        head_result.fll_disc,
-        head_result.pll_disc,
-        head_result.code_disc
-      };
-      3'd2: beat_data = {head_dump.sums[0][TAP_E], head_dump.sums[0][TAP_VE]};
-      3'd3: beat_data = {head_dump.sums[0][TAP_L], head_dump.sums[0][TAP_P]};
-      3'd4: beat_data = {head_dump.sums[0][TAP_DP], head_dump.sums[0][TAP_VL]};
-      3'd5: beat_data = {head_dump.sums[1][TAP_E], head_dump.sums[1][TAP_VE]};
-      3'd6: beat_data = {head_dump.sums[1][TAP_L], head_dump.sums[1][TAP_P]};
+      BeatIndexW'(0): beat_data = BEAT_W'({head_dump.chunk, head_dump.offset, header});
+      BeatIndexW'(1): beat_data = disc_beat;
+      BeatIndexW'(2): beat_data = {head_dump.sums[0][TAP_E], head_dump.sums[0][TAP_VE]};
+      BeatIndexW'(3): beat_data = {head_dump.sums[0][TAP_L], head_dump.sums[0][TAP_P]};
+      BeatIndexW'(4): beat_data = {head_dump.sums[0][TAP_DP], head_dump.sums[0][TAP_VL]};
+      BeatIndexW'(5): beat_data = {head_dump.sums[1][TAP_E], head_dump.sums[1][TAP_VE]};
+      BeatIndexW'(6): beat_data = {head_dump.sums[1][TAP_L], head_dump.sums[1][TAP_P]};
       default: beat_data = {head_dump.sums[1][TAP_DP], head_dump.sums[1][TAP_VL]};
     endcase
   end
 
   assign record.valid = head_ready && !record_sent_q;
-  assign record.last  = beat_q == 3'(DUMP_BEATS - 1);
+  assign record.last  = beat_q == BeatIndexW'(DUMP_BEATS - 1);
   assign record.ring  = RING_DUMP;
   assign record.data  = beat_data;
 
@@ -453,7 +518,7 @@ module rb_comb
       record_sent_q <= 1'b0;
       disc_sent_q <= 1'b0;
     end else begin
-      if (record.valid && record.ready) beat_q <= record.last ? '0 : beat_q + 3'd1;
+      if (record.valid && record.ready) beat_q <= record.last ? '0 : beat_q + 1'b1;
       if (release_slot) begin
         record_sent_q <= 1'b0;
         disc_sent_q   <= 1'b0;

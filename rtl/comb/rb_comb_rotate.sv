@@ -1,19 +1,24 @@
 module rb_comb_rotate
   import rb_pkg::*;
 (
-    input  logic                      clk,
-    input  logic signed [       15:0] x_in,
-    input  logic signed [       15:0] y_in,
-    input  logic signed [ANGLE_W-1:0] angle_in,
-    output logic signed [       15:0] x_out,
-    output logic signed [       15:0] y_out
+    input  logic                            clk,
+    input  logic signed [COMB_SCALED_W-1:0] x_in,
+    input  logic signed [COMB_SCALED_W-1:0] y_in,
+    input  logic signed [      ANGLE_W-1:0] angle_in,
+    output logic signed [COMB_SCALED_W-1:0] x_out,
+    output logic signed [COMB_SCALED_W-1:0] y_out
 );
 
   localparam int Iterations = CORDIC_STEPS;
-  localparam int Width = 20;
-  localparam int ProductW = Width + 17;
-  localparam logic signed [16:0] GainInverse = 17'sd39797;
-  localparam logic signed [ANGLE_W-1:0] Quarter = 16'sd16384;
+  localparam int GuardBits = 2;
+  localparam int Width = COMB_SCALED_W + 2 * GuardBits;
+  localparam int GainW = 17;
+  localparam int ProductW = Width + GainW;
+  // 2^16 over the gain of 16 iterations, with the two guard bits it leaves 18 fraction bits
+  localparam logic signed [GainW-1:0] GainInverse = GainW'(39797);
+  localparam int GainShift = 18;
+  localparam logic signed [ANGLE_W-1:0] Quarter = ANGLE_W'(1) <<< (ANGLE_W - 2);
+  localparam logic signed [ANGLE_W-1:0] Half = ANGLE_W'(1) <<< (ANGLE_W - 1);
   logic signed [Width-1:0] x_q[Iterations+1];
   logic signed [Width-1:0] y_q[Iterations+1];
   logic signed [ANGLE_W-1:0] z_q[Iterations+1];
@@ -26,12 +31,12 @@ module rb_comb_rotate
   // pre-rotation by half a cycle into the right half plane, two guard bits
   always_ff @(posedge clk) begin
     if (angle_in >= Quarter || angle_in < -Quarter) begin
-      x_q[0] <= -(Width'(x_in) <<< 2);
-      y_q[0] <= -(Width'(y_in) <<< 2);
-      z_q[0] <= angle_in - 16'sh8000;
+      x_q[0] <= -(Width'(x_in) <<< GuardBits);
+      y_q[0] <= -(Width'(y_in) <<< GuardBits);
+      z_q[0] <= angle_in - Half;
     end else begin
-      x_q[0] <= Width'(x_in) <<< 2;
-      y_q[0] <= Width'(y_in) <<< 2;
+      x_q[0] <= Width'(x_in) <<< GuardBits;
+      y_q[0] <= Width'(y_in) <<< GuardBits;
       z_q[0] <= angle_in;
     end
   end
@@ -57,7 +62,7 @@ module rb_comb_rotate
     y_product_q <= ProductW'(y_q[Iterations]) * ProductW'(GainInverse);
   end
 
-  assign x_out = x_product_q[33:18];
-  assign y_out = y_product_q[33:18];
+  assign x_out = x_product_q[GainShift+:COMB_SCALED_W];
+  assign y_out = y_product_q[GainShift+:COMB_SCALED_W];
 
 endmodule

@@ -3,23 +3,23 @@ module rb_comb_split
 #(
     parameter int SLOT_INDEX_W = 2
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           in_valid,
-    input  logic        [SLOT_INDEX_W-1:0] in_slot,
-    input  logic signed [            31:0] in_sc_offset,
-    input  logic        [LOBE_RATIO_W-1:0] in_lobe_ratio,
-    input  logic        [     ANGLE_W-1:0] in_lobe_phase,
-    input  logic        [     ANGLE_W-1:0] in_calibration,
-    output logic        [SLOT_INDEX_W-1:0] read_slot,
-    input  lobe_sums_t                     read_sums,
-    output logic                           out_valid,
-    output logic        [SLOT_INDEX_W-1:0] out_slot,
-    output logic        [             4:0] out_shift,
-    output logic signed [            15:0] out_rotated    [N_LOBES][3][2],
-    output logic signed [            15:0] out_prompt_sum [      2],
-    output logic signed [            15:0] out_prompt_diff[      2],
-    output logic signed [            15:0] out_data_sum   [      2]
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  logic        [ SLOT_INDEX_W-1:0] in_slot,
+    input  logic signed [        SUM_W-1:0] in_sc_offset,
+    input  logic        [ LOBE_RATIO_W-1:0] in_lobe_ratio,
+    input  logic        [      ANGLE_W-1:0] in_lobe_phase,
+    input  logic        [      ANGLE_W-1:0] in_calibration,
+    output logic        [ SLOT_INDEX_W-1:0] read_slot,
+    input  lobe_sums_t                      read_sums,
+    output logic                            out_valid,
+    output logic        [ SLOT_INDEX_W-1:0] out_slot,
+    output logic        [ COMB_SHIFT_W-1:0] out_shift,
+    output logic signed [COMB_SCALED_W-1:0] out_rotated    [N_LOBES][3][2],
+    output logic signed [COMB_SCALED_W-1:0] out_prompt_sum [      2],
+    output logic signed [COMB_SCALED_W-1:0] out_prompt_diff[      2],
+    output logic signed [COMB_SCALED_W-1:0] out_data_sum   [      2]
 );
 
   // rotated taps in feed order
@@ -30,30 +30,38 @@ module rb_comb_split
   localparam int FeedData = 3;
   localparam int RotateLatency = 18;
   localparam tap_t FeedTap[Feeds] = '{TAP_E, TAP_P, TAP_L, TAP_DP};
+  localparam int FeedW = $clog2(Feeds);
+  // one bit more headroom than the other groups, for the rotation's growth
+  localparam int RotateTop = int'(COMB_SCALED_W) - 3;
+  localparam int HalfW = SUM_W / 2;
+  localparam int HighProductW = HalfW + LOBE_RATIO_W + 1;
+  // the subcarrier angle is the offset times the lobe ratio shifted right by 27
+  localparam int AngleLsb = 27 - HalfW;
+  localparam int RoundSumW = COMB_SCALED_W + 1;
 
   typedef struct packed {
     logic                    valid;
-    logic [1:0]              feed;
+    logic [FeedW-1:0]        feed;
     logic [SLOT_INDEX_W-1:0] slot;
-    logic [4:0]              shift;
+    logic [COMB_SHIFT_W-1:0] shift;
   } tag_t;
 
-  function automatic logic [31:0] ones_magnitude(input logic signed [31:0] value);
-    return value ^ {32{value[31]}};
+  function automatic logic [SUM_W-1:0] ones_magnitude(input logic signed [SUM_W-1:0] value);
+    return value ^ {SUM_W{value[SUM_W-1]}};
   endfunction
 
-  function automatic logic [4:0] block_shift(input logic [31:0] mask);
+  function automatic logic [COMB_SHIFT_W-1:0] block_shift(input logic [SUM_W-1:0] mask);
     int position = -1;
-    for (int index = 0; index < 32; index++) begin
+    for (int index = 0; index < SUM_W; index++) begin
       if (mask[index]) position = index;
     end
-    return position > 13 ? 5'(position - 13) : '0;
+    return position > RotateTop ? COMB_SHIFT_W'(position - RotateTop) : '0;
   endfunction
 
   // stage 0: dump fields
   logic valid0_q;
   logic [SLOT_INDEX_W-1:0] slot0_q;
-  logic signed [31:0] sc_offset0_q;
+  logic signed [SUM_W-1:0] sc_offset0_q;
   logic [LOBE_RATIO_W-1:0] lobe_ratio0_q;
   logic [ANGLE_W-1:0] half_phase0_q;
   logic [ANGLE_W-1:0] calibration0_q;
@@ -77,12 +85,12 @@ module rb_comb_split
 
   // stage 1: block shift, subcarrier angle partial products
   logic valid1_q;
-  logic [4:0] shift1_q;
-  logic signed [32:0] product_high_q;
-  logic [15:0] product_low_q;
+  logic [COMB_SHIFT_W-1:0] shift1_q;
+  logic signed [HighProductW-1:0] product_high_q;
+  logic [HalfW-1:0] product_low_q;
   logic [ANGLE_W-1:0] half_phase1_q;
   logic [ANGLE_W-1:0] calibration1_q;
-  logic [31:0] rotate_mask;
+  logic [SUM_W-1:0] rotate_mask;
 
   always_comb begin
     rotate_mask = '0;
@@ -101,25 +109,29 @@ module rb_comb_split
 
   always_ff @(posedge clk) begin
     shift1_q <= block_shift(rotate_mask);
-    product_high_q <= 33'($signed(sc_offset0_q[31:16])) * $signed({17'd0, lobe_ratio0_q});
-    product_low_q <= 16'((32'(sc_offset0_q[15:0]) * 32'(lobe_ratio0_q)) >> 16);
+    product_high_q <= HighProductW'($signed(
+        sc_offset0_q[SUM_W-1:HalfW]
+    )) * $signed(
+        HighProductW'(lobe_ratio0_q)
+    );
+    product_low_q <= HalfW'((SUM_W'(sc_offset0_q[HalfW-1:0]) * SUM_W'(lobe_ratio0_q)) >> HalfW);
     half_phase1_q <= half_phase0_q;
     calibration1_q <= calibration0_q;
   end
 
   // stage 2: scaled taps, subcarrier angle
   logic valid2_q;
-  logic [4:0] shift2_q;
-  logic signed [15:0] scaled2_q[N_LOBES][Feeds][2];
+  logic [COMB_SHIFT_W-1:0] shift2_q;
+  logic signed [COMB_SCALED_W-1:0] scaled2_q[N_LOBES][Feeds][2];
   logic [ANGLE_W-1:0] subcarrier2_q;
   logic [ANGLE_W-1:0] half_phase2_q;
   logic [ANGLE_W-1:0] calibration2_q;
   // verilator lint_off UNUSEDSIGNAL
   // bits below 2^-16 cycle and whole cycles of the subcarrier angle are dropped
-  logic signed [32:0] angle_sum;
+  logic signed [HighProductW-1:0] angle_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign angle_sum = product_high_q + $signed({17'd0, product_low_q});
+  assign angle_sum = product_high_q + $signed(HighProductW'(product_low_q));
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid2_q <= 1'b0;
@@ -129,21 +141,21 @@ module rb_comb_split
   always_ff @(posedge clk) begin
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       for (int feed = 0; feed < Feeds; feed++) begin
-        scaled2_q[lobe][feed][0] <= 16'(read_sums[lobe][FeedTap[feed]].i >>> shift1_q);
-        scaled2_q[lobe][feed][1] <= 16'(read_sums[lobe][FeedTap[feed]].q >>> shift1_q);
+        scaled2_q[lobe][feed][0] <= COMB_SCALED_W'(read_sums[lobe][FeedTap[feed]].i >>> shift1_q);
+        scaled2_q[lobe][feed][1] <= COMB_SCALED_W'(read_sums[lobe][FeedTap[feed]].q >>> shift1_q);
       end
     end
     shift2_q <= shift1_q;
-    subcarrier2_q <= angle_sum[26:11];
+    subcarrier2_q <= angle_sum[AngleLsb+:ANGLE_W];
     half_phase2_q <= half_phase1_q;
     calibration2_q <= calibration1_q;
   end
 
   // stage 3: rotation angles and the taps held for the feed
   logic valid3_q;
-  logic [4:0] shift3_q;
+  logic [COMB_SHIFT_W-1:0] shift3_q;
   logic [SLOT_INDEX_W-1:0] slot3_q;
-  logic signed [15:0] held_q[N_LOBES][Feeds][2];
+  logic signed [COMB_SCALED_W-1:0] held_q[N_LOBES][Feeds][2];
   logic signed [ANGLE_W-1:0] angle_q[N_LOBES];
 
   always_ff @(posedge clk) begin
@@ -163,10 +175,10 @@ module rb_comb_split
 
   // four feeds per dump into one rotation pipeline per lobe
   logic feeding_q;
-  logic [1:0] feed_q;
+  logic [FeedW-1:0] feed_q;
   tag_t feed_tag;
   tag_t tag_q[RotateLatency];
-  logic signed [15:0] rotated[N_LOBES][2];
+  logic signed [COMB_SCALED_W-1:0] rotated[N_LOBES][2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,16 +186,16 @@ module rb_comb_split
       feed_q <= '0;
     end else if (valid3_q) begin
       feeding_q <= 1'b1;
-      feed_q <= 2'd1;
+      feed_q <= FeedW'(1);
     end else if (feeding_q) begin
-      feeding_q <= feed_q != 2'(Feeds - 1);
-      feed_q <= feed_q + 2'd1;
+      feeding_q <= feed_q != FeedW'(Feeds - 1);
+      feed_q <= feed_q + 1'b1;
     end
   end
 
   assign feed_tag = '{
           valid: valid3_q || feeding_q,
-          feed: valid3_q ? 2'd0 : feed_q,
+          feed: valid3_q ? '0 : feed_q,
           slot: slot3_q,
           shift: shift3_q
       };
@@ -210,7 +222,7 @@ module rb_comb_split
 
   // collect the rotated taps of one dump
   tag_t done_tag;
-  logic signed [15:0] collect_q[N_LOBES][Feeds][2];
+  logic signed [COMB_SCALED_W-1:0] collect_q[N_LOBES][Feeds][2];
 
   assign done_tag = tag_q[RotateLatency-1];
 
@@ -222,11 +234,11 @@ module rb_comb_split
 
   logic collected_q;
   logic [SLOT_INDEX_W-1:0] collected_slot_q;
-  logic [4:0] collected_shift_q;
+  logic [COMB_SHIFT_W-1:0] collected_shift_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) collected_q <= 1'b0;
-    else collected_q <= done_tag.valid && done_tag.feed == 2'(FeedData);
+    else collected_q <= done_tag.valid && done_tag.feed == FeedW'(FeedData);
   end
 
   always_ff @(posedge clk) begin
@@ -251,12 +263,12 @@ module rb_comb_split
       out_rotated[lobe][2] <= collect_q[lobe][FeedLate];
     end
     for (int part = 0; part < 2; part++) begin
-      out_prompt_sum[part] <= 16'((17'(collect_q[1][FeedPrompt][part]) +
-                                   17'(collect_q[0][FeedPrompt][part])) >>> 1);
-      out_prompt_diff[part] <= 16'((17'(collect_q[1][FeedPrompt][part]) -
-                                    17'(collect_q[0][FeedPrompt][part])) >>> 1);
-      out_data_sum[part] <= 16'((17'(collect_q[1][FeedData][part]) +
-                                 17'(collect_q[0][FeedData][part])) >>> 1);
+      out_prompt_sum[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedPrompt][part]) +
+                                              RoundSumW'(collect_q[0][FeedPrompt][part])) >>> 1);
+      out_prompt_diff[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedPrompt][part]) -
+                                               RoundSumW'(collect_q[0][FeedPrompt][part])) >>> 1);
+      out_data_sum[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedData][part]) +
+                                            RoundSumW'(collect_q[0][FeedData][part])) >>> 1);
     end
   end
 

@@ -13,7 +13,9 @@ module rb_loop
 
   localparam int StateDepth = 128;
   localparam int StateWidth = 256;
-  localparam int StepDone = 18;
+  localparam loop_step_t StepState = loop_step_t'(1);
+  localparam loop_step_t StepNull = loop_step_t'(2);
+  localparam loop_step_t StepDone = loop_step_t'(18);
 
   typedef enum logic [1:0] {
     IDLE,
@@ -23,7 +25,7 @@ module rb_loop
 
   // request in progress
   phase_t phase_q;
-  logic [4:0] step_q;
+  loop_step_t step_q;
   logic is_init_q;
   logic is_null_q;
   disc_t job_q;
@@ -57,7 +59,7 @@ module rb_loop
       monitor_q <= monitor;
       limits_q <= limits;
     end
-    if (phase_q == RUN && step_q == 5'd1) aid_rate_q <= aid_rate;
+    if (phase_q == RUN && step_q == StepState) aid_rate_q <= aid_rate;
     if (take_init) begin
       init_ch_q   <= init.ch;
       init_gen_q  <= init.gen;
@@ -99,14 +101,14 @@ module rb_loop
   logic init_write;
   logic closed_write;
 
-  assign init_write   = phase_q == RUN && is_init_q && step_q == 5'd1;
-  assign closed_write = phase_q == RUN && !is_init_q && !is_null_q && step_q == 5'(StepDone);
+  assign init_write   = phase_q == RUN && is_init_q && step_q == StepState;
+  assign closed_write = phase_q == RUN && !is_init_q && !is_null_q && step_q == StepDone;
   assign state_free   = !(init_write || closed_write || take_disc);
 
   always_comb begin
     init_state = '0;
     init_state.gen = init_gen_q;
-    init_state.w = {init_carr_q, 16'd0};
+    init_state.w = LOOP_ACC_W'(init_carr_q) <<< (LOOP_ACC_W - RATE_W);
     init_state.mode = MODE_CODE_ONLY;
   end
 
@@ -140,7 +142,7 @@ module rb_loop
 
   // step 1 captures the state
   always_ff @(posedge clk) begin
-    if (phase_q == RUN && step_q == 5'd1) begin
+    if (phase_q == RUN && step_q == StepState) begin
       state_q <= loop_state_t'(ram_rdata[$bits(loop_state_t)-1:0]);
       stale_q <= !initialized_q[job_q.ch];
     end
@@ -178,7 +180,7 @@ module rb_loop
   // loop arithmetic
   logic signed [RATE_W-1:0] carr_new;
   logic [RATE_W-1:0] code_new;
-  logic signed [31:0] sc_new;
+  logic signed [SC_OFFSET_W-1:0] sc_new;
   loop_mode_t mode_new;
 
   rb_loop_calc u_calc (
@@ -213,19 +215,19 @@ module rb_loop
           step_q <= '0;
           if (take_init || take_disc) begin
             phase_q <= RUN;
-            step_q <= 5'd1;
+            step_q <= StepState;
             is_init_q <= take_init;
             is_null_q <= 1'b0;
           end
         end
         RUN: begin
-          step_q <= step_q + 5'd1;
-          if (is_init_q && step_q == 5'd1) phase_q <= OFFER;
-          if (!is_init_q && step_q == 5'd2 && null_now) begin
+          step_q <= step_q + 1'b1;
+          if (is_init_q && step_q == StepState) phase_q <= OFFER;
+          if (!is_init_q && step_q == StepNull && null_now) begin
             is_null_q <= 1'b1;
             phase_q   <= OFFER;
           end
-          if (step_q == 5'(StepDone)) phase_q <= OFFER;
+          if (step_q == StepDone) phase_q <= OFFER;
         end
         default: begin
           if (update.ready) phase_q <= IDLE;
@@ -240,7 +242,7 @@ module rb_loop
   logic coast_out_q;
 
   always_ff @(posedge clk) begin
-    if (phase_q == RUN && is_init_q && step_q == 5'd1) begin
+    if (phase_q == RUN && is_init_q && step_q == StepState) begin
       update_q <= '0;
       update_q.ch <= init_ch_q;
       update_q.gen <= init_gen_q;
@@ -250,7 +252,7 @@ module rb_loop
       update_q.ctl.carr_rate <= init_carr_q;
       lost_q <= 1'b0;
       coast_out_q <= 1'b0;
-    end else if (phase_q == RUN && !is_init_q && step_q == 5'd2 && null_now) begin
+    end else if (phase_q == RUN && !is_init_q && step_q == StepNull && null_now) begin
       update_q.ch <= job_q.ch;
       update_q.gen <= job_q.gen;
       update_q.write <= 1'b1;
@@ -258,7 +260,7 @@ module rb_loop
       if (!(stale_q || state_q.gen != job_q.gen || job_q.null_disc)) update_q.ctl.mode <= MODE_OPEN;
       lost_q <= 1'b0;
       coast_out_q <= 1'b0;
-    end else if (phase_q == RUN && step_q == 5'(StepDone)) begin
+    end else if (phase_q == RUN && step_q == StepDone) begin
       update_q.ch <= job_q.ch;
       update_q.gen <= job_q.gen;
       update_q.write <= 1'b1;

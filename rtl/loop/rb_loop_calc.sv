@@ -1,41 +1,55 @@
 module rb_loop_calc
   import rb_pkg::*;
 (
-    input  logic                      clk,
-    input  logic         [       4:0] step,
+    input  logic                           clk,
+    input  loop_step_t                     step,
     // verilator lint_off UNUSEDSIGNAL
-    // the set and the state are passed whole; the generation, position and detector fields
+    // the set and the state arrive whole, and their generation, position and detector fields
     // serve the unit top
-    input  disc_t                     job,
-    input  loop_state_t               state,
+    input  disc_t                          job,
+    input  loop_state_t                    state,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic signed  [RATE_W-1:0] aid_rate,
-    input  logic                      aid_valid,
-    input  logic                      monitor,
-    input  loop_limits_t              limits,
-    output loop_state_t               state_new,
-    output logic signed  [RATE_W-1:0] carr_rate,
-    output logic         [RATE_W-1:0] code_rate,
-    output logic signed  [      31:0] sc_offset,
-    output loop_mode_t                mode,
-    output logic                      lock_lost,
-    output logic                      coast_timeout,
-    output logic                      sp_event
+    input  logic signed  [     RATE_W-1:0] aid_rate,
+    input  logic                           aid_valid,
+    input  logic                           monitor,
+    input  loop_limits_t                   limits,
+    output loop_state_t                    state_new,
+    output logic signed  [     RATE_W-1:0] carr_rate,
+    output logic         [     RATE_W-1:0] code_rate,
+    output logic signed  [SC_OFFSET_W-1:0] sc_offset,
+    output loop_mode_t                     mode,
+    output logic                           lock_lost,
+    output logic                           coast_timeout,
+    output logic                           sp_event
 );
 
-  localparam int Wide = 50;
-  localparam int ProductW = 36;
-  localparam int GainShiftW = 5;
+  localparam int Wide = LOOP_ACC_W + 2;
+  localparam int MulW = LOOP_GAIN_MANTISSA_W + LOOP_GAIN_SHIFT_W + 1;
+  localparam int ProductW = 2 * MulW + 2;
+  localparam int GainShiftW = LOOP_GAIN_SHIFT_W;
   localparam logic [GainShiftW-1:0] GainUnity = GainShiftW'(12);
+  localparam int RateWideW = RATE_W + 2;
+  localparam int HalfRateW = RATE_W / 2;
+  localparam int CrossW = 2 * HalfRateW + 2;
+  localparam int RateLsb = LOOP_ACC_W - RATE_W;
+  localparam int FilterShift = 4;
+  localparam int DiscWideW = DISC_W + 1;
+  localparam int PeriodW = RATE_W + 2;
   // 2^15 at the scale of w, half a unit of the carrier rate
   localparam int CarrierHalfShift = 3;
   // 2^31 of the aiding product, added below its low 16 bits
-  localparam logic signed [33:0] AidHalf = 34'sd32768;
+  localparam logic signed [CrossW-1:0] AidHalf = CrossW'(1) <<< (HalfRateW - 1);
   localparam int Low = 25;
   localparam int High = Wide - Low;
-  localparam logic signed [Wide-1:0] Max48 = Wide'({1'b0, {47{1'b1}}});
-  localparam logic signed [Wide-1:0] Min48 = -Wide'({1'b1, {47{1'b0}}});
-  localparam logic [RATE_W-1:0] MaxCodeRate = 32'h4001_0000;
+  localparam logic signed [Wide-1:0] Max48 = (Wide'(1) <<< (LOOP_ACC_W - 1)) - 1;
+  localparam logic signed [Wide-1:0] Min48 = -(Wide'(1) <<< (LOOP_ACC_W - 1));
+  localparam logic signed [RATE_W-1:0] RateMax = (RATE_W'(1) <<< (RATE_W - 1)) - 1;
+  localparam logic signed [RATE_W-1:0] RateMin = RATE_W'(1) <<< (RATE_W - 1);
+  localparam logic signed [RateWideW-1:0] RateWideMax = RateWideW'(RateMax);
+  localparam logic signed [RateWideW-1:0] RateWideMin = RateWideW'(RateMin);
+  // 61 ppm above one chip per four samples
+  localparam logic [RATE_W-1:0] MaxCodeRate = (RATE_W'(1) << 30) + (RATE_W'(1) << 16);
+  localparam int OverflowW = Wide - LOOP_ACC_W + 1;
   localparam logic [LOOP_COUNT_W-1:0] MaxCount = '1;
 
   // sum halves
@@ -48,9 +62,9 @@ module rb_loop_calc
     return left + right + High'(carry);
   endfunction
 
-  // a 50-bit sum is outside the 48-bit range when its top three bits differ
-  function automatic logic overflow48(input logic [2:0] top);
-    return top != 3'b000 && top != 3'b111;
+  // a sum is outside the state's range when its top bits differ
+  function automatic logic overflow48(input logic [OverflowW-1:0] top);
+    return top != '0 && top != '1;
   endfunction
 
   function automatic logic signed [Wide-1:0] sat48(input logic signed [Wide-1:0] value);
@@ -58,15 +72,15 @@ module rb_loop_calc
     return value[Wide-1] ? Min48 : Max48;
   endfunction
 
-  function automatic logic signed [31:0] sat32_wide(input logic signed [Wide-1:0] value);
-    if (value[Wide-1:31] == '0 || value[Wide-1:31] == '1) return value[31:0];
-    return value[Wide-1] ? 32'sh8000_0000 : 32'sh7fff_ffff;
+  function automatic logic signed [RATE_W-1:0] sat32_wide(input logic signed [Wide-1:0] value);
+    if (value[Wide-1:RATE_W-1] == '0 || value[Wide-1:RATE_W-1] == '1) return value[RATE_W-1:0];
+    return value[Wide-1] ? RateMin : RateMax;
   endfunction
 
-  function automatic logic signed [31:0] sat32(input logic signed [33:0] value);
-    if (value > 34'sh0_7fff_ffff) return 32'sh7fff_ffff;
-    if (value < -34'sh0_8000_0000) return 32'sh8000_0000;
-    return value[31:0];
+  function automatic logic signed [RATE_W-1:0] sat32(input logic signed [RateWideW-1:0] value);
+    if (value > RateWideMax) return RateMax;
+    if (value < RateWideMin) return RateMin;
+    return value[RATE_W-1:0];
   endfunction
 
   // gain product scaled by 2^(12 - shift), its rounding already added
@@ -88,13 +102,9 @@ module rb_loop_calc
     return addend;
   endfunction
 
-  function automatic logic signed [31:0] clamp_rate(input logic signed [Wide-1:0] value);
-    if (!overflow48(value[Wide-1:Wide-3])) return value[47:16];
-    return value[Wide-1] ? 32'sh8000_0000 : 32'sh7fff_ffff;
-  endfunction
-
-  function automatic logic signed [16:0] gain_mantissa(input logic [10:0] mantissa);
-    return {6'd0, mantissa};
+  function automatic logic signed [RATE_W-1:0] clamp_rate(input logic signed [Wide-1:0] value);
+    if (!overflow48(value[Wide-1-:OverflowW])) return value[RateLsb+:RATE_W];
+    return value[Wide-1] ? RateMin : RateMax;
   endfunction
 
   function automatic logic [LOOP_COUNT_W-1:0] count_up(input logic [LOOP_COUNT_W-1:0] value);
@@ -137,9 +147,9 @@ module rb_loop_calc
   end
 
   // aiding monitor
-  logic signed [32:0] aid_rise_q;
-  logic signed [32:0] aid_fall_q;
-  logic signed [32:0] aid_limit;
+  logic signed [RATE_W:0] aid_rise_q;
+  logic signed [RATE_W:0] aid_fall_q;
+  logic signed [RATE_W:0] aid_limit;
   logic aid_switch_on;
   logic aid_switch_off;
   logic jump_now;
@@ -155,16 +165,16 @@ module rb_loop_calc
   logic signed [RATE_W-1:0] aid_low_q;
 
   // code discriminator filter
-  logic signed [16:0] cf_delta_q;
-  logic signed [15:0] cf_new_q;
-  logic signed [16:0] cf_magnitude;
-  logic signed [16:0] fll_magnitude;
+  logic signed [DiscWideW-1:0] cf_delta_q;
+  logic signed [DISC_W-1:0] cf_new_q;
+  logic signed [DiscWideW-1:0] cf_magnitude;
+  logic signed [DiscWideW-1:0] fll_magnitude;
   logic settle_ok_q;
   logic flock_ok_q;
   logic [LOOP_COUNT_W-1:0] count_next_q;
 
-  assign cf_magnitude  = cf_new_q < 0 ? -17'(cf_new_q) : 17'(cf_new_q);
-  assign fll_magnitude = job.fll_disc < 0 ? -17'(job.fll_disc) : 17'(job.fll_disc);
+  assign cf_magnitude  = cf_new_q < 0 ? -DiscWideW'(cf_new_q) : DiscWideW'(cf_new_q);
+  assign fll_magnitude = job.fll_disc < 0 ? -DiscWideW'(job.fll_disc) : DiscWideW'(job.fll_disc);
 
   // term enables
   logic pll_on_q;
@@ -172,32 +182,32 @@ module rb_loop_calc
 
   always_ff @(posedge clk) begin
     unique case (step)
-      5'd2: begin
+      loop_step_t'(2): begin
         run_track_q <= run_mode == track;
         run_coast_q <= run_mode == MODE_COAST;
         run_fll_q <= run_mode == MODE_FLL;
         run_code_only_q <= run_mode == MODE_CODE_ONLY;
         lost_q <= lost_now;
         count_in_q <= run_mode == state.mode ? state.count : '0;
-        aid_rise_q <= 33'(aid_rate) - 33'(state.aid_prev);
-        aid_fall_q <= 33'(state.aid_prev) - 33'(aid_rate);
+        aid_rise_q <= (RATE_W + 1)'(aid_rate) - (RATE_W + 1)'(state.aid_prev);
+        aid_fall_q <= (RATE_W + 1)'(state.aid_prev) - (RATE_W + 1)'(aid_rate);
         if (aid_switch_on) shift_q <= -(Wide'(aid_rate) <<< 16);
         else if (aid_switch_off) shift_q <= Wide'(state.aid_prev) <<< 16;
         else shift_q <= '0;
-        cf_delta_q <= 17'(job.code_disc) - 17'(state.cf);
+        cf_delta_q <= DiscWideW'(job.code_disc) - DiscWideW'(state.cf);
         flock_ok_q <= fll_magnitude <= $signed({1'b0, limits.flock_threshold});
       end
-      5'd3: begin
+      loop_step_t'(3): begin
         jump_q   <= jump_now;
         pll_on_q <= run_track_q && !jump_now;
         fll_on_q <= !run_coast_q && !jump_now;
-        if (state.cf_valid) cf_new_q <= state.cf + 16'(cf_delta_q >>> 4);
+        if (state.cf_valid) cf_new_q <= state.cf + DISC_W'(cf_delta_q >>> FilterShift);
         else cf_new_q <= job.code_disc;
         count_next_q <= count_up(count_in_q);
-        aid_high_q <= sat32(34'(aid_rate) + 34'sh0_7fff_ffff);
-        aid_low_q <= sat32(34'(aid_rate) - 34'sh0_8000_0000);
+        aid_high_q <= sat32(RateWideW'(aid_rate) + RateWideMax);
+        aid_low_q <= sat32(RateWideW'(aid_rate) + RateWideMin);
       end
-      5'd4: begin
+      loop_step_t'(4): begin
         settle_ok_q <= cf_magnitude < $signed({1'b0, limits.settle_threshold});
       end
       default: ;
@@ -205,86 +215,92 @@ module rb_loop_calc
   end
 
   // shared multiplier
-  logic signed [16:0] mul_a_q;
-  logic signed [16:0] mul_b_q;
-  logic [4:0] mul_shift_q;
+  logic signed [MulW-1:0] mul_a_q;
+  logic signed [MulW-1:0] mul_b_q;
+  logic [GainShiftW-1:0] mul_shift_q;
   logic [ProductW-1:0] mul_round_q;
   logic signed [ProductW-1:0] product_q;
-  logic [4:0] product_shift_q;
+  logic [GainShiftW-1:0] product_shift_q;
   logic signed [Wide-1:0] term_q;
-  logic signed [16:0] operand_a;
-  logic signed [16:0] operand_b;
-  logic [4:0] operand_shift;
+  logic signed [MulW-1:0] operand_a;
+  logic signed [MulW-1:0] operand_b;
+  logic [GainShiftW-1:0] operand_shift;
   logic signed [RATE_W-1:0] rate_total_q;
-  logic [15:0] dll_gain;
+  loop_gain_t dll_gain;
 
   assign dll_gain = job.split && !run_code_only_q ? job.cfg.dll_k2 : job.cfg.dll_k1;
 
+  // gain and discriminator of each gain step
+  loop_gain_t gain;
+  logic gain_step;
+
   always_comb begin
+    gain = '0;
+    gain_step = step >= loop_step_t'(1) && step <= loop_step_t'(7);
     operand_a = '0;
     operand_b = '0;
-    operand_shift = '0;
     unique case (step)
-      5'd1: begin
-        operand_a = gain_mantissa(job.cfg.pll_k3[10:0]);
-        operand_b = 17'(job.pll_disc);
-        operand_shift = job.cfg.pll_k3[15:11];
+      loop_step_t'(1): begin
+        gain = job.cfg.pll_k3;
+        operand_b = MulW'(job.pll_disc);
       end
-      5'd2: begin
-        operand_a = gain_mantissa(job.cfg.fll_k2[10:0]);
-        operand_b = 17'(job.fll_disc);
-        operand_shift = job.cfg.fll_k2[15:11];
+      loop_step_t'(2): begin
+        gain = job.cfg.fll_k2;
+        operand_b = MulW'(job.fll_disc);
       end
-      5'd3: begin
-        operand_a = gain_mantissa(job.cfg.pll_k2[10:0]);
-        operand_b = 17'(job.pll_disc);
-        operand_shift = job.cfg.pll_k2[15:11];
+      loop_step_t'(3): begin
+        gain = job.cfg.pll_k2;
+        operand_b = MulW'(job.pll_disc);
       end
-      5'd4: begin
-        operand_a = gain_mantissa(job.cfg.fll_k1[10:0]);
-        operand_b = 17'(job.fll_disc);
-        operand_shift = job.cfg.fll_k1[15:11];
+      loop_step_t'(4): begin
+        gain = job.cfg.fll_k1;
+        operand_b = MulW'(job.fll_disc);
       end
-      5'd5: begin
-        operand_a = pll_on_q ? gain_mantissa(job.cfg.pll_k1[10:0]) : '0;
-        operand_b = 17'(job.pll_disc);
-        operand_shift = job.cfg.pll_k1[15:11];
+      loop_step_t'(5): begin
+        gain = job.cfg.pll_k1;
+        operand_b = MulW'(job.pll_disc);
       end
-      5'd6: begin
-        operand_a = gain_mantissa(dll_gain[10:0]);
-        operand_b = 17'(job.code_disc);
-        operand_shift = dll_gain[15:11];
+      loop_step_t'(6): begin
+        gain = dll_gain;
+        operand_b = MulW'(job.code_disc);
       end
-      5'd7: begin
-        operand_a = gain_mantissa(job.cfg.sdll_k1[10:0]);
-        operand_b = 17'(job.sc_disc);
-        operand_shift = job.cfg.sdll_k1[15:11];
+      loop_step_t'(7): begin
+        gain = job.cfg.sdll_k1;
+        operand_b = MulW'(job.sc_disc);
       end
-      5'd11: begin
-        operand_a = {1'b0, rate_total_q[15:0]};
-        operand_b = {1'b0, job.cfg.carrier_to_code[15:0]};
+      loop_step_t'(11): begin
+        operand_a = MulW'(rate_total_q[HalfRateW-1:0]);
+        operand_b = MulW'(job.cfg.carrier_to_code[HalfRateW-1:0]);
       end
-      5'd12: begin
-        operand_a = {1'b0, rate_total_q[15:0]};
-        operand_b = {1'b0, job.cfg.carrier_to_code[31:16]};
+      loop_step_t'(12): begin
+        operand_a = MulW'(rate_total_q[HalfRateW-1:0]);
+        operand_b = MulW'(job.cfg.carrier_to_code[RATE_W-1:HalfRateW]);
       end
-      5'd13: begin
-        operand_a = 17'($signed(rate_total_q[31:16]));
-        operand_b = {1'b0, job.cfg.carrier_to_code[15:0]};
+      loop_step_t'(13): begin
+        operand_a = MulW'($signed(rate_total_q[RATE_W-1:HalfRateW]));
+        operand_b = MulW'(job.cfg.carrier_to_code[HalfRateW-1:0]);
       end
-      5'd14: begin
-        operand_a = 17'($signed(rate_total_q[31:16]));
-        operand_b = {1'b0, job.cfg.carrier_to_code[31:16]};
+      loop_step_t'(14): begin
+        operand_a = MulW'($signed(rate_total_q[RATE_W-1:HalfRateW]));
+        operand_b = MulW'(job.cfg.carrier_to_code[RATE_W-1:HalfRateW]);
       end
       default: ;
     endcase
+
+    // the PLL mantissa alone is dropped when its term is off, so the shift still places the
+    // carrier rate's half unit
+    if (gain_step) operand_a = step == loop_step_t'(5) && !pll_on_q ? '0 : MulW'(gain.mantissa);
   end
+
+  assign operand_shift = gain.shift;
 
   always_ff @(posedge clk) begin
     mul_a_q <= operand_a;
     mul_b_q <= operand_b;
     mul_shift_q <= operand_shift;
-    mul_round_q <= step <= 5'd7 ? round_addend(operand_shift, step == 5'd5) : '0;
+    mul_round_q <= step <= loop_step_t'(7) ? round_addend(
+        operand_shift, step == loop_step_t'(5)
+    ) : '0;
     product_q <= ProductW'(mul_a_q) * ProductW'(mul_b_q) + signed'(mul_round_q);
     product_shift_q <= mul_shift_q;
     term_q <= scale(product_q, product_shift_q);
@@ -307,7 +323,7 @@ module rb_loop_calc
   logic [Low-1:0] vel_low_q;
   logic vel_carry_q;
   logic [High-1:0] vel_high_q;
-  logic signed [47:0] vel_new_q;
+  logic signed [LOOP_ACC_W-1:0] vel_new_q;
   logic [Low-1:0] base_vel_low_q;
   logic base_vel_carry_q;
   logic signed [Wide-1:0] base_vel_sum;
@@ -338,8 +354,8 @@ module rb_loop_calc
   logic [High-1:0] base_high_q;
   logic [Low-1:0] code_low_q;
   logic code_carry_q;
-  logic signed [33:0] cross_q;
-  logic signed [33:0] upper_q;
+  logic signed [CrossW-1:0] cross_q;
+  logic signed [CrossW-1:0] upper_q;
   logic signed [Wide-1:0] acc_state;
   logic signed [Wide-1:0] vel_state;
   logic signed [Wide-1:0] acc_feed;
@@ -390,38 +406,38 @@ module rb_loop_calc
 
   always_ff @(posedge clk) begin
     unique case (step)
-      5'd3: begin
+      loop_step_t'(3): begin
         {base_vel_carry_q, base_vel_low_q} <= low_sum(vel_state[Low-1:0], shift_q[Low-1:0]);
       end
-      5'd4: begin
+      loop_step_t'(4): begin
         {acc_carry_q, acc_low_q} <= low_sum(acc_state[Low-1:0], pll_term[Low-1:0]);
         hold_q <= pll_term[Wide-1:Low];
         base_vel_q <= jump_q ? '0 : sat48(base_vel_sum);
       end
-      5'd5: begin
+      loop_step_t'(5): begin
         acc_high_q <= high_sum(acc_state[Wide-1:Low], hold_q, acc_carry_q);
         {acc_carry_q, acc_low_q} <= low_sum(acc_low_q, fll_term[Low-1:0]);
         hold_q <= fll_term[Wide-1:Low];
       end
-      5'd6: begin
+      loop_step_t'(6): begin
         acc_new_q <= sat48({high_sum(acc_high_q, hold_q, acc_carry_q), acc_low_q});
         {vel_carry_q, vel_low_q} <= low_sum(base_vel_q[Low-1:0], pll_term[Low-1:0]);
         hold_q <= pll_term[Wide-1:Low];
       end
-      5'd7: begin
+      loop_step_t'(7): begin
         vel_high_q <= high_sum(base_vel_q[Wide-1:Low], hold_q, vel_carry_q);
         {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, fll_term[Low-1:0]);
         hold_q <= fll_term[Wide-1:Low];
       end
-      5'd8: begin
+      loop_step_t'(8): begin
         vel_high_q <= high_sum(vel_high_q, hold_q, vel_carry_q);
         {vel_carry_q, vel_low_q} <= low_sum(vel_low_q, acc_feed[Low-1:0]);
         pll_term_q <= term_q;
         {term_aid_carry_q, term_aid_low_q} <= low_sum(term_q[Low-1:0], aid_wide[Low-1:0]);
         term_aid_hold_q <= term_q[Wide-1:Low];
       end
-      5'd9: begin
-        vel_new_q <= 48'(sat48({vel_top, vel_low_q}));
+      loop_step_t'(9): begin
+        vel_new_q <= LOOP_ACC_W'(sat48({vel_top, vel_low_q}));
         vel_top_q <= vel_top;
         vel_over_q <= overflow48(vel_top[High-1:High-3]);
         {rate_carry_q, rate_low_q} <= low_sum(vel_low_q, pll_term_q[Low-1:0]);
@@ -431,25 +447,25 @@ module rb_loop_calc
         {aided_max_carry_q, aided_max_low_q} <= low_sum(Max48[Low-1:0], term_aid_low_q);
         dll_term_q <= run_coast_q ? '0 : term_q;
       end
-      5'd10: begin
+      loop_step_t'(10): begin
         if (!aid_valid) rate_total_q <= clamp_rate(rate_sum);
         else if (!overflow48(rate_sum[Wide-1:Wide-3])) rate_total_q <= clamp_rate(aided_sum);
         else if (rate_sum[Wide-1]) rate_total_q <= aid_low_q;
         else rate_total_q <= aid_high_q;
         {base_carry_q, base_low_q} <= low_sum(nominal[Low-1:0], dll_term_q[Low-1:0]);
       end
-      5'd11: begin
+      loop_step_t'(11): begin
         base_high_q <= high_sum(nominal[Wide-1:Low], dll_term_q[Wide-1:Low], base_carry_q);
       end
-      5'd13:   upper_q <= 34'(product_q[31:16]) + AidHalf;
-      5'd14:   cross_q <= 34'(product_q);
-      5'd15:   cross_q <= cross_q + 34'(product_q);
-      5'd16: begin
+      loop_step_t'(13): upper_q <= CrossW'(product_q[RATE_W-1:HalfRateW]) + AidHalf;
+      loop_step_t'(14): cross_q <= CrossW'(product_q);
+      loop_step_t'(15): cross_q <= cross_q + CrossW'(product_q);
+      loop_step_t'(16): begin
         upper_q <= upper_q + cross_q;
         {base_carry_q, base_low_q} <= low_sum(base_low_q, product_wide[Low-1:0]);
         hold_q <= product_wide[Wide-1:Low];
       end
-      5'd17: begin
+      loop_step_t'(17): begin
         base_high_q <= high_sum(base_high_q, hold_q, base_carry_q);
         {code_carry_q, code_low_q} <= low_sum(base_low_q, upper_shifted[Low-1:0]);
       end
@@ -460,31 +476,31 @@ module rb_loop_calc
   always_comb begin
     if (code_sum < 0) code_rate = '0;
     else if (code_sum > Wide'(MaxCodeRate)) code_rate = MaxCodeRate;
-    else code_rate = code_sum[31:0];
+    else code_rate = code_sum[RATE_W-1:0];
   end
 
   assign carr_rate = rate_total_q;
 
   // subcarrier loop and side-peak check
-  logic signed [31:0] sc_state;
+  logic signed [SC_OFFSET_W-1:0] sc_state;
   logic [Low-1:0] sc_low_q;
   logic sc_carry_q;
   logic [High-1:0] sc_hold_q;
   logic signed [Wide-1:0] sc_sum_q;
-  logic signed [31:0] sc_first_q;
-  logic signed [33:0] half_period;
-  logic signed [33:0] quarter_period;
+  logic signed [SC_OFFSET_W-1:0] sc_first_q;
+  logic signed [PeriodW-1:0] half_period;
+  logic signed [PeriodW-1:0] quarter_period;
   logic sc_above_q;
   logic sc_below_q;
-  logic signed [15:0] sp_bound;
+  logic signed [DISC_W-1:0] sp_bound;
   logic sp_below_bound;
   logic sp_above_bound;
   logic centred_q;
   logic sc_step_q;
-  logic signed [31:0] sc_stepped_q;
+  logic signed [SC_OFFSET_W-1:0] sc_stepped_q;
   logic signed [Wide-1:0] sc_wide;
-  logic [3:0] sp_events_up_q;
-  logic [7:0] sp_steps_up_q;
+  logic [SP_EVENTS_W-1:0] sp_events_up_q;
+  logic [SP_STEPS_W-1:0] sp_steps_up_q;
   logic sp_return_q;
   logic sp_step_taken;
 
@@ -493,34 +509,35 @@ module rb_loop_calc
   assign sp_above_bound = job.sp_disc >= -sp_bound;
   assign sc_state = job.ctl.sc_offset;
   assign sc_wide = Wide'(sc_state);
-  assign half_period = 34'({job.cfg.sc_half_period, 16'd0});
-  assign quarter_period = 34'({job.cfg.sc_half_period, 15'd0});
+  assign half_period = PeriodW'(job.cfg.sc_half_period) <<< 16;
+  assign quarter_period = PeriodW'(job.cfg.sc_half_period) <<< 15;
 
   always_ff @(posedge clk) begin
     unique case (step)
-      5'd10: begin
+      loop_step_t'(10): begin
         {sc_carry_q, sc_low_q} <= low_sum(sc_wide[Low-1:0], term_q[Low-1:0]);
         sc_hold_q <= term_q[Wide-1:Low];
       end
-      5'd11:   sc_sum_q <= {high_sum(sc_wide[Wide-1:Low], sc_hold_q, sc_carry_q), sc_low_q};
-      5'd12:   sc_first_q <= sat32_wide(sc_sum_q);
-      5'd13: begin
-        sc_above_q <= 34'(sc_first_q) > quarter_period;
-        sc_below_q <= 34'(sc_first_q) < -quarter_period;
+      loop_step_t'(11):
+      sc_sum_q <= {high_sum(sc_wide[Wide-1:Low], sc_hold_q, sc_carry_q), sc_low_q};
+      loop_step_t'(12): sc_first_q <= sat32_wide(sc_sum_q);
+      loop_step_t'(13): begin
+        sc_above_q <= PeriodW'(sc_first_q) > quarter_period;
+        sc_below_q <= PeriodW'(sc_first_q) < -quarter_period;
         centred_q  <= limits.sp_threshold == '0 || (sp_below_bound && sp_above_bound);
       end
-      5'd14: begin
+      loop_step_t'(14): begin
         sc_step_q <= job.cfg.sc_half_period != '0 && centred_q && (sc_above_q || sc_below_q);
         if (job.cfg.sc_half_period == '0 || !centred_q) sc_stepped_q <= sc_first_q;
-        else if (sc_above_q) sc_stepped_q <= sat32(34'(sc_first_q) - half_period);
-        else if (sc_below_q) sc_stepped_q <= sat32(34'(sc_first_q) + half_period);
+        else if (sc_above_q) sc_stepped_q <= sat32(PeriodW'(sc_first_q) - half_period);
+        else if (sc_below_q) sc_stepped_q <= sat32(PeriodW'(sc_first_q) + half_period);
         else sc_stepped_q <= sc_first_q;
       end
-      5'd15: begin
-        sp_events_up_q <= state.sp_events == 4'hf ? 4'hf : state.sp_events + 4'd1;
-        sp_steps_up_q  <= state.sp_steps == 8'hff ? 8'hff : state.sp_steps + 8'd1;
+      loop_step_t'(15): begin
+        sp_events_up_q <= &state.sp_events ? state.sp_events : state.sp_events + 1'b1;
+        sp_steps_up_q  <= &state.sp_steps ? state.sp_steps : state.sp_steps + 1'b1;
       end
-      5'd16: begin
+      loop_step_t'(16): begin
         sp_return_q <= sp_step_taken && limits.sp_limit != '0 && sp_events_up_q == limits.sp_limit;
       end
       default: ;
@@ -535,14 +552,14 @@ module rb_loop_calc
   logic coast_out_q;
   loop_mode_t mode_q;
   logic [LOOP_COUNT_W-1:0] count_q;
-  logic signed [15:0] cf_q;
+  logic signed [DISC_W-1:0] cf_q;
   logic cf_valid_q;
-  logic [3:0] sp_events_q;
-  logic [7:0] sp_steps_q;
-  logic signed [31:0] sc_out_q;
+  logic [SP_EVENTS_W-1:0] sp_events_q;
+  logic [SP_STEPS_W-1:0] sp_steps_q;
+  logic signed [SC_OFFSET_W-1:0] sc_out_q;
 
   always_ff @(posedge clk) begin
-    if (step == 5'd5) begin
+    if (step == loop_step_t'(5)) begin
       settle_q <= run_code_only_q && settle_ok_q && count_next_q >= limits.settle_dumps
           && (!monitor || job.code_lock);
       flock_q <= run_fll_q && flock_ok_q && count_next_q >= limits.flock_dumps;
@@ -550,7 +567,7 @@ module rb_loop_calc
           && count_next_q >= limits.coast_timeout;
     end
 
-    if (step == 5'd17) begin
+    if (step == loop_step_t'(17)) begin
       cf_q <= state.cf;
       cf_valid_q <= state.cf_valid;
       if (run_code_only_q) begin
@@ -591,7 +608,7 @@ module rb_loop_calc
   // results, valid at step 18
   always_comb begin
     state_new = '0;
-    state_new.a = acc_new_q[47:0];
+    state_new.a = acc_new_q[LOOP_ACC_W-1:0];
     state_new.w = vel_new_q;
     state_new.gen = job.gen;
     state_new.mode = mode_q;

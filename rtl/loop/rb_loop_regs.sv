@@ -27,15 +27,54 @@ module rb_loop_regs
 );
 
   localparam int AidDepth = 256;
-  localparam logic [14:0] WordSettle = 15'h0;
-  localparam logic [14:0] WordFlock = 15'h1;
-  localparam logic [14:0] WordCoast = 15'h2;
-  localparam logic [14:0] WordSidepeak = 15'h3;
-  localparam logic [14:0] WordAidLimit = 15'h4;
-  localparam logic [14:0] WordEvents = 15'h5;
-  localparam logic [3:0] ChanAidRate = 4'h0;
-  localparam logic [3:0] ChanAidCtl = 4'h1;
-  localparam logic [3:0] ChanStatus = 4'h2;
+  localparam int DataW = 32;
+  localparam int ByteW = 8;
+  localparam int Bytes = DataW / ByteW;
+  localparam int WordW = REG_ADDR_W - 1;
+  localparam int ChanWordW = 4;
+  localparam int CtlW = 2;
+  localparam int ThresholdW = 16;
+  localparam int SpThresholdW = ThresholdW - 1;
+  localparam logic [WordW-1:0] WordSettle = WordW'(0);
+  localparam logic [WordW-1:0] WordFlock = WordW'(1);
+  localparam logic [WordW-1:0] WordCoast = WordW'(2);
+  localparam logic [WordW-1:0] WordSidepeak = WordW'(3);
+  localparam logic [WordW-1:0] WordAidLimit = WordW'(4);
+  localparam logic [WordW-1:0] WordEvents = WordW'(5);
+  localparam logic [ChanWordW-1:0] ChanAidRate = ChanWordW'(0);
+  localparam logic [ChanWordW-1:0] ChanAidCtl = ChanWordW'(1);
+  localparam logic [ChanWordW-1:0] ChanStatus = ChanWordW'(2);
+
+  // reset values
+  localparam logic [ThresholdW-1:0] SettleThresholdReset = ThresholdW'('h0800);
+  localparam logic [LOOP_COUNT_W-1:0] SettleDumpsReset = LOOP_COUNT_W'(16);
+  localparam logic [ThresholdW-1:0] FlockThresholdReset = ThresholdW'('h0200);
+  localparam logic [LOOP_COUNT_W-1:0] FlockDumpsReset = LOOP_COUNT_W'(8);
+  localparam logic [LOOP_COUNT_W-1:0] CoastTimeoutReset = LOOP_COUNT_W'(1000);
+  localparam logic [LOOP_COUNT_W-1:0] PllGraceReset = LOOP_COUNT_W'(20);
+  localparam logic [SP_EVENTS_W-1:0] SpLimitReset = SP_EVENTS_W'(3);
+
+  // register word layouts
+  typedef struct packed {
+    logic                              reserved_high;
+    logic [SpThresholdW-1:0]           threshold;
+    logic [ThresholdW-SP_EVENTS_W-1:0] reserved_low;
+    logic [SP_EVENTS_W-1:0]            limit;
+  } sidepeak_word_t;
+
+  typedef struct packed {
+    logic [LOOP_COUNT_W-1:0] count;
+    logic [SP_STEPS_W-1:0]   sp_steps;
+    logic [SP_EVENTS_W-1:0]  sp_events;
+    logic                    aid_on;
+    loop_mode_t              mode;
+  } status_word_t;
+
+  typedef struct packed {
+    logic [DataW-CtlW-1:0] reserved;
+    logic                  monitor;
+    logic                  aid_valid;
+  } ctl_word_t;
 
   typedef enum logic [3:0] {
     REG_SETTLE,
@@ -51,31 +90,32 @@ module rb_loop_regs
   } reg_name_t;
 
   // byte merge under the write strobes
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? data[8*lane+:8] : old[8*lane+:8];
+  function automatic logic [DataW-1:0] merge(
+      input logic [DataW-1:0] old, input logic [DataW-1:0] data, input logic [Bytes-1:0] strobe);
+    logic [DataW-1:0] result;
+    for (int lane = 0; lane < Bytes; lane++) begin
+      result[ByteW*lane+:ByteW] = strobe[lane] ? data[ByteW*lane+:ByteW] : old[ByteW*lane+:ByteW];
     end
     return result;
   endfunction
 
-  function automatic logic [15:0] count_up(input logic [15:0] value, input logic event_in);
-    return event_in && value != 16'hffff ? value + 16'd1 : value;
+  function automatic logic [LOOP_COUNT_W-1:0] count_up(input logic [LOOP_COUNT_W-1:0] value,
+                                                       input logic event_in);
+    return event_in && value != '1 ? value + 1'b1 : value;
   endfunction
 
   // decode
   reg_name_t name;
   logic [CH_W-1:0] req_ch;
-  logic [3:0] chan_word;
+  logic [ChanWordW-1:0] chan_word;
 
-  assign req_ch = regs.req_addr[4+:CH_W];
-  assign chan_word = regs.req_addr[3:0];
+  assign req_ch = regs.req_addr[ChanWordW+:CH_W];
+  assign chan_word = regs.req_addr[ChanWordW-1:0];
 
   always_comb begin
     name = REG_NONE;
     if (!regs.req_addr[REG_ADDR_W-1]) begin
-      unique case (regs.req_addr[14:0])
+      unique case (regs.req_addr[WordW-1:0])
         WordSettle: name = REG_SETTLE;
         WordFlock: name = REG_FLOCK;
         WordCoast: name = REG_COAST;
@@ -84,7 +124,7 @@ module rb_loop_regs
         WordEvents: name = REG_EVENTS;
         default: ;
       endcase
-    end else if (regs.req_addr[14:4+CH_W] == '0) begin
+    end else if (regs.req_addr[WordW-1:ChanWordW+CH_W] == '0) begin
       unique case (chan_word)
         ChanAidRate: name = REG_AID_RATE;
         ChanAidCtl: name = REG_AID_CTL;
@@ -101,7 +141,7 @@ module rb_loop_regs
   logic write_rate;
   logic rmw_start;
 
-  assign full_strobe = regs.req_wstrb == 4'hf;
+  assign full_strobe = &regs.req_wstrb;
   assign regs.req_ready = rst_n && !rmw_q && !loop_take
       && (name != REG_STATUS || regs.req_write || state_free);
   assign take = regs.req_valid && regs.req_ready;
@@ -113,25 +153,38 @@ module rb_loop_regs
 
   // global registers
   loop_limits_t limits_q;
-  logic [15:0] sp_total_q;
-  logic [15:0] coast_total_q;
-  logic [31:0] global_value;
+  logic [LOOP_COUNT_W-1:0] sp_total_q;
+  logic [LOOP_COUNT_W-1:0] coast_total_q;
+  logic [DataW-1:0] global_value;
+  sidepeak_word_t sidepeak_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of a written word
+  sidepeak_word_t sidepeak_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign sidepeak_word = '{
+          reserved_high: 1'b0,
+          threshold: limits_q.sp_threshold,
+          reserved_low: '0,
+          limit: limits_q.sp_limit
+      };
 
   always_comb begin
     unique case (name)
       REG_SETTLE: global_value = {limits_q.settle_dumps, limits_q.settle_threshold};
       REG_FLOCK: global_value = {limits_q.flock_dumps, limits_q.flock_threshold};
       REG_COAST: global_value = {limits_q.pll_grace, limits_q.coast_timeout};
-      REG_SIDEPEAK: global_value = {1'b0, limits_q.sp_threshold, 12'd0, limits_q.sp_limit};
+      REG_SIDEPEAK: global_value = sidepeak_word;
       REG_AID_LIMIT: global_value = limits_q.aid_limit;
       REG_EVENTS: global_value = {coast_total_q, sp_total_q};
       default: global_value = '0;
     endcase
   end
 
-  logic [31:0] global_next;
+  logic [DataW-1:0] global_next;
 
-  assign global_next = merge(global_value, regs.req_wdata, regs.req_wstrb);
+  assign global_next   = merge(global_value, regs.req_wdata, regs.req_wstrb);
+  assign sidepeak_next = global_next;
 
   logic write_global;
   logic clear_events;
@@ -141,23 +194,23 @@ module rb_loop_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limits_q.settle_threshold <= 16'h0800;
-      limits_q.settle_dumps <= 16'd16;
-      limits_q.flock_threshold <= 16'h0200;
-      limits_q.flock_dumps <= 16'd8;
-      limits_q.coast_timeout <= 16'd1000;
-      limits_q.pll_grace <= 16'd20;
-      limits_q.sp_limit <= 4'd3;
+      limits_q.settle_threshold <= SettleThresholdReset;
+      limits_q.settle_dumps <= SettleDumpsReset;
+      limits_q.flock_threshold <= FlockThresholdReset;
+      limits_q.flock_dumps <= FlockDumpsReset;
+      limits_q.coast_timeout <= CoastTimeoutReset;
+      limits_q.pll_grace <= PllGraceReset;
+      limits_q.sp_limit <= SpLimitReset;
       limits_q.sp_threshold <= '0;
-      limits_q.aid_limit <= 32'hffff_ffff;
+      limits_q.aid_limit <= '1;
     end else if (write_global) begin
       unique case (name)
         REG_SETTLE: {limits_q.settle_dumps, limits_q.settle_threshold} <= global_next;
         REG_FLOCK: {limits_q.flock_dumps, limits_q.flock_threshold} <= global_next;
         REG_COAST: {limits_q.pll_grace, limits_q.coast_timeout} <= global_next;
         REG_SIDEPEAK: begin
-          limits_q.sp_limit <= global_next[3:0];
-          limits_q.sp_threshold <= global_next[30:16];
+          limits_q.sp_limit <= sidepeak_next.limit;
+          limits_q.sp_threshold <= sidepeak_next.threshold;
         end
         REG_AID_LIMIT: limits_q.aid_limit <= global_next;
         default: ;
@@ -173,8 +226,8 @@ module rb_loop_regs
       sp_total_q <= '0;
       coast_total_q <= '0;
     end else begin
-      sp_total_q <= count_up(clear_events ? 16'd0 : sp_total_q, sp_step);
-      coast_total_q <= count_up(clear_events ? 16'd0 : coast_total_q, coast_timeout);
+      sp_total_q <= count_up(clear_events ? '0 : sp_total_q, sp_step);
+      coast_total_q <= count_up(clear_events ? '0 : coast_total_q, coast_timeout);
     end
   end
 
@@ -182,9 +235,14 @@ module rb_loop_regs
   logic [MAX_CHANNELS-1:0] aid_valid_q;
   logic [MAX_CHANNELS-1:0] monitor_q;
   logic [MAX_CHANNELS-1:0] rate_written_q;
-  logic [1:0] ctl_next;
+  ctl_word_t ctl_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved bits of a written word
+  ctl_word_t ctl_next;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign ctl_next = regs.req_wstrb[0] ? regs.req_wdata[1:0] : {monitor_q[req_ch], aid_valid_q[req_ch]};
+  assign ctl_word = '{reserved: '0, monitor: monitor_q[req_ch], aid_valid: aid_valid_q[req_ch]};
+  assign ctl_next = regs.req_wstrb[0] ? ctl_word_t'(regs.req_wdata) : ctl_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,8 +251,8 @@ module rb_loop_regs
       rate_written_q <= '0;
     end else begin
       if (take && regs.req_write && name == REG_AID_CTL) begin
-        aid_valid_q[req_ch] <= ctl_next[0];
-        monitor_q[req_ch]   <= ctl_next[1];
+        aid_valid_q[req_ch] <= ctl_next.aid_valid;
+        monitor_q[req_ch]   <= ctl_next.monitor;
       end
       if (write_rate) rate_written_q[req_ch] <= 1'b1;
     end
@@ -207,13 +265,13 @@ module rb_loop_regs
   logic aid_en;
   logic aid_we;
   logic [$clog2(AidDepth)-1:0] aid_addr;
-  logic [31:0] aid_wdata;
-  logic [31:0] aid_rdata;
+  logic [RATE_W-1:0] aid_wdata;
+  logic [RATE_W-1:0] aid_rdata;
   logic [CH_W-1:0] rmw_ch_q;
-  logic [31:0] rmw_data_q;
-  logic [3:0] rmw_strobe_q;
+  logic [DataW-1:0] rmw_data_q;
+  logic [Bytes-1:0] rmw_strobe_q;
   logic rate_seen_q;
-  logic [31:0] rate_old;
+  logic [RATE_W-1:0] rate_old;
 
   assign rate_old = rate_seen_q ? aid_rdata : '0;
 
@@ -238,7 +296,7 @@ module rb_loop_regs
 
   rb_ram_sp #(
       .DEPTH(AidDepth),
-      .WIDTH(32)
+      .WIDTH(RATE_W)
   ) u_aid_rate (
       .clk  (clk),
       .en   (aid_en),
@@ -275,9 +333,9 @@ module rb_loop_regs
   logic resp_valid_q;
   logic resp_err_q;
   source_t source_q;
-  logic [31:0] value_q;
+  logic [DataW-1:0] value_q;
   logic started_q;
-  logic [31:0] status_value;
+  status_word_t status_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,7 +349,7 @@ module rb_loop_regs
       if (!regs.req_write && name == REG_AID_RATE) source_q <= FROM_RATE;
       if (!regs.req_write && name == REG_STATUS) source_q <= FROM_STATUS;
       value_q <= '0;
-      if (name == REG_AID_CTL) value_q <= {30'd0, monitor_q[req_ch], aid_valid_q[req_ch]};
+      if (name == REG_AID_CTL) value_q <= ctl_word;
       else if (name != REG_AID_RATE && name != REG_STATUS) value_q <= global_value;
       started_q <= status_started;
     end
@@ -300,11 +358,13 @@ module rb_loop_regs
   always_comb begin
     status_value = '0;
     if (started_q) begin
-      status_value[2:0] = status_data.mode;
-      status_value[3] = status_data.aid_on;
-      status_value[7:4] = status_data.sp_events;
-      status_value[15:8] = status_data.sp_steps;
-      status_value[31:16] = status_data.count;
+      status_value = '{
+          count: status_data.count,
+          sp_steps: status_data.sp_steps,
+          sp_events: status_data.sp_events,
+          aid_on: status_data.aid_on,
+          mode: status_data.mode
+      };
     end
   end
 

@@ -95,8 +95,18 @@ package rb_pkg;
   localparam int unsigned CHIP_FRAC_W = 32;
   localparam int unsigned RATE_W = 32;
 
-  // loop configuration fields
+  localparam int unsigned DISC_W = 16;
+
+  // loop configuration fields, a gain being a shift and a mantissa
   localparam int unsigned LOOP_GAIN_W = 16;
+  localparam int unsigned LOOP_GAIN_SHIFT_W = 5;
+  localparam int unsigned LOOP_GAIN_MANTISSA_W = LOOP_GAIN_W - LOOP_GAIN_SHIFT_W;
+
+  typedef struct packed {
+    logic [LOOP_GAIN_SHIFT_W-1:0]    shift;
+    logic [LOOP_GAIN_MANTISSA_W-1:0] mantissa;
+  } loop_gain_t;
+
   localparam int unsigned MS_LOG2_W = 4;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned CN0_THRESHOLD_W = 8;
@@ -331,6 +341,8 @@ package rb_pkg;
     MODE_COAST      = 3'd5
   } loop_mode_t;
 
+  localparam int unsigned SC_OFFSET_W = 32;
+
   // loop-owned word: rates, subcarrier-delay offset, mode, sync corrections
   typedef struct packed {
     logic [N_CODES-1:0][SEC_LEN_W-1:0] sec_delta;
@@ -338,26 +350,33 @@ package rb_pkg;
     logic                              sync_toggle;
     loop_mode_t                        mode;
     // subcarrier-delay offset, unit 2^-32 chip, added to the code phase for the fine delay
-    logic signed [31:0]                sc_offset;
+    logic signed [SC_OFFSET_W-1:0]     sc_offset;
     logic [RATE_W-1:0]                 code_rate;
     logic signed [RATE_W-1:0]          carr_rate;
   } nco_ctl_t;
 
   // per-channel loop state, one word of the loop's state RAM
   localparam int unsigned LOOP_COUNT_W = 16;
+  localparam int unsigned LOOP_ACC_W = 48;
+  localparam int unsigned SP_EVENTS_W = 4;
+  localparam int unsigned SP_STEPS_W = 8;
+
+  // step of the loop's update schedule
+  localparam int unsigned LOOP_STEP_W = 5;
+  typedef logic [LOOP_STEP_W-1:0] loop_step_t;
 
   typedef struct packed {
-    logic [7:0]               sp_steps;
-    logic [3:0]               sp_events;
-    logic [LOOP_COUNT_W-1:0]  count;
-    logic                     cf_valid;
-    logic signed [15:0]       cf;
-    logic signed [RATE_W-1:0] aid_prev;
-    logic                     aid_on;
-    loop_mode_t               mode;
-    logic [GEN_W-1:0]         gen;
-    logic signed [47:0]       w;
-    logic signed [47:0]       a;
+    logic [SP_STEPS_W-1:0]        sp_steps;
+    logic [SP_EVENTS_W-1:0]       sp_events;
+    logic [LOOP_COUNT_W-1:0]      count;
+    logic                         cf_valid;
+    logic signed [DISC_W-1:0]     cf;
+    logic signed [RATE_W-1:0]     aid_prev;
+    logic                         aid_on;
+    loop_mode_t                   mode;
+    logic [GEN_W-1:0]             gen;
+    logic signed [LOOP_ACC_W-1:0] w;
+    logic signed [LOOP_ACC_W-1:0] a;
   } loop_state_t;
 
   // global loop registers, sampled by each update when its set is taken
@@ -421,11 +440,12 @@ package rb_pkg;
   } dump_t;
 
   // combiner to loop
-  localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
 
   // block-scaled operands of the discriminators, and the combiner pipeline's state access
   localparam int unsigned COMB_SCALED_W = 16;
+  localparam int unsigned COMB_SYNC_EPOCHS_W = 6;
+  localparam int unsigned COMB_SYNC_WIN_W = 5;
   localparam int unsigned COMB_STAGE_READ = 20;
   localparam int unsigned COMB_STAGE_WRITE = 34;
 
