@@ -131,16 +131,21 @@ Every dump is processed in one of three forms.
      - ``split`` = 0
      - lobe 0 prompt
    * - coherent
-     - ``split`` = 1 and ``ctl.mode`` other than ``MODE_OPEN`` and
-       ``MODE_CODE_ONLY``
+     - ``split`` = 1 and ``ctl.mode`` other than ``MODE_OPEN``,
+       ``MODE_CODE_ONLY`` and ``MODE_FLL``
      - coherent split prompt ``C_P``
    * - envelope
-     - ``split`` = 1 and ``ctl.mode`` = ``MODE_OPEN`` or ``MODE_CODE_ONLY``
+     - ``split`` = 1 and ``ctl.mode`` = ``MODE_OPEN``, ``MODE_CODE_ONLY`` or
+       ``MODE_FLL``
      - each lobe's own prompt, summed over the lobes
 
 In the envelope form the subcarrier-delay control is held, and the FLL
-products and the phase lock indicator are formed per lobe and summed. They are never formed from the coherent split prompt, which is
-near zero at half a chip of code error and would show no signal. The code
+products and the phase lock indicator are formed per lobe and summed. They are
+never formed from the coherent split prompt, which is near zero at half a chip
+of code error, or when the subcarrier delay has moved by a quarter subcarrier
+period, and would then show no signal. The frequency lock mode uses the
+envelope form for this reason, so that a channel can regain frequency lock
+after an outage during which its subcarrier delay drifted. The code
 discriminator and the C/N0 estimate combine the lobes in power in every
 form, so the code s-curve is the wide BPSK envelope with no false zeros.
 

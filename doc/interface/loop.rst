@@ -354,8 +354,8 @@ Modes
 The tracking mode ``T`` of a channel is ``MODE_SUBCARRIER`` for a split-lobe
 set (``split`` = 1) and ``MODE_PLL`` otherwise. A start leaves every channel
 in code-only mode. The combiner combines the lobes of a split-lobe dump in
-power in ``MODE_CODE_ONLY`` and ``MODE_OPEN``, and coherently at
-``sc_offset`` in every other mode. ``code_disc`` is the envelope
+power in ``MODE_CODE_ONLY``, ``MODE_FLL`` and ``MODE_OPEN``, and coherently
+at ``sc_offset`` in every other mode. ``code_disc`` is the envelope
 discriminator in every mode.
 
 Null updates

@@ -313,7 +313,8 @@ module rb_comb
 
   assign calc_dump = slot_dump_q[split_slot];
   assign calc_envelope = calc_dump.split &&
-      (calc_dump.ctl.mode == MODE_OPEN || calc_dump.ctl.mode == MODE_CODE_ONLY);
+      (calc_dump.ctl.mode == MODE_OPEN || calc_dump.ctl.mode == MODE_CODE_ONLY ||
+       calc_dump.ctl.mode == MODE_FLL);
 
   always_comb begin
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
