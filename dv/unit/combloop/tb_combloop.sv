@@ -84,6 +84,7 @@ module tb_combloop;
   int file_disc_bits;
   int case_e5_mode;
   int case_sideband_cal;
+  logic [31:0] case_cn0_ctl = 32'h0000_0004;
   logic [31:0] events[];
   logic [CH_W+GEN_W+63:0] init_request[];
   update_bits_t init_update[];
@@ -153,6 +154,13 @@ module tb_combloop;
         )) begin
       $fatal(1, "case widths %0d %0d %0d, design %0d %0d %0d", file_dump_bits, file_update_bits,
              file_disc_bits, $bits(dump_t), $bits(nco_update_t), $bits(disc_t));
+    end
+
+    // a case may set COMB_CN0, else it keeps its reset value
+    fd = $fopen({case_dir, "/cn0_ctl.hex"}, "r");
+    if (fd != 0) begin
+      if ($fscanf(fd, "%h", case_cn0_ctl) != 1) $fatal(1, "bad cn0_ctl.hex");
+      $fclose(fd);
     end
 
     events = new[event_count];
@@ -339,7 +347,7 @@ module tb_combloop;
     reg_access(1'b1, 16'h0002, 32'hffff_ffff, rdata, error);
     reg_access(1'b0, 16'h0002, '0, rdata, error);
     if (error || rdata != 32'h0000_ff0f) fail($sformatf("COMB_CN0 read %h", rdata));
-    reg_access(1'b1, 16'h0002, 32'h0000_0004, rdata, error);
+    reg_access(1'b1, 16'h0002, case_cn0_ctl, rdata, error);
     reg_access(1'b1, 16'h0003, 32'h1234, rdata, error);
     if (!error) fail("unmapped combiner register write answered without error");
     reg_access(1'b0, 16'h0040, '0, rdata, error);
