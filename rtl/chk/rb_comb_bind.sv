@@ -25,10 +25,12 @@ bind rb_comb rb_comb_chk #(
 );
 
 bind rb_comb_calc rb_comb_calc_chk u_calc_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .read_valid (valid_q[StageRead]),
-    .write_valid(valid_q[StageWrite]),
-    .ram_en     (ram_en),
-    .ram_we     (ram_we)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .read_valid  (valid_q[StageRead]),
+    .write_valid (valid_q[StageWrite]),
+    .ram_en      (ram_en),
+    .ram_we      (ram_we),
+    .cn0_avg_log2(cn0_block.avg_log2),
+    .cn0_dumps   (cn0_block.dumps)
 );
