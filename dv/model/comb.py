@@ -227,7 +227,7 @@ def side_peak_discriminator(ops):
                sum(value * value for value in v))
 
 
-MODE_OPEN, MODE_CODE_ONLY = 0, 1
+MODE_OPEN, MODE_CODE_ONLY, MODE_FLL = 0, 1, 2
 
 
 @dataclass
@@ -276,7 +276,7 @@ class Combiner:
         first = state.cleared or state.gen != dump["gen"]
         seq = 0 if first else state.seq
         split = dump["split"] & 1
-        envelope = bool(split) and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY)
+        envelope = bool(split) and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY, MODE_FLL)
         ops = operands(dump, self.sb_cal, self.e5_mode)
         out = {"code_disc": code_discriminator(ops, cfg), "pll_disc": 0, "fll_disc": 0,
                "sc_disc": subcarrier_discriminator(ops) if split else 0,

@@ -5,7 +5,7 @@ import unittest
 from dv.model import comb
 from dv.model.comb import Combiner
 from dv.model.lane import TAP_DP, TAP_E, TAP_L, TAP_P, TAP_VE, TAP_VL
-from dv.model.loop import MODE_CODE_ONLY, MODE_OPEN, MODE_SUBCARRIER
+from dv.model.loop import MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_OPEN, MODE_SUBCARRIER
 
 ALTBOC_RATIO = 3072
 
@@ -198,6 +198,15 @@ class Forms(unittest.TestCase):
         self.assertEqual(combiner.state[5].env, 1)
         self.assertEqual(disc["cn0"], 0)
         self.assertAlmostEqual(combiner.state[5].acc_p, 2 * (10 ** 10 >> 22), delta=2)
+
+    def test_frequency_lock_mode_is_envelope(self):
+        combiner = Combiner()
+        lower = {TAP_P: complex(1e5, 0)}
+        upper = {TAP_P: complex(-1e5, 0)}
+        combiner.process(split_dump(lower, upper, mode=MODE_FLL))
+        self.assertEqual(combiner.state[5].env, 1)
+        combiner.process(split_dump(lower, upper, mode=MODE_COAST))
+        self.assertEqual(combiner.state[5].env, 0)
 
     def test_single_lobe_unchanged(self):
         combiner = Combiner()

@@ -226,7 +226,7 @@ def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
     state.gen = dump["gen"]
     state.seq = (seq + 1) & 0xFFFF
     split = dump["split"]
-    envelope = int(split and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY))
+    envelope = int(split and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY, MODE_FLL))
     if split:
         hits["envelope" if envelope else "coherent"] += 1
     op = operands(dump, sideband_cal)
