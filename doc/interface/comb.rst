@@ -352,6 +352,12 @@ code synchronization and soft symbols. For a split-lobe dump they are the
 in-phase parts of the coherent split prompt and data prompt, which carry the
 data only when the carrier and subcarrier are locked.
 
+``sym_p0`` is lobe 0's own term of the coherent split prompt at the same
+scale, ``sym_p0 = sat16(Pb.I >> (10 + k))`` for a split-lobe dump, and equal
+to ``sym_p`` for a single-lobe dump. The synchronization unit searches the
+lobe 0 pilot's secondary code on it, because the coherent split prompt mixes
+the secondary codes of the two lobes.
+
 CORDIC
 ~~~~~~
 
@@ -720,8 +726,8 @@ The discriminator set passed to the loop (``disc_t``) carries the channel,
 generation, chunk and offset of the dump, the values of beat 1, the dump's
 ``split``, ``sync_applied``, ``int_len`` and the lobe 0 pilot's secondary
 code (``sec_base`` and ``sec_len``, which the lane copies from the channel
-configuration, and the dump's ``sec_idx[0]``), ``sp_disc``, ``sym_p`` and
-``sym_dp``, and the dump's ``ctl`` and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
+configuration, and the dump's ``sec_idx[0]``), ``sp_disc``, ``sym_p``,
+``sym_dp`` and ``sym_p0``, and the dump's ``ctl`` and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
 combined.
 
 AltBOC spacing

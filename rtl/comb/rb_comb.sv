@@ -357,8 +357,10 @@ module rb_comb
   logic [SlotW-1:0] sym_slot;
   logic signed [DISC_W-1:0] sym_prompt;
   logic signed [DISC_W-1:0] sym_data;
+  logic signed [DISC_W-1:0] sym_lobe0;
   logic signed [DISC_W-1:0] slot_sym_prompt_q[Slots];
   logic signed [DISC_W-1:0] slot_sym_data_q[Slots];
+  logic signed [DISC_W-1:0] slot_sym_lobe0_q[Slots];
 
   rb_comb_calc #(
       .SLOT_INDEX_W(SlotW)
@@ -387,6 +389,7 @@ module rb_comb
       .sym_slot      (sym_slot),
       .sym_prompt    (sym_prompt),
       .sym_data      (sym_data),
+      .sym_lobe0     (sym_lobe0),
       .out_valid     (calc_valid),
       .out_slot      (calc_slot),
       .out_seq       (calc_result.seq),
@@ -406,6 +409,7 @@ module rb_comb
     if (sym_valid) begin
       slot_sym_prompt_q[sym_slot] <= sym_prompt;
       slot_sym_data_q[sym_slot]   <= sym_data;
+      slot_sym_lobe0_q[sym_slot]  <= sym_lobe0;
     end
   end
 
@@ -502,6 +506,7 @@ module rb_comb
     disc.disc.sp_disc = head_result.sp_disc;
     disc.disc.sym_p = slot_sym_prompt_q[head];
     disc.disc.sym_dp = slot_sym_data_q[head];
+    disc.disc.sym_p0 = slot_sym_lobe0_q[head];
     disc.disc.code_disc = head_result.code_disc;
     disc.disc.fll_disc = head_result.fll_disc;
     disc.disc.pll_disc = head_result.pll_disc;

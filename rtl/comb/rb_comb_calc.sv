@@ -31,6 +31,7 @@ module rb_comb_calc
     output logic        [SLOT_INDEX_W-1:0] sym_slot,
     output logic signed [      DISC_W-1:0] sym_prompt,
     output logic signed [      DISC_W-1:0] sym_data,
+    output logic signed [      DISC_W-1:0] sym_lobe0,
     output logic                           out_valid,
     output logic        [SLOT_INDEX_W-1:0] out_slot,
     output logic        [       SEQ_W-1:0] out_seq,
@@ -203,6 +204,7 @@ module rb_comb_calc
   logic signed [COMB_OP_W-1:0] quad_op_q    [      2];
   logic signed [   DISC_W-1:0] sym_prompt_q;
   logic signed [   DISC_W-1:0] sym_data_q;
+  logic signed [   DISC_W-1:0] sym_lobe0_q;
   logic        [SymShiftW-1:0] sym_shift;
 
   assign sym_shift = SymShiftW'(SymShiftBase) + SymShiftW'(ctx_q[0].ms_log2);
@@ -228,12 +230,15 @@ module rb_comb_calc
     quad_op_q[1]   <= quadrature_q.q;
     sym_prompt_q   <= sat16(prompt_q.i >>> sym_shift);
     sym_data_q     <= sat16(data_q >>> sym_shift);
+    if (ctx_q[0].split) sym_lobe0_q <= sat16(lobe_prompt_q[1].i >>> (sym_shift + 1'b1));
+    else sym_lobe0_q <= sat16(prompt_q.i >>> sym_shift);
   end
 
   assign sym_valid  = valid_q[1];
   assign sym_slot   = ctx_q[1].slot;
   assign sym_prompt = sym_prompt_q;
   assign sym_data   = sym_data_q;
+  assign sym_lobe0  = sym_lobe0_q;
 
   // code, subcarrier and side-peak discriminators, stages 2 to 24
   logic signed [DISC_W-1:0] code_quotient;

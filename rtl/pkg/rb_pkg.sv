@@ -561,6 +561,7 @@ package rb_pkg;
 
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
+  // sym_p0: lobe 0's own term of the split prompt (sym_p for a single lobe),
   // shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len and the lobe 0
   // pilot secondary code (base, length, index of the integrated epoch) from the dump
   typedef struct packed {
@@ -579,6 +580,7 @@ package rb_pkg;
     logic                     code_lock;
     logic                     phase_lock;
     logic [CN0_W-1:0]         cn0;
+    logic signed [DISC_W-1:0] sym_p0;
     logic signed [DISC_W-1:0] sym_dp;
     logic signed [DISC_W-1:0] sym_p;
     logic signed [DISC_W-1:0] sp_disc;
