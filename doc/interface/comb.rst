@@ -461,8 +461,9 @@ and ``C/N0 = rho / 2^k`` per millisecond. For a single lobe (``mu`` = 1)
 this is the thesis's estimate with ``P_av = S`` and ``N_v = N / 2``. For a
 split-lobe channel the two lobes carry half of the signal each and
 independent noise of the same power, so ``mu`` = 2 gives the C/N0 of the
-correlated component over both lobes. The lobe powers are summed in every form, so the estimate does
-not depend on the subcarrier or carrier phase, the data bits or the form.
+correlated component over both lobes. The lobe powers are summed in every
+form, so the estimate does not depend on the subcarrier or carrier phase, the
+data bits or the form.
 
 1. Dump power. ``w = q0^2 + q1^2 + q2^2 + q3^2`` from the scaled lobe prompt
    group, so a single-lobe dump gives the power of its lobe 0 prompt. With
@@ -533,7 +534,7 @@ the pilot of a signal with a pilot and a data component, and includes the
 quantization and wipeoff loss of the samples. Its bias is that of the ratio
 ``rho`` averaged over blocks, that is of the mean of ``10^(est / 2560)``,
 expressed in dB. With blocks of 128 or more dumps at 1 ms it lies within
-1 dB from 30 to 60 dB-Hz and within 0.2 dB from 35 dB-Hz up, for single-lobe
+1 dB from 30 to 50 dB-Hz and within 0.2 dB from 35 dB-Hz up, for single-lobe
 and split-lobe channels (``make dumplevel-cn0``). The mean of the readings in
 dB is lower where ``R`` can come out negative. A split-lobe channel at
 30 dB-Hz gives ``R <= 0`` in about one block in eight at 128 dumps, and the
