@@ -286,6 +286,7 @@ class Combiner:
                "sec_base": dump.get("sec_base", 0), "sec_len": dump.get("sec_len", 0),
                "sec_idx": (dump.get("sec_idx") or [0])[0],
                "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
+        out["sym_p0"] = sat16(ops["Pb"][0] >> (10 + k)) if split else out["sym_p"]
 
         p, _ = scaled(list(ops["X"]))
         theta = cordic(p[0], p[1])

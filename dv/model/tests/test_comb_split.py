@@ -159,6 +159,16 @@ class Combination(unittest.TestCase):
         big = self.process(split_dump(*lobes(1e9, 0.5, 0.0)))
         self.assertEqual(big["sym_p"], -32768)
 
+    def test_lobe_zero_symbol(self):
+        # lobe 0 alone carries a secondary code sign the other lobe does not
+        lower, upper = lobes(3e6, 0.0, 0.0)
+        lower[TAP_P] = -lower[TAP_P]
+        disc = self.process(split_dump(lower, upper, cfg=loop_cfg(dump_ms_log2=1)))
+        self.assertAlmostEqual(disc["sym_p0"], -3e6 / 2048, delta=4)
+        self.assertAlmostEqual(disc["sym_p"], 0, delta=4)
+        single = Combiner().process(dict(split_dump(lower, upper), split=0))[0]
+        self.assertEqual(single["sym_p0"], single["sym_p"])
+
 
 class Forms(unittest.TestCase):
     def test_envelope_detectors_and_restarts(self):

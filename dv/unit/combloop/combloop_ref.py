@@ -268,6 +268,7 @@ def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
                        sum(value * value for value in v), "sp_div")
     out["sym_p"] = sat16(op["x"][0] >> (9 + k))
     out["sym_dp"] = sat16(op["s"][0] >> (9 + k))
+    out["sym_p0"] = sat16(op["pb"][0] >> (10 + k)) if split else out["sym_p"]
 
     # prompt angle, lobe angles, envelope and lock quotient
     p, prompt_shift = scaled_group(list(op["x"]))
@@ -449,7 +450,7 @@ def disc_word(dump, disc):
               (dump["sec_base"], 11), (dump["sec_len"], 12), (dump["sec_idx"] & 0x7FF, 11),
               (0, 1),
               (disc["prev_valid"], 1), (disc["code_lock"], 1),
-              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_dp"], 16),
+              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_p0"], 16), (disc["sym_dp"], 16),
               (disc["sym_p"], 16), (disc["sp"], 16), (disc["sc"], 16), (disc["code"], 16),
               (disc["fll"], 16), (disc["pll"], 16)] + ctl_fields(dump["ctl"]) + \
         cfg_fields(dump["cfg"])
