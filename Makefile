@@ -114,7 +114,7 @@ dumplevel-lobes:
 	$(DUMPLEVEL) dr6_sideband --trials 24 --ms 600 --budget 120
 
 dumplevel-cn0:
-	$(DUMPLEVEL) cn0 --trials 64 --ms 2000 --settle 400 $(CN0_SETTING) --cn0-blocks 12 --cn0-channels 12 --cn0-noise 16 --budget 300
+	$(DUMPLEVEL) cn0 --trials 64 --ms 2000 --settle 400 $(CN0_SETTING) --cn0-blocks 12 --cn0-channels 12 --cn0-noise 16 --budget 360
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

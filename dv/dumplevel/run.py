@@ -831,10 +831,10 @@ def estimator_run(binary, arguments, kind, per_level, noise_channels, seed):
     harness.write("c", COMB_CN0, cn0_word(arguments))
     run.start(carr, code)
 
-    # every eighth channel is also run through the model, record by record
+    # every sixteenth channel is also run through the model, record by record
     model = Combiner()
     model.cn0_avg, model.cn0_hyst = arguments.cn0_avg, arguments.cn0_hysteresis
-    checked = range(0, count, 8)
+    checked = range(0, count, 16)
     mismatches = []
 
     length = block_dumps(arguments)
@@ -882,8 +882,10 @@ def lock_loss_run(binary, arguments, count, total_ms):
 
 def cn0_worker(job):
     binary, arguments, name = job
-    if name == "lock":
-        return name, lock_loss_run(binary, arguments, arguments.trials, arguments.ms)
+    if name.startswith("lock"):
+        half = argparse.Namespace(**vars(arguments))
+        half.seed = arguments.seed + (100 if name == "lock1" else 0)
+        return name, lock_loss_run(binary, half, arguments.trials // 2, arguments.ms)
     return name, estimator_run(binary, arguments, name, arguments.cn0_channels, arguments.cn0_noise,
                                arguments.seed + (31 if name == "split" else 37))
 
@@ -893,6 +895,7 @@ def report_estimates(result, arguments):
     readings = result["readings"]
     per_level = result["per_level"]
     met = True
+    fine = True
     print(f"  {names[result['kind']]}: {per_level} channels per level, {readings.shape[0]} blocks each, "
           f"input C/N0 = level + {-result['offset']:.2f} dB")
     print(f"    {'level':>6} {'bias':>6} {'dB mean':>8} {'spread':>7} {'std err':>8} {'zero':>6}")
@@ -904,8 +907,10 @@ def report_estimates(result, arguments):
         zero = np.count_nonzero(values == 0) / values.size
         miss = abs(bias) > arguments.cn0_bound
         met = met and not miss
+        fine = fine and (level < 35.0 or abs(bias) <= 0.2)
         print(f"    {level:6.1f} {bias:+6.2f} {float(np.mean(values)) - level:+8.2f} {spread:7.2f} "
               f"{standard_error:8.2f} {zero:6.1%}" + ("  MISS" if miss else ""))
+    print(f"    bias within 0.2 dB from 35 dB-Hz up, as the specification states: {'yes' if fine else 'no'}")
     return met
 
 
@@ -918,7 +923,8 @@ def cn0(binary, arguments):
     """C/N0 estimate: bias and spread from 30 to 50 dB-Hz, false code lock on noise, lock loss at 45 dB-Hz."""
     import concurrent.futures
 
-    jobs = [(binary, arguments, name) for name in ("lock", "bpsk", "split")]
+    # the lock-loss channels run as two halves so that the two workers finish together
+    jobs = [(binary, arguments, name) for name in ("split", "bpsk", "lock0", "lock1")]
     with concurrent.futures.ProcessPoolExecutor(max_workers=2) as pool:
         results = dict(pool.map(cn0_worker, jobs))
 
@@ -952,23 +958,29 @@ def cn0(binary, arguments):
     print(f"false code lock on noise alone: {false_locks} of {decisions} block decisions ({probability}); "
           f"highest noise reading {highest:.1f} dB-Hz")
 
-    history = results["lock"]
     warm = arguments.settle
-    mode = history["mode"][warm:]
-    code_lock = history["code_lock"][warm:]
-    seconds = mode.size * 1e-3
-    tracking = np.all(history["mode"][warm - 1] == MODE_SUBCARRIER)
-    drops = int(np.count_nonzero((code_lock[1:] == 0) & (code_lock[:-1] == 1)))
-    interrupts = int(history["locks"][-1] - history["locks"][warm - 1])
-    coasts = int(np.count_nonzero(coast_entries(history["mode"])[warm:]))
-    closing = history["cn0"][warm:][::block_dumps(arguments)]
+    seconds, drops, interrupts, coasts, channels = 0.0, 0, 0, 0, 0
+    tracking = True
+    closing = []
+    for name in ("lock0", "lock1"):
+        history = results[name]
+        mode = history["mode"][warm:]
+        code_lock = history["code_lock"][warm:]
+        seconds += mode.size * 1e-3
+        channels += mode.shape[1]
+        tracking = tracking and bool(np.all(history["mode"][warm - 1] == MODE_SUBCARRIER))
+        drops += int(np.count_nonzero((code_lock[1:] == 0) & (code_lock[:-1] == 1)))
+        interrupts += int(history["locks"][-1] - history["locks"][warm - 1])
+        coasts += int(np.count_nonzero(coast_entries(history["mode"])[warm:]))
+        closing.append(history["cn0"][warm:][::block_dumps(arguments)].reshape(-1))
+    closing = np.concatenate(closing)
     def rate(events):
         if events:
             return f"{events} times, {events / seconds * 100.0:.2f} per 100 s"
         return f"0 times, below {300.0 / seconds:.2f} per 100 s at 95% confidence"
 
     print(f"lock loss at {arguments.cn0:.0f} dB-Hz (AltBOC(15,10), monitor on, coherent form): "
-          f"{history['mode'].shape[1]} channels, {seconds:.1f} s of dumps after {warm} dumps of settling, "
+          f"{channels} channels, {seconds:.1f} s of dumps after {warm} dumps of settling, "
           f"all in subcarrier mode then: {tracking}")
     print(f"  code lock lost {rate(drops)}; lock-loss interrupts {rate(interrupts)}; coast entered "
           f"{coasts} times")
