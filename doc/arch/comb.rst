@@ -88,7 +88,10 @@ forms ``rb_comb_cn0``, with one ``rb_comb_log`` per logarithm.
 ``rb_comb_calc`` keeps the operands, the prompt groups, the dump power, the
 phase lock divider, the CORDICs and the per-channel state.
 
-The estimate works on 64-bit values (``T``, ``D`` and ``R`` of a block of up
+The short blocks that decide the loss of code lock share the estimate
+pipeline. A dump closes at most one block, long or short, so a multiplexer in
+front of the pipeline picks the sums and the length. The estimate works on
+64-bit values (``T``, ``D`` and ``R`` of a block of up
 to 1,024 dumps of 22-bit powers). The square of the 32-bit block sum is
 formed from three 16 x 16 products and added in the next stage, and each
 logarithm takes three stages (leading one and normalization, table and
@@ -107,8 +110,8 @@ into the slot from stage 1, because they need no per-channel state.
 Storage
 ~~~~~~~
 
-The per-channel detector state (190 bits) is an ``rb_ram_sp`` of 128 words
-of 192 bits, three 128x64 macros. A reset flop per channel marks state written
+The per-channel detector state (264 bits) is an ``rb_ram_sp`` of 128 words
+of 320 bits, five 128x64 macros. A reset flop per channel marks state written
 since the last clear, so the RAM contents after power-up are never used. The
 read at stage 20 and the write at stage 34 share the single port. A dump is
 therefore not taken 14 cycles after another, which would put its read on top

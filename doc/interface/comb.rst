@@ -480,6 +480,16 @@ data bits or the form.
    ``blk = 2^n`` closes the block: it forms a new estimate from the stored
    sums and starts a new block with its own ``P``. Any other dump adds
    ``P`` to ``acc_p`` and ``P*P`` to ``acc_q`` and advances ``blk``.
+
+   When ``n`` is above 4 a block is also cut into short blocks of 16 dumps,
+   whose sums ``sh_p`` (26 bits) and ``sh_q`` (48 bits) the channel holds as
+   well. A dump that starts a block takes ``sh_p = P`` and ``sh_q = P*P``,
+   and so does a dump that finds ``blk`` a nonzero multiple of 16 below
+   ``2^n`` with ``blk_n = n``. That dump first forms a short estimate from
+   ``sh_p`` and ``sh_q`` by step 3 with 4 in place of ``n`` (and ``sh_p``,
+   ``sh_q`` in place of ``acc_p``, ``acc_q``). Any other dump adds ``P`` to
+   ``sh_p`` and ``P*P`` to ``sh_q``. A short estimate is used only for the
+   loss of code lock and is never stored or reported.
 3. Estimate from a closed block, with ``mu`` = 2 when the closing dump is
    split-lobe and 1 otherwise, and ``k`` of the closing dump:
 
@@ -559,8 +569,11 @@ The code lock detector has hysteresis. ``lock`` changes only at a dump that
 closes a block. When ``lock`` is 0 it becomes 1 if ``est >> 8`` (the new
 estimate) is at least ``cn0_threshold``, the gain threshold. When ``lock`` is
 1 it becomes 0 if ``est >> 8`` is below the loss threshold
-``max(0, cn0_threshold - CN0_HYST)``. ``code_lock`` is ``lock`` after the
-dump. For 1 ms dumps, blocks of 128 dumps and a hysteresis of a few dB, a
+``max(0, cn0_threshold - CN0_HYST)``. A short estimate whose whole dB
+(``>> 8``) are below the loss threshold also clears ``lock``, so a lost signal
+drops code lock within 16 to 32 dumps of its loss however long the blocks
+are, while gaining lock always takes a whole block. ``code_lock`` is ``lock``
+after the dump. For 1 ms dumps, blocks of 128 dumps and a hysteresis of a few dB, a
 gain threshold near 37 dB-Hz refuses noise and holds a channel at 45 dB-Hz.
 
 Per-channel state
@@ -597,6 +610,12 @@ Per-channel state
    * - ``blk_n``
      - 4
      - averaging setting ``n`` of the present block
+   * - ``sh_p``
+     - 26
+     - sum of the dump powers of the present short block
+   * - ``sh_q``
+     - 48
+     - sum of the squared dump powers of the present short block
    * - ``est``
      - 16
      - C/N0 estimate of the last closed block

@@ -55,7 +55,7 @@ module rb_comb_calc
   localparam int StagePower = 7;
   localparam int Stages = StageWrite + 1;
   localparam int StateDepth = 128;
-  localparam int StateWidth = 192;
+  localparam int StateWidth = 320;
   localparam int WarmDumps = 16;
   localparam int CountW = $clog2(WarmDumps) + 1;
   localparam int LobeOps = 4;

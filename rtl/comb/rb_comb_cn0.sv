@@ -42,23 +42,31 @@ module rb_comb_cn0
   localparam logic signed [ScaleW-1:0] MillisecondOffset = ScaleW'(7680);
 
   typedef struct packed {
-    logic                        close;
-    logic                        two_lobes;
-    logic [3:0]                  ms_log2;
-    logic [CN0_THRESHOLD_W-1:0]  threshold;
-    logic [CN0_THRESHOLD_W-1:0]  hysteresis;
-    logic [CN0_W-1:0]            estimate;
-    logic                        lock;
-    logic [CN0_AVG_W-1:0]        avg_log2;
-    logic [CN0_BLOCK_W-1:0]      dumps;
-    logic [CN0_SQUARE_SUM_W-1:0] square_total;
-    logic [CN0_SUM_W-1:0]        total;
+    logic                              close;
+    logic                              short_close;
+    logic                              two_lobes;
+    logic [MS_LOG2_W-1:0]              ms_log2;
+    logic [CN0_THRESHOLD_W-1:0]        threshold;
+    logic [CN0_THRESHOLD_W-1:0]        hysteresis;
+    logic [CN0_W-1:0]                  estimate;
+    logic                              lock;
+    logic [CN0_AVG_W-1:0]              avg_log2;
+    logic [CN0_BLOCK_W-1:0]            dumps;
+    logic [CN0_SHORT_SQUARE_SUM_W-1:0] short_square_total;
+    logic [CN0_SHORT_SUM_W-1:0]        short_total;
+    logic [CN0_SQUARE_SUM_W-1:0]       square_total;
+    logic [CN0_SUM_W-1:0]              total;
   } carry_t;
 
   // block decision
   logic [CN0_AVG_W-1:0] avg_log2;
   logic full;
   logic fresh;
+  logic short_close;
+  logic short_fresh;
+  logic [CN0_AVG_W-1:0] estimate_log2;
+  logic [CN0_SUM_W-1:0] estimate_total;
+  logic [CN0_SQUARE_SUM_W-1:0] estimate_square_total;
 
   always_comb begin
     avg_log2 = ctl.avg_log2;
@@ -67,6 +75,22 @@ module rb_comb_cn0
     full = !restart && block_prev.avg_log2 == avg_log2 &&
         block_prev.dumps == CN0_BLOCK_W'(1) << avg_log2;
     fresh = restart || block_prev.avg_log2 != avg_log2 || full;
+
+    // a short block closes at every multiple of its length inside a longer block
+    short_close = !restart && block_prev.avg_log2 == avg_log2 && !full &&
+        avg_log2 > CN0_AVG_W'(CN0_SHORT_LOG2) && block_prev.dumps[CN0_SHORT_LOG2-1:0] == '0 &&
+        block_prev.dumps != '0;
+    short_fresh = fresh || short_close;
+
+    if (full) begin
+      estimate_log2 = avg_log2;
+      estimate_total = block_prev.total;
+      estimate_square_total = block_prev.square_total;
+    end else begin
+      estimate_log2 = CN0_AVG_W'(CN0_SHORT_LOG2);
+      estimate_total = CN0_SUM_W'(block_prev.short_total);
+      estimate_square_total = CN0_SQUARE_SUM_W'(block_prev.short_square_total);
+    end
   end
 
   // new block sums, held until the estimate is ready
@@ -74,6 +98,7 @@ module rb_comb_cn0
 
   always_ff @(posedge clk) begin
     carry_q[1].close <= full;
+    carry_q[1].short_close <= short_close;
     carry_q[1].two_lobes <= two_lobes;
     carry_q[1].ms_log2 <= ms_log2;
     carry_q[1].threshold <= threshold;
@@ -85,6 +110,10 @@ module rb_comb_cn0
     carry_q[1].square_total <= fresh ? CN0_SQUARE_SUM_W'(power_square) :
         block_prev.square_total + CN0_SQUARE_SUM_W'(power_square);
     carry_q[1].total <= fresh ? CN0_SUM_W'(power) : block_prev.total + CN0_SUM_W'(power);
+    carry_q[1].short_square_total <= short_fresh ? CN0_SHORT_SQUARE_SUM_W'(power_square) :
+        block_prev.short_square_total + CN0_SHORT_SQUARE_SUM_W'(power_square);
+    carry_q[1].short_total <= short_fresh ? CN0_SHORT_SUM_W'(power) :
+        block_prev.short_total + CN0_SHORT_SUM_W'(power);
     for (int step = 2; step <= Latency; step++) carry_q[step] <= carry_q[step-1];
   end
 
@@ -97,15 +126,15 @@ module rb_comb_cn0
   logic [WideW-1:0] scaled_q;
   logic [CN0_SUM_W-1:0] sum_q[1:StepWide];
 
-  assign sum_low  = block_prev.total[HalfW-1:0];
-  assign sum_high = block_prev.total[CN0_SUM_W-1:HalfW];
+  assign sum_low  = estimate_total[HalfW-1:0];
+  assign sum_high = estimate_total[CN0_SUM_W-1:HalfW];
 
   always_ff @(posedge clk) begin
     square_low_q   <= sum_low * sum_low;
     square_cross_q <= sum_low * sum_high;
     square_high_q  <= sum_high * sum_high;
-    scaled_q       <= WideW'(block_prev.square_total) << avg_log2;
-    sum_q[1]       <= block_prev.total;
+    scaled_q       <= WideW'(estimate_square_total) << estimate_log2;
+    sum_q[1]       <= estimate_total;
     for (int step = 2; step <= StepWide; step++) sum_q[step] <= sum_q[step-1];
   end
 
@@ -155,7 +184,7 @@ module rb_comb_cn0
       .LOG_W  (LogW)
   ) u_log_sum (
       .clk  (clk),
-      .value(WideW'(block_prev.total)),
+      .value(WideW'(estimate_total)),
       .log2 (log_sum)
   );
 
@@ -289,10 +318,20 @@ module rb_comb_cn0
 
   always_comb begin
     block = '{
-        lock: last.close ? lock_next : last.lock,
+        lock:
+        last.close
+        ?
+        lock_next
+        :
+        last.lock
+        && !(
+        last.short_close && whole_db < loss_threshold
+        ),
         estimate: last.close ? estimate_q : last.estimate,
         avg_log2: last.avg_log2,
         dumps: last.dumps,
+        short_square_total: last.short_square_total,
+        short_total: last.short_total,
         square_total: last.square_total,
         total: last.total
     };

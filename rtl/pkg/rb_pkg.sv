@@ -466,14 +466,19 @@ package rb_pkg;
   localparam int unsigned CN0_SUM_W = CN0_POWER_W + CN0_AVG_MAX;
   localparam int unsigned CN0_SQUARE_SUM_W = CN0_SQUARE_W + CN0_AVG_MAX;
   localparam int unsigned CN0_BLOCK_W = CN0_AVG_MAX + 1;
+  localparam int unsigned CN0_SHORT_LOG2 = 4;
+  localparam int unsigned CN0_SHORT_SUM_W = CN0_POWER_W + CN0_SHORT_LOG2;
+  localparam int unsigned CN0_SHORT_SQUARE_SUM_W = CN0_SQUARE_W + CN0_SHORT_LOG2;
 
   typedef struct packed {
-    logic                        lock;
-    logic [CN0_W-1:0]            estimate;
-    logic [CN0_AVG_W-1:0]        avg_log2;
-    logic [CN0_BLOCK_W-1:0]      dumps;
-    logic [CN0_SQUARE_SUM_W-1:0] square_total;
-    logic [CN0_SUM_W-1:0]        total;
+    logic                              lock;
+    logic [CN0_W-1:0]                  estimate;
+    logic [CN0_AVG_W-1:0]              avg_log2;
+    logic [CN0_BLOCK_W-1:0]            dumps;
+    logic [CN0_SHORT_SQUARE_SUM_W-1:0] short_square_total;
+    logic [CN0_SHORT_SUM_W-1:0]        short_total;
+    logic [CN0_SQUARE_SUM_W-1:0]       square_total;
+    logic [CN0_SUM_W-1:0]              total;
   } cn0_block_t;
 
   // base-2 logarithms with 12 fraction bits: log2(1 + i/16) and log2(1 + 2^(-j/2))
