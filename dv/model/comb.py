@@ -240,6 +240,8 @@ class ChannelState:
     acc_q: int = 0
     blk: int = 0
     blk_n: int = 0
+    sh_p: int = 0
+    sh_q: int = 0
     est: int = 0
     lock: int = 0
     lock_filter: int = 0
@@ -322,21 +324,34 @@ class Combiner:
 
         # c/n0 blocks
         n = cn0_block_length(self.cn0_avg)
+        lobes = 2 if split else 1
+        gain_threshold = cfg["cn0_threshold"] & 0xFF
+        loss_threshold = max(0, gain_threshold - (self.cn0_hyst & 0xFF))
         if restart:
             state.est, state.lock = 0, 0
             state.acc_p, state.acc_q, state.blk, state.blk_n = power, power * power, 1, n
+            state.sh_p, state.sh_q = power, power * power
         elif state.blk_n != n:
             state.acc_p, state.acc_q, state.blk, state.blk_n = power, power * power, 1, n
+            state.sh_p, state.sh_q = power, power * power
         elif state.blk == 1 << n:
-            state.est = cn0_estimate(state.acc_p, state.acc_q, n, k, 2 if split else 1)
-            gain_threshold = cfg["cn0_threshold"] & 0xFF
-            loss_threshold = max(0, gain_threshold - (self.cn0_hyst & 0xFF))
+            state.est = cn0_estimate(state.acc_p, state.acc_q, n, k, lobes)
             if state.lock:
                 state.lock = int((state.est >> 8) >= loss_threshold)
             else:
                 state.lock = int((state.est >> 8) >= gain_threshold)
             state.acc_p, state.acc_q, state.blk = power, power * power, 1
+            state.sh_p, state.sh_q = power, power * power
         else:
+            # a short block of 16 dumps can only end code lock, and is never reported
+            if n > 4 and state.blk % 16 == 0:
+                short = cn0_estimate(state.sh_p, state.sh_q, 4, k, lobes)
+                if (short >> 8) < loss_threshold:
+                    state.lock = 0
+                state.sh_p, state.sh_q = power, power * power
+            else:
+                state.sh_p += power
+                state.sh_q += power * power
             state.acc_p += power
             state.acc_q += power * power
             state.blk += 1

@@ -154,6 +154,33 @@ class Blocks(unittest.TestCase):
         locks = [lock for _, lock in self.run_powers(strong + weak + [100], cfg)]
         self.assertEqual(locks, [0] * 4 + [1] * 5)
 
+    def test_short_blocks_only_end_lock(self):
+        self.combiner.cn0_avg = 6
+        self.combiner.cn0_hyst = 4
+        cfg = loop_cfg(cn0_threshold=37)
+        strong = [100, 101] * 32
+        weak = [100, 0] * 8
+        middle = [100, 10, 90, 30] * 4
+        out = self.run_powers(strong + [100] * 16 + weak + [100], cfg)
+        locks = [lock for _, lock in out]
+        self.assertEqual(locks[:64], [0] * 64)
+        # lock from the block close at dump 65, lost by the short block of dumps 81 to 96
+        self.assertEqual(locks[64:96], [1] * 32)
+        self.assertEqual(locks[96], 0)
+        self.assertEqual(len({value for value, _ in out[64:]}), 1)
+
+        self.fresh(hysteresis=4)
+        self.combiner.cn0_avg = 6
+        out = self.run_powers(middle * 4 + middle + [100], cfg)
+        # 34 dB-Hz short blocks neither gain lock nor lose it below the gain threshold
+        self.assertEqual([lock for _, lock in out], [0] * 81)
+
+    def test_no_short_blocks_at_sixteen_dumps(self):
+        self.combiner.cn0_avg = 4
+        cfg = loop_cfg(cn0_threshold=37)
+        out = self.run_powers([100, 101] * 8 + [100] * 15 + [100, 0] * 8, cfg)
+        self.assertEqual(out[-1][1], 1)
+
     def test_restart_clears_estimate_and_lock(self):
         self.run_powers([100, 101, 100, 101, 100])
         self.assertEqual(self.combiner.state[2].lock, 1)

@@ -170,6 +170,8 @@ class CombChannel:
         self.squares = 0
         self.dumps = 0
         self.length_log2 = 0
+        self.short_total = 0
+        self.short_squares = 0
         self.cn0 = 0
         self.code_lock = 0
         self.lock = 0
@@ -316,22 +318,38 @@ def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
         hits["power_clamp"] += 1
     power = min(power, (1 << 22) - 1)
     length_log2 = clamp(cn0_ctl[0], 1, 10)
+    loss = max(0, cfg["cn0_threshold"] - cn0_ctl[1])
+    lobes = 2 if split else 1
     if restart:
         state.cn0, state.code_lock = 0, 0
         state.total, state.squares, state.dumps, state.length_log2 = power, power * power, 1, length_log2
+        state.short_total, state.short_squares = power, power * power
     elif state.length_log2 != length_log2:
         hits["cn0_setting_change"] += 1
         state.total, state.squares, state.dumps, state.length_log2 = power, power * power, 1, length_log2
+        state.short_total, state.short_squares = power, power * power
     elif state.dumps == 1 << length_log2:
         hits["cn0_block"] += 1
-        state.cn0 = cn0_from_block(state.total, state.squares, length_log2, k, 2 if split else 1)
+        state.cn0 = cn0_from_block(state.total, state.squares, length_log2, k, lobes)
         if state.code_lock:
-            state.code_lock = int(state.cn0 >> 8 >= max(0, cfg["cn0_threshold"] - cn0_ctl[1]))
+            state.code_lock = int(state.cn0 >> 8 >= loss)
             hits["code_lock_held" if state.code_lock else "code_lock_lost"] += 1
         else:
             state.code_lock = int(state.cn0 >> 8 >= cfg["cn0_threshold"])
+            hits["code_lock_gained"] += state.code_lock
         state.total, state.squares, state.dumps = power, power * power, 1
+        state.short_total, state.short_squares = power, power * power
     else:
+        if length_log2 > 4 and state.dumps % 16 == 0:
+            hits["cn0_short_block"] += 1
+            short = cn0_from_block(state.short_total, state.short_squares, 4, k, lobes)
+            if state.code_lock and short >> 8 < loss:
+                hits["code_lock_short_lost"] += 1
+                state.code_lock = 0
+            state.short_total, state.short_squares = power, power * power
+        else:
+            state.short_total += power
+            state.short_squares += power * power
         state.total += power
         state.squares += power * power
         state.dumps += 1
@@ -794,6 +812,9 @@ class Case:
         dump_bits = dump_word(self.sample)[1] if self.dumps else 0
         update_bits = update_word(0, 0, random_ctl(random.Random(0)))[1]
         disc_bits = disc_word(self.sample, self.last_disc)[1] if self.dumps else 0
+        if self.cn0_ctl != (4, 0):
+            with open(os.path.join(folder, "cn0_ctl.hex"), "w") as out:
+                out.write("%08x\n" % (self.cn0_ctl[1] << 8 | self.cn0_ctl[0]))
         with open(os.path.join(folder, "counts.txt"), "w") as out:
             out.write("%d %d %d %d %d %d %d %d %d\n" % (
                 len(self.events), len(self.inits), len(self.dumps), mode, dump_bits, update_bits,
@@ -822,8 +843,9 @@ def check_physics(disc, cfg, ctl, signal):
         hits["physics_code"] += 1
 
 
-def build(name, seed, lanes):
+def build(name, seed, lanes, cn0_ctl=(4, 0)):
     case = Case(seed, lanes)
+    case.cn0_ctl = cn0_ctl
     rng = case.rng
     gens = {}
     mode = 0
@@ -1013,6 +1035,33 @@ def build(name, seed, lanes):
         required = ["envelope", "coherent", "envelope_fll", "form_change", "rotate_shift_17",
                     "physics_sc",
                     "physics_pll", "physics_code"]
+    elif name == "cn0_blocks":
+        # strong signals through an outage, so code lock is gained at a block close and lost
+        # on a short block inside the next one
+        channels = [1, 30, 50, 77]
+        plans = {}
+        for index, ch in enumerate(channels):
+            cfg = dict(random_cfg(rng, closed=0), dump_ms_log2=0, cn0_threshold=37)
+            signal = Signal(rng)
+            signal.amplitude = 2.0 ** rng.uniform(18, 26)
+            signal.noise = signal.amplitude / 2.0 ** rng.uniform(4, 6)
+            gens[ch] = rng.randint(0, 3)
+            case.init(ch, gens[ch])
+            plans[ch] = (cfg, signal, int(index % 2 == 1))
+        for round_index in range(420):
+            for ch in rng.sample(channels, len(channels)):
+                cfg, signal, split = plans[ch]
+                level = signal.amplitude
+                if 200 <= round_index < 260:
+                    signal.amplitude = 0.0
+                fixed = Fixed(signal.sums())
+                signal.amplitude = level
+                if split:
+                    fixed.value = [fixed.value[0], fixed.value[0]]
+                ctl = dict(random_ctl(rng), mode=MODE_SUBCARRIER)
+                case.dump(ch, gens[ch], cfg, fixed, rng.randrange(lanes), split, lobe_ratio=3072,
+                          ctl=ctl)
+        required = ["cn0_block", "cn0_short_block", "code_lock_gained", "code_lock_short_lost"]
     else:
         raise SystemExit("unknown case " + name)
     missing = [label for label in required if hits[label] == 0]
@@ -1027,8 +1076,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--cn0-ctl", type=lambda text: int(text, 16), default=4,
+                        help="COMB_CN0 word, hex")
     args = parser.parse_args()
-    case, mode = build(args.case, args.seed, args.lanes)
+    case, mode = build(args.case, args.seed, args.lanes, (args.cn0_ctl & 0xF, args.cn0_ctl >> 8 & 0xFF))
     case.write(args.out, mode)
     print(" ".join("%s=%d" % item for item in sorted(hits.items())))
 
