@@ -720,6 +720,7 @@ def check_outage(name, history, channels, track, outage, timeout, arguments):
         ok = ok and history["coast_events"] == np.sum(timeouts) and timeouts.min() == 1
         ok = ok and history["coast_total"] == history["coast_events"]
         return ok and np.all(np.abs(code_only - coast_at - timeout) <= 1)
+    print(f"  fine delay drift within 0.05 chip: {'met' if drift.max() < 0.05 else 'missed'}")
     return ok and drift.max() < 0.05
 
 
