@@ -2,6 +2,7 @@
 """Closed-loop dump-level runs of rb_comb and rb_loop in the compiled harness."""
 
 import argparse
+import concurrent.futures
 import math
 import os
 import subprocess
@@ -810,7 +811,7 @@ def reference_cn0(setup, cn0_input):
 
 
 def estimator_run(binary, arguments, kind, per_level, noise_channels, seed):
-    """Open-loop channels on an exact replica at each level and on noise alone; readings of every block."""
+    """Open-loop channels on an exact replica at each level and on noise alone, read at every block close."""
     if kind == "split":
         setup = altboc_setup(45.0, 0.02, 0.001)
     else:
@@ -923,8 +924,6 @@ def ratio_mean(values):
 
 def cn0(binary, arguments):
     """C/N0 estimate: bias and spread from 30 to 50 dB-Hz, false code lock on noise, lock loss at 45 dB-Hz."""
-    import concurrent.futures
-
     # the lock-loss channels run as two halves so that the two workers finish together
     jobs = [(binary, arguments, name) for name in ("split", "bpsk", "lock0", "lock1")]
     with concurrent.futures.ProcessPoolExecutor(max_workers=2) as pool:
