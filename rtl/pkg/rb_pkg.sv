@@ -94,6 +94,22 @@ package rb_pkg;
   localparam int unsigned CHIP_IDX_W = 14;
   localparam int unsigned CHIP_FRAC_W = 32;
   localparam int unsigned RATE_W = 32;
+
+  localparam int unsigned DISC_W = 16;
+
+  // loop configuration fields, a gain being a shift and a mantissa
+  localparam int unsigned LOOP_GAIN_W = 16;
+  localparam int unsigned LOOP_GAIN_SHIFT_W = 5;
+  localparam int unsigned LOOP_GAIN_MANTISSA_W = LOOP_GAIN_W - LOOP_GAIN_SHIFT_W;
+
+  typedef struct packed {
+    logic [LOOP_GAIN_SHIFT_W-1:0]    shift;
+    logic [LOOP_GAIN_MANTISSA_W-1:0] mantissa;
+  } loop_gain_t;
+
+  localparam int unsigned MS_LOG2_W = 4;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned CN0_THRESHOLD_W = 8;
   localparam int unsigned IF_RATE_W = 48;
   localparam int unsigned LOBE_RATIO_W = 16;
   localparam int unsigned LOBE_RATIO_FRAC = 11;
@@ -263,25 +279,25 @@ package rb_pkg;
   } pll_type_t;
 
   typedef struct packed {
-    logic [15:0]       dll_k2;
-    logic [15:0]       sc_half_period;
-    logic [15:0]       sdll_k1;
-    logic [15:0]       pli_threshold;
-    logic [RATE_W-1:0] carrier_to_code;
-    logic [RATE_W-1:0] code_rate_nominal;
-    logic [15:0]       dll_k1;
-    logic [15:0]       fll_k2;
-    logic [15:0]       fll_k1;
-    logic [15:0]       pll_k3;
-    logic [15:0]       pll_k2;
-    logic [15:0]       pll_k1;
-    logic [15:0]       lobe_phase;
-    logic [7:0]        cn0_threshold;
-    logic [3:0]        dump_ms_log2;
-    logic              loop_closed;
-    pll_type_t         pll_type;
-    logic              dll_norm;
-    dll_type_t         dll_type;
+    logic [LOOP_GAIN_W-1:0]     dll_k2;
+    logic [15:0]                sc_half_period;
+    logic [LOOP_GAIN_W-1:0]     sdll_k1;
+    logic [15:0]                pli_threshold;
+    logic [RATE_W-1:0]          carrier_to_code;
+    logic [RATE_W-1:0]          code_rate_nominal;
+    logic [LOOP_GAIN_W-1:0]     dll_k1;
+    logic [LOOP_GAIN_W-1:0]     fll_k2;
+    logic [LOOP_GAIN_W-1:0]     fll_k1;
+    logic [LOOP_GAIN_W-1:0]     pll_k3;
+    logic [LOOP_GAIN_W-1:0]     pll_k2;
+    logic [LOOP_GAIN_W-1:0]     pll_k1;
+    logic [15:0]                lobe_phase;
+    logic [CN0_THRESHOLD_W-1:0] cn0_threshold;
+    logic [MS_LOG2_W-1:0]       dump_ms_log2;
+    logic                       loop_closed;
+    pll_type_t                  pll_type;
+    logic                       dll_norm;
+    dll_type_t                  dll_type;
   } loop_cfg_t;
 
   typedef struct packed {
@@ -325,6 +341,8 @@ package rb_pkg;
     MODE_COAST      = 3'd5
   } loop_mode_t;
 
+  localparam int unsigned SC_OFFSET_W = 32;
+
   // loop-owned word: rates, subcarrier-delay offset, mode, sync corrections
   typedef struct packed {
     logic [N_CODES-1:0][SEC_LEN_W-1:0] sec_delta;
@@ -332,26 +350,33 @@ package rb_pkg;
     logic                              sync_toggle;
     loop_mode_t                        mode;
     // subcarrier-delay offset, unit 2^-32 chip, added to the code phase for the fine delay
-    logic signed [31:0]                sc_offset;
+    logic signed [SC_OFFSET_W-1:0]     sc_offset;
     logic [RATE_W-1:0]                 code_rate;
     logic signed [RATE_W-1:0]          carr_rate;
   } nco_ctl_t;
 
   // per-channel loop state, one word of the loop's state RAM
   localparam int unsigned LOOP_COUNT_W = 16;
+  localparam int unsigned LOOP_ACC_W = 48;
+  localparam int unsigned SP_EVENTS_W = 4;
+  localparam int unsigned SP_STEPS_W = 8;
+
+  // step of the loop's update schedule
+  localparam int unsigned LOOP_STEP_W = 5;
+  typedef logic [LOOP_STEP_W-1:0] loop_step_t;
 
   typedef struct packed {
-    logic [7:0]               sp_steps;
-    logic [3:0]               sp_events;
-    logic [LOOP_COUNT_W-1:0]  count;
-    logic                     cf_valid;
-    logic signed [15:0]       cf;
-    logic signed [RATE_W-1:0] aid_prev;
-    logic                     aid_on;
-    loop_mode_t               mode;
-    logic [GEN_W-1:0]         gen;
-    logic signed [47:0]       w;
-    logic signed [47:0]       a;
+    logic [SP_STEPS_W-1:0]        sp_steps;
+    logic [SP_EVENTS_W-1:0]       sp_events;
+    logic [LOOP_COUNT_W-1:0]      count;
+    logic                         cf_valid;
+    logic signed [DISC_W-1:0]     cf;
+    logic signed [RATE_W-1:0]     aid_prev;
+    logic                         aid_on;
+    loop_mode_t                   mode;
+    logic [GEN_W-1:0]             gen;
+    logic signed [LOOP_ACC_W-1:0] w;
+    logic signed [LOOP_ACC_W-1:0] a;
   } loop_state_t;
 
   // global loop registers, sampled by each update when its set is taken
@@ -415,8 +440,108 @@ package rb_pkg;
   } dump_t;
 
   // combiner to loop
-  localparam int unsigned DISC_W = 16;
   localparam int unsigned ANGLE_W = 16;
+
+  // block-scaled operands of the discriminators, and the combiner pipeline's state access
+  localparam int unsigned COMB_SCALED_W = 16;
+  localparam int unsigned COMB_SYNC_EPOCHS_W = 6;
+  localparam int unsigned COMB_SYNC_WIN_W = 5;
+  localparam int unsigned COMB_STAGE_READ = 20;
+  localparam int unsigned COMB_STAGE_WRITE = 34;
+
+  // C/N0 block averaging and code lock hysteresis, combiner register COMB_CN0
+  localparam int unsigned CN0_AVG_W = 4;
+  localparam int unsigned CN0_AVG_MIN = 1;
+  localparam int unsigned CN0_AVG_MAX = 10;
+  localparam logic [CN0_AVG_W-1:0] CN0_AVG_RESET = 4'd4;
+
+  typedef struct packed {
+    logic [CN0_THRESHOLD_W-1:0] hysteresis;
+    logic [CN0_AVG_W-1:0]       avg_log2;
+  } cn0_ctl_t;
+
+  // C/N0 block sums of one channel
+  localparam int unsigned CN0_POWER_W = 22;
+  localparam int unsigned CN0_SQUARE_W = 2 * CN0_POWER_W;
+  localparam int unsigned CN0_SUM_W = CN0_POWER_W + CN0_AVG_MAX;
+  localparam int unsigned CN0_SQUARE_SUM_W = CN0_SQUARE_W + CN0_AVG_MAX;
+  localparam int unsigned CN0_BLOCK_W = CN0_AVG_MAX + 1;
+  localparam int unsigned CN0_SHORT_LOG2 = 4;
+  localparam int unsigned CN0_SHORT_SUM_W = CN0_POWER_W + CN0_SHORT_LOG2;
+  localparam int unsigned CN0_SHORT_SQUARE_SUM_W = CN0_SQUARE_W + CN0_SHORT_LOG2;
+
+  typedef struct packed {
+    logic                              lock;
+    logic [CN0_W-1:0]                  estimate;
+    logic [CN0_AVG_W-1:0]              avg_log2;
+    logic [CN0_BLOCK_W-1:0]            dumps;
+    logic [CN0_SHORT_SQUARE_SUM_W-1:0] short_square_total;
+    logic [CN0_SHORT_SUM_W-1:0]        short_total;
+    logic [CN0_SQUARE_SUM_W-1:0]       square_total;
+    logic [CN0_SUM_W-1:0]              total;
+  } cn0_block_t;
+
+  // base-2 logarithms with 12 fraction bits: log2(1 + i/16) and log2(1 + 2^(-j/2))
+  localparam int unsigned CN0_LOG_FRAC_W = 12;
+  localparam int unsigned CN0_LOG_ENTRY_W = CN0_LOG_FRAC_W + 1;
+  localparam int unsigned CN0_LOG_STEPS = 16;
+  localparam int unsigned CN0_GAUSS_STEPS = 32;
+
+  localparam logic [CN0_LOG_ENTRY_W-1:0] CN0_LOG_TABLE[CN0_LOG_STEPS+1] = '{
+      13'd0,
+      13'd358,
+      13'd696,
+      13'd1016,
+      13'd1319,
+      13'd1607,
+      13'd1882,
+      13'd2145,
+      13'd2396,
+      13'd2637,
+      13'd2869,
+      13'd3092,
+      13'd3307,
+      13'd3514,
+      13'd3715,
+      13'd3908,
+      13'd4096
+  };
+
+  localparam logic [CN0_LOG_ENTRY_W-1:0] CN0_GAUSS_TABLE[CN0_GAUSS_STEPS+1] = '{
+      13'd4096,
+      13'd3160,
+      13'd2396,
+      13'd1789,
+      13'd1319,
+      13'd962,
+      13'd696,
+      13'd501,
+      13'd358,
+      13'd256,
+      13'd182,
+      13'd129,
+      13'd92,
+      13'd65,
+      13'd46,
+      13'd33,
+      13'd23,
+      13'd16,
+      13'd12,
+      13'd8,
+      13'd6,
+      13'd4,
+      13'd3,
+      13'd2,
+      13'd1,
+      13'd1,
+      13'd1,
+      13'd1,
+      13'd0,
+      13'd0,
+      13'd0,
+      13'd0,
+      13'd0
+  };
   localparam int unsigned CORDIC_STEPS = 16;
 
   // atan(2^-i) in binary angle units, rounded to nearest, for both CORDICs of the combiner
@@ -441,6 +566,7 @@ package rb_pkg;
 
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
+  // sym_p0: lobe 0's own term of the split prompt (sym_p for a single lobe),
   // shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len and the lobe 0
   // pilot secondary code (base, length, index of the integrated epoch) from the dump
   typedef struct packed {
@@ -458,7 +584,8 @@ package rb_pkg;
     logic                     prev_valid;
     logic                     code_lock;
     logic                     phase_lock;
-    logic [15:0]              cn0;
+    logic [CN0_W-1:0]         cn0;
+    logic signed [DISC_W-1:0] sym_p0;
     logic signed [DISC_W-1:0] sym_dp;
     logic signed [DISC_W-1:0] sym_p;
     logic signed [DISC_W-1:0] sp_disc;
@@ -472,6 +599,10 @@ package rb_pkg;
 
   // combiner operands, rotated lobe values at the scale of the sums
   localparam int unsigned COMB_OP_W = 34;
+  localparam int unsigned COMB_SHIFT_W = 5;
+  localparam int unsigned COMB_PRODUCT_W = 2 * COMB_SCALED_W;
+  localparam int unsigned COMB_PAIR_W = COMB_PRODUCT_W + 2;
+  localparam int unsigned COMB_NUM_W = COMB_PAIR_W + 1;
 
   typedef struct packed {
     logic signed [COMB_OP_W-1:0] q;
