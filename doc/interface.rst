@@ -329,9 +329,18 @@ written as zero and read back as written.
      - first bit of code ``j``'s secondary code in the channel's secondary
        memory
    * - CFG4 to CFG7
+     - 15:11
+     - ``sec[j].offset``
+     - epochs by which code ``j``'s secondary index leads code 0's
+       (synchronization unit, codes that follow)
+   * - CFG4 to CFG7
      - 27:16
      - ``sec[j].len``
      - secondary code length in chips, 0 for none
+   * - CFG4 to CFG7
+     - 31
+     - ``sec[j].follow``
+     - code ``j`` takes its secondary index from code 0 at every move
 
 Code ``j`` is 0 for lobe 0's pilot, 1 for lobe 0's data, 2 for lobe 1's pilot
 and 3 for lobe 1's data, in registers CFG4, CFG5, CFG6 and CFG7.
@@ -477,10 +486,13 @@ At the start of a chunk whose loop-owned toggle differs from the toggle in
 the channel's dynamic state, the lane first sets
 ``epoch = (epoch + epoch_delta)`` wrapped into ``[0, int_len)`` and
 ``sec_idx[j] = sec_idx[j] + sec_delta[j]`` wrapped into ``[0, sec[j].len)``,
-discards the partial sums with their saturation and overrun flags, copies the
-toggle, and marks the next dump ``sync_applied``. The deltas are two's
-complement (8 bits for the epoch, 12 bits for each secondary index), and each
-delta's magnitude must be less than its modulus.
+then sets ``sec_idx[j] = (sec_idx[0] + sec[j].offset) mod sec[j].len`` for
+every code ``j`` of 1 to 3 with ``sec[j].follow`` set and a length other than
+0, in place of its delta. It discards the partial sums with their saturation
+and overrun flags, copies the toggle, and marks the next dump
+``sync_applied``. The deltas are two's complement (8 bits for the epoch, 12
+bits for each secondary index), and each delta's magnitude must be less than
+its modulus.
 
 Code generation
 ---------------

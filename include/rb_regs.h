@@ -348,6 +348,10 @@
 #define RB_CFG_SEC_BASE_MASK        0x000007FFu
 #define RB_CFG_SEC_LEN_SHIFT        16
 #define RB_CFG_SEC_LEN_MASK         0x0FFF0000u
+/* codes 1 to 3: index taken from code 0 at every move, offset in epochs */
+#define RB_CFG_SEC_OFFSET_SHIFT     11
+#define RB_CFG_SEC_OFFSET_MASK      0x0000F800u
+#define RB_CFG_SEC_FOLLOW           0x80000000u
 
 #define RB_CFG_DLL_TYPE_REG         8u
 #define RB_CFG_DLL_TYPE_SHIFT       0

@@ -557,9 +557,12 @@ most one dump per job of at least 256 cycles, and the last of ``LANES``
 simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
 eight lanes) when the record port and the update port accept at once. The
 synchronization unit between the update port and the scheduler passes each
-update on 4 cycles later and takes one update at a time, so the last update
-is written within ``68 + 20 * LANES`` cycles (228). That is less than a job,
-so no queue carries over from one burst to the next.
+update on 4 cycles later, or 8 for a set of a secondary-code search whose two
+reads of the secondary memory are taken when presented, and takes one update
+at a time. The last update is therefore written within ``72 + 20 * LANES``
+cycles (232), plus any cycles in which the secondary memory holds off the
+search's reads. That is less than a job, so no queue carries over from one
+burst to the next.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

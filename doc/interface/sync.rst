@@ -5,9 +5,9 @@ The synchronization unit (``rb_sync``) is placed on the update path between
 the loop unit and the scheduler. It watches every discriminator set that the
 loop takes, pairs it with the loop's update for that set, finds the data bit
 edges of each channel from the signs of its prompt, moves the lane's epoch
-count so that longer integrations start on bit edges, finds the phase of a
-pilot's secondary code and moves the lane's secondary index onto it, and
-writes the channel's bit-aligned soft symbols and its synchronization events
+count so that longer integrations start on bit edges, finds the secondary
+phase of the channel's code 0 and moves the lane's secondary index onto it,
+and writes the channel's bit-aligned soft symbols and its synchronization events
 as symbol records. Updates pass through it in order, one for one.
 
 Ports
@@ -76,10 +76,33 @@ The settings lie in the combiner's register range.
      - 17
      - ``sec_on``
      - 0
-     - search the secondary-code phase of pilots
+     - search the secondary-code phase of code 0 of every channel
 
 Other bits of ``SYNC_BIT`` read as zero. The settings are sampled for each
 update when the unit takes it.
+
+Two fields of each secondary-code register of the channel configuration
+(CFG4 to CFG7, code ``j`` in CFG4 + ``j``) set the relation of a code to
+code 0. The lane applies them as described under codes that follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - CFG5 to CFG7
+     - 15:11
+     - ``sec[j].offset``
+     - epochs by which code ``j``'s secondary index leads code 0's, 0 to 31,
+       taken modulo ``sec[j].len``
+   * - CFG5 to CFG7
+     - 31
+     - ``sec[j].follow``
+     - code ``j`` takes its secondary index from code 0 at every move
+
+The same bits of CFG4 have no effect.
 
 Pairing
 ~~~~~~~
@@ -92,8 +115,8 @@ and otherwise a start initialization. An update that answers a start
 initialization clears the channel's state and stores the update's generation.
 A set whose generation differs from the stored one, or of a channel that has
 had no start initialization since reset, changes nothing. Every update leaves
-towards the scheduler unchanged, except for an epoch move (below), which
-changes only its ``sync_toggle`` and ``epoch_delta``.
+towards the scheduler unchanged, except for a move (below), which changes
+only its ``sync_toggle``, ``epoch_delta`` and ``sec_delta``.
 
 Bit synchronization
 ~~~~~~~~~~~~~~~~~~~
@@ -124,8 +147,8 @@ channel, with ``L = int_len`` (0 taken as 1):
 
 1. ``E = L - delta`` when a move is pending and the set has
    ``sync_applied`` set, else ``E = L``. The boundary's bit position is
-   ``p = (pos + E) mod N`` and becomes ``pos``. The move is no longer
-   pending after a set with ``sync_applied``.
+   ``p = (pos + E) mod N`` and becomes ``pos``. A set with
+   ``sync_applied`` ends the pending move (see moves and their deltas).
 2. The sums take the set's ``sym_p`` and ``sym_dp``.
 3. If ``p`` = 0 the boundary is a bit edge. A symbol record with the sums is
    written when ``symbols_on`` is 1 (and only then does ``seq`` advance), and
@@ -143,54 +166,186 @@ when ``N`` is a multiple of ``L`` or ``L`` a multiple of ``N``, which is the
 configuration the unit supports. Software lengthens a locked channel's
 integrations by a commit of ``int_len``. A start initialization clears a
 pending move with the rest of the state, and the update that carried the
-move, being of the old generation, is dropped by the scheduler. The unit
-never writes ``sec_delta``.
+move, being of the old generation, is dropped by the scheduler.
 
 Secondary-code synchronization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search runs on the lobe 0 pilot code (code 0) of a channel whose pilot
-carries no data and whose carrier is tracked with a four-quadrant PLL, so
-that the wiped prompt is positive once the secondary code is aligned. The
-discriminator set carries the code's ``sec_base`` and ``sec_len`` and the
-lane's index ``x`` of the integrated epoch (``sec_idx``). The search applies
-to a paired set of the channel's generation when ``sec_on`` is 1, the
-channel is not yet secondary-locked, ``int_len`` is 1, ``sec_len`` is at
-least 2 and ``x < sec_len``. Such a set does not enter bit synchronization.
+Every code of a channel that carries a secondary code is brought onto the
+signal's secondary phase. The unit searches one code, code 0 (the code on the
+lobe 0 pilot taps), and moves the lane's index of that code. Every other code
+whose configuration has ``follow`` set takes its index from code 0 in the
+lane, by the epoch relation of the signal, with no search of its own. Code 0
+is the pilot where the channel has one, and the data code of a data-only
+channel.
 
-Per channel the unit keeps a hypothesis ``h`` (11 bits), an agreement count
-``A`` and a dump count ``n`` (12 bits each), all 0 after a start. For each
-set of the search:
+.. list-table::
+   :header-rows: 1
 
-1. ``y = x + h``, less ``sec_len`` when it reaches ``sec_len``. The unit
-   reads chip ``c_x`` at bit ``sec_base + x`` and chip ``c_y`` at bit
-   ``sec_base + y`` of the channel's secondary memory.
+   * - Signal and mode
+     - Searched code (code 0)
+     - Search
+     - Codes that follow, offset 0
+   * - Galileo E5, full-band AltBOC
+     - E5a-Q
+     - signed
+     - E5a-I (1), E5b-Q (2), E5b-I (3)
+   * - Galileo E5, sideband streams
+     - E5a-Q on E5L
+     - signed
+     - E5a-I (1), E5b-Q on E5U (2), E5b-I on E5U (3)
+   * - Galileo E1
+     - E1-C
+     - signed
+     - none, E1-B has no secondary code
+   * - GPS L5
+     - Q5
+     - signed
+     - I5 (1)
+   * - BeiDou B2a
+     - B2a pilot
+     - signed
+     - B2a data (1)
+   * - any of the above with the pilot tracked by a Costas PLL
+     - the pilot
+     - magnitude
+     - as above
+   * - data-only channel (GPS L5 I5, BeiDou B1I)
+     - the data code
+     - magnitude
+     - none
+
+The search is signed when the channel's ``pll_type`` is ``PLL_FOUR_QUAD``,
+since the pilot's wiped prompt is then positive once its secondary code is
+aligned. It works on the correlation magnitude when ``pll_type`` is
+``PLL_COSTAS``, because the prompt's sign is then either ambiguous by half a
+carrier cycle or carries the data bit. The sign is left to the PLL or the bit
+decision. A data-only channel must be tracked with a Costas PLL.
+
+Search of code 0
+^^^^^^^^^^^^^^^^
+
+The discriminator set carries code 0's ``sec_base`` and ``sec_len`` (``K``)
+and the lane's index ``x`` of the integrated epoch (``sec_idx``). The search
+applies to a paired set of the channel's generation when ``sec_on`` is 1, the
+channel is not yet secondary-locked, no move is pending (see below),
+``int_len`` is 1, ``K`` is at least 2 and ``x < K``. Such a set does not enter
+bit synchronization.
+
+Per channel the unit keeps a hypothesis ``h`` (11 bits), a dump count ``n``,
+a window score ``A``, and a segment's agreement count ``a`` and dump count
+``m`` (12 bits each), all 0 after a start. For each set of the search:
+
+1. ``y = x + h``, less ``K`` when it reaches ``K``. The unit reads chip
+   ``c_x`` at bit ``sec_base + x`` and chip ``c_y`` at bit ``sec_base + y``
+   of the channel's secondary memory.
 2. The set agrees when ``s xor c_x`` equals ``c_y``, where ``s`` is 1 for a
    negative ``sym_p``. This undoes the lane's wipeoff with the chip at its
    own index and compares with the chip that hypothesis ``h`` predicts.
-3. ``A`` rises by one for an agreeing set and ``n`` rises by one.
-4. When ``n`` reaches ``sec_len``: if ``A >= sec_len - (sec_len >> 3)`` the
-   channel is secondary-locked. The update then leaves with ``sync_toggle``
-   inverted and ``sec_delta[0] = h``, and an event record is written.
-   Otherwise ``h`` advances by one (to 0 after ``sec_len - 1``) and ``A`` and
-   ``n`` restart.
+3. When ``y`` is 0 and ``m`` is not 0, the segment closes. ``A`` rises by
+   ``f(a, m)``, and ``a`` and ``m`` restart from 0.
+4. ``a`` rises by one for an agreeing set, and ``m`` and ``n`` rise by one.
+5. When ``n`` reaches ``K`` the window closes with the score
+   ``S = A + f(a, m)``. If ``S >= K - (K >> 3)`` the channel is
+   secondary-locked, the update leaves with ``sync_toggle`` inverted and
+   ``sec_delta[0] = h``, a move is pending with ``delta = 0``, and an event
+   record is written. Otherwise ``h`` advances by one (to 0 after ``K - 1``),
+   and ``n``, ``A``, ``a`` and ``m`` restart from 0.
 
-Each hypothesis takes ``sec_len`` dumps, so the search ends within
-``sec_len^2`` dumps (625 ms for a 25-chip code at 1 ms). The work per dump is
-two word reads and one comparison, whatever the length. Any length up to the
-2,048 bits of the memory is handled, but codes of more than about 100 chips
-take longer than a second per hypothesis. The code must differ from each of
-its other cyclic shifts in more than an eighth of its chips, which holds for
-the standard secondary codes, or an early hypothesis can win. The other
-secondary indices are not moved. A start clears the search, and the update of
-a lock that meets a start is dropped by the scheduler as stale.
+``f(a, m)`` is ``a`` for a signed search and the larger of ``a`` and
+``m - a`` for a search on magnitude. A segment holds the sets of one
+predicted code period, and on magnitude each segment counts with the sign
+that fits it best. The data bit of the standard data-only signals spans
+exactly one secondary period, so under the right hypothesis no segment holds
+a bit edge, and a noise-free window scores ``K`` whatever the bits are. For a
+signed search the score is the plain agreement count of the window.
 
-The reads go through ``sec_rd``: the unit presents the channel and the word
-(bits 10 to 8 of the bit address) and ``rb_code`` takes the read in a cycle
-in which no lane, acquisition port or host write uses the secondary memory,
+Each hypothesis takes ``K`` dumps, so the search ends within ``K^2`` dumps
+(625 ms for a 25-chip code at 1 ms, 10 s for the 100-chip E5 pilots). The work
+per dump is two word reads and one comparison, whatever the length. Any
+length up to the 2,048 bits of the memory is handled, but codes of more than
+about 100 chips take longer than a second per hypothesis, so the 1,800-chip
+pilots of GPS L1C and BeiDou B1C are better started at their index from the
+receiver time. The code must differ from each of its other cyclic shifts in
+more than an eighth of its chips, which holds for the standard secondary
+codes, or an early hypothesis can win. On magnitude the same margin is needed
+for every split of the window into two segments (a window of consecutive
+epochs has at most two), each segment taken with its better sign.
+
+Codes that follow
+^^^^^^^^^^^^^^^^^
+
+A move of code 0 is applied by the lane at the start of the chunk after the
+update, as every epoch and secondary move is. At the same chunk start, every
+code ``j`` of 1 to 3 with ``sec[j].follow`` = 1 and ``sec[j].len`` not 0
+takes
+
+``sec_idx[j] = (sec_idx[0] + sec[j].offset) mod sec[j].len``
+
+from code 0's index after its move, and its own ``sec_delta[j]`` is ignored.
+The relation is applied at every move of the channel, an epoch move
+included, so a following code is put on code 0's phase whatever index it was
+started with. Between moves every index advances by one per epoch, so the
+relation holds at every later epoch when ``sec[j].len`` divides
+``sec[0].len``, as it does for every standard signal. ``follow`` and
+``offset`` of code 0 are ignored.
+
+Moves and their deltas
+^^^^^^^^^^^^^^^^^^^^^^
+
+A move, of the epoch count or of code 0's secondary index, is pending from
+the update that carries it until the first set of the channel's generation
+with ``sync_applied`` set. That set ends the pending move before anything
+else is decided for it. While a move is pending the unit makes no other move
+and no search takes place, because a second inversion of ``sync_toggle``
+before the lane applies the first would cancel both.
+
+An update that carries a move has every other delta at zero: ``sec_delta`` of
+every code for an epoch move, and ``epoch_delta`` and ``sec_delta[1]`` to
+``sec_delta[3]`` for a secondary lock. The loop passes the previous dump's
+deltas on unchanged, so without this an epoch move after a secondary lock
+would repeat the secondary move, and the other way round. An update that
+carries no move leaves every delta as the loop sent it.
+
+Secondary memory reads
+^^^^^^^^^^^^^^^^^^^^^^
+
+The reads go through ``sec_rd``. The unit presents the channel and the word
+(bits 10 to 8 of the bit address), and ``rb_code`` takes the read in a cycle
+in which no lane, acquisition port or host write uses the secondary memory
 and returns the 256-bit word two cycles later. The bit is selected by bits 7
-to 0 of the address. The search therefore adds at least six cycles to the
-set's update.
+to 0 of the address. The read at ``x`` is presented first, and the read at
+``y`` from the cycle after it is taken.
+
+Where requests meet
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a window would close with a lock while an epoch move is pending
+     - cannot happen, because no search takes place while a move is pending
+   * - an epoch move falls due while the secondary move is pending
+     - no move is made, and the bit position follows as for a set without
+       a move
+   * - a set with ``sync_applied`` that meets the other search conditions
+     - the pending move ends first, so the set is searched
+   * - a start initialization while a search is under way
+     - the search state is cleared with the rest, sets of the old generation
+       change nothing, and the update of a lock that meets the start is
+       dropped by the scheduler as stale
+   * - ``sec_on`` cleared during a search
+     - sets go to bit synchronization and the search state is kept, so the
+       window resumes when ``sec_on`` is set again
+   * - a set with ``int_len`` other than 1 during a search
+     - it is neither searched nor counted, and goes to bit synchronization
+   * - a host write to the secondary memory of a channel being searched
+     - the read sees the old or the new bit and the outcome of the search is
+       not specified, so the memory of a running channel must not be written
+   * - the secondary memory is busy when a read is presented
+     - the unit waits, and the loop's next update waits behind it
 
 Symbol records
 ~~~~~~~~~~~~~~
@@ -230,7 +385,8 @@ from 0 after each start initialization.
      - ``T``
 
 A secondary-lock event has flags bits 0 and 2 set and carries ``h`` in beat 1
-bits 10:0, ``A`` in bits 27:16 and ``sec_len`` in bits 43:32. Flags bit 1 is 1
+bits 10:0, the window's score ``S`` in bits 27:16 and ``sec_len`` in bits
+43:32. Flags bit 1 is 1
 in every record of a bit-locked channel. All other bits are zero. An event
 record is always written, whatever ``symbols_on`` says.
 
@@ -238,11 +394,26 @@ Order and timing
 ~~~~~~~~~~~~~~~~
 
 The unit takes an update from the loop when it holds none, and offers it to
-the scheduler four cycles later (later while a secondary-code search waits
-for its reads), together with its record if it has one.
-It takes the next update only after the scheduler, and the record port when
-there is a record, have accepted. The loop answers one set per 20 cycles, so
-the unit adds four cycles to each update and never limits the rate.
+the scheduler together with its record, if it has one. It takes the next
+update only after the scheduler, and the record port when there is a record,
+have accepted. When both accept at once, the cycles are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Update
+     - Offered after the take
+     - Cycles per update
+   * - without a search
+     - 4
+     - 5
+   * - with a search, both reads taken when presented
+     - 8
+     - 9
+
+Each cycle in which the secondary memory is busy with a presented read adds
+one cycle to both figures. The loop answers one set per 20 cycles, so the
+unit never limits the rate while its reads wait no more than 11 cycles.
 
 Reset
 ~~~~~

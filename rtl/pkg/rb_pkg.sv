@@ -173,6 +173,7 @@ package rb_pkg;
   localparam int unsigned SEC_IDX_W = 11;
   localparam int unsigned SEC_LEN_W = 12;
   localparam int unsigned SEC_BITS = 2048;
+  localparam int unsigned SEC_OFFSET_W = 5;
   localparam int unsigned N_CODES = 4;
 
   // code index into the per-channel code arrays
@@ -221,10 +222,11 @@ package rb_pkg;
   // channel configuration, written only by commits (context words 0 and 1);
   // register CFGk holds bits 32k+31..32k, and no field crosses a register
   typedef struct packed {
-    logic [3:0]           pad_b;
-    logic [SEC_LEN_W-1:0] len;
-    logic [4:0]           pad_a;
-    logic [SEC_IDX_W-1:0] base;
+    logic                    follow;
+    logic [2:0]              pad;
+    logic [SEC_LEN_W-1:0]    len;
+    logic [SEC_OFFSET_W-1:0] offset;
+    logic [SEC_IDX_W-1:0]    base;
   } sec_cfg_t;
 
   typedef struct packed {
