@@ -45,6 +45,8 @@ class LaneCfg:
     data_slot1: int = 0
     sec_base: list = field(default_factory=lambda: [0, 0, 0, 0])
     sec_len: list = field(default_factory=lambda: [0, 0, 0, 0])
+    sec_offset: list = field(default_factory=lambda: [0, 0, 0, 0])
+    sec_follow: list = field(default_factory=lambda: [0, 0, 0, 0])
 
 
 @dataclass
@@ -158,6 +160,10 @@ def aligned_state(job):
     for j in range(N_CODES):
         length = job.cfg.sec_len[j]
         sec_idx[j] = (sec_idx[j] + signed(job.ctl.sec_delta[j], 12)) % length if length else 0
+    for j in range(1, N_CODES):
+        length = job.cfg.sec_len[j]
+        if job.cfg.sec_follow[j] & 1 and length:
+            sec_idx[j] = (sec_idx[0] + (job.cfg.sec_offset[j] & 0x1F)) % length
     return epoch, sec_idx, True
 
 

@@ -33,7 +33,8 @@ def lfsr_value(states):
 
 def lane_cfg_value(cfg):
     value = dict(cfg.__dict__)
-    value["sec"] = [{"base": cfg.sec_base[j], "len": cfg.sec_len[j]} for j in range(N_CODES)]
+    value["sec"] = [{"base": cfg.sec_base[j], "len": cfg.sec_len[j], "offset": cfg.sec_offset[j],
+                     "follow": cfg.sec_follow[j]} for j in range(N_CODES)]
     return value
 
 

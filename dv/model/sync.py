@@ -1,18 +1,17 @@
-"""Bit-exact synchronization unit: bit edges from prompt signs, epoch moves, soft symbols and
-symbol records.
+"""Bit-exact synchronization unit: bit edges, epoch moves, the secondary-code search of code 0,
+soft symbols and symbol records.
 
-API: ``Sync(channels, codes)`` holds the SYNC_BIT settings (``bit_epochs``, ``bit_win``,
-``symbols_on``, ``sec_on``), the per-channel state and the code store whose secondary memory
-the secondary-code search reads. ``start(ch, gen)`` is the update that answers a
-start initialization. ``observe(disc, update)`` takes a discriminator set with the update that
-answers it, changes the update's ``sync_toggle`` with ``epoch_delta`` or ``sec_delta[0]`` when
-it moves the epoch count or the secondary index, and returns the symbol records it writes, each as a list of two 128-bit beats.
+``observe(disc, update)`` takes a discriminator set with the update that answers it, changes the
+update's ``sync_toggle`` and deltas when it makes a move, and returns the symbol records it
+writes, each as two 128-bit beats.
 """
 
 from dataclasses import dataclass, field
 
 MASK24 = (1 << 24) - 1
 SAMPLE_MASK = (1 << 42) - 1
+SEC_ADDRESS_MASK = 0x7FF
+PLL_FOUR_QUAD = 1
 
 
 @dataclass
@@ -32,13 +31,19 @@ class SyncState:
     seq: int = 0
     sec_locked: bool = False
     hypothesis: int = 0
-    agree: int = 0
     tried: int = 0
+    score: int = 0
+    agree: int = 0
+    segment: int = 0
 
 
 def record(ch, gen, seq, flags, sample, payload):
     header = 3 | (ch << 8) | (gen << 16) | (2 << 18) | ((seq & 0xFFFF) << 22) | (flags << 56)
     return [header | ((sample & SAMPLE_MASK) << 64), payload]
+
+
+def segment_score(agree, count, signed):
+    return agree if signed else max(agree, count - agree)
 
 
 class Sync:
@@ -57,18 +62,27 @@ class Sync:
         state = self.state[disc["ch"]]
         if not state.started or disc["gen"] != state.gen:
             return []
-        epochs = min(32, self.bit_epochs & 0x3F)
-        win = max(1, self.bit_win & 0x1F)
         sample = disc["chunk"] * 1024 + disc["offset"]
-        sym_p = disc["sym_p"]
-        sym_dp = disc["sym_dp"]
-        records = []
+
+        # a set with sync_applied ends the pending move before anything else
+        applied = disc.get("sync_applied", 0) & 1
+        ended = state.pending and applied
+        if applied:
+            state.pending = False
 
         length = disc.get("sec_len", 0)
         index = disc.get("sec_idx", 0)
-        if self.sec_on & 1 and not state.sec_locked and disc.get("int_len", 1) == 1 \
-                and length >= 2 and index < length:
+        if self.sec_on & 1 and not state.sec_locked and not state.pending \
+                and disc.get("int_len", 1) == 1 and length >= 2 and index < length:
             return self.search(state, disc, update, length, index, sample)
+        return self.bit_sync(state, disc, update, ended, sample)
+
+    def bit_sync(self, state, disc, update, ended, sample):
+        epochs = min(32, self.bit_epochs & 0x3F)
+        win = max(1, self.bit_win & 0x1F)
+        sym_p = disc["sym_p"]
+        sym_dp = disc["sym_dp"]
+        records = []
 
         if not state.locked:
             if epochs < 2:
@@ -96,10 +110,7 @@ class Sync:
         if epochs < 2:
             return records
         length = disc.get("int_len", 1) or 1
-        applied = disc.get("sync_applied", 0)
-        step = length - state.delta if state.pending and applied else length
-        if applied:
-            state.pending = False
+        step = length - state.delta if ended else length
         position = (state.pos + step) % epochs
         state.pos = position
         state.sum_p += sym_p
@@ -113,34 +124,48 @@ class Sync:
             state.sum_p = state.sum_dp = 0
         elif length > 1 and not state.pending and position % min(length, epochs):
             move = position % min(length, epochs)
-            update["ctl"]["sync_toggle"] ^= 1
-            update["ctl"]["epoch_delta"] = move
+            ctl = update["ctl"]
+            ctl["sync_toggle"] ^= 1
+            ctl["epoch_delta"] = move
+            ctl["sec_delta"] = [0, 0, 0, 0]
             state.pending, state.delta = True, move
             state.sum_p = state.sum_dp = 0
         return records
 
     def search(self, state, disc, update, length, index, sample):
-        """One set of the secondary-code search on the lobe 0 pilot code."""
         memory = self.codes.secondary[disc["ch"]]
         base = disc.get("sec_base", 0)
+        signed = disc.get("cfg", {}).get("pll_type", PLL_FOUR_QUAD) == PLL_FOUR_QUAD
         shifted = index + state.hypothesis
         if shifted >= length:
             shifted -= length
+        chip_x = int(memory[(base + index) & SEC_ADDRESS_MASK])
+        chip_y = int(memory[(base + shifted) & SEC_ADDRESS_MASK])
         sign = int(disc["sym_p"] < 0)
-        if sign ^ int(memory[base + index]) == int(memory[base + shifted]):
-            state.agree += 1
+
+        # a segment holds the sets of one predicted code period
+        if shifted == 0 and state.segment:
+            state.score += segment_score(state.agree, state.segment, signed)
+            state.agree = state.segment = 0
+        state.agree += int(sign ^ chip_x == chip_y)
+        state.segment += 1
         state.tried += 1
         if state.tried < length:
             return []
-        if state.agree >= length - (length >> 3):
+
+        score = state.score + segment_score(state.agree, state.segment, signed)
+        if score >= length - (length >> 3):
             state.sec_locked = True
-            update["ctl"]["sync_toggle"] ^= 1
-            update["ctl"]["sec_delta"][0] = state.hypothesis
+            ctl = update["ctl"]
+            ctl["sync_toggle"] ^= 1
+            ctl["epoch_delta"] = 0
+            ctl["sec_delta"] = [state.hypothesis, 0, 0, 0]
+            state.pending, state.delta = True, 0
             flags = 0b101 | (int(state.locked) << 1)
-            payload = state.hypothesis | (state.agree << 16) | (length << 32)
+            payload = state.hypothesis | (score << 16) | (length << 32)
             beats = record(disc["ch"], disc["gen"], state.seq, flags, sample, payload)
             state.seq += 1
             return [beats]
         state.hypothesis = state.hypothesis + 1 if state.hypothesis + 1 < length else 0
-        state.agree = state.tried = 0
+        state.tried = state.score = state.agree = state.segment = 0
         return []
