@@ -44,7 +44,7 @@ class Split:
 
     def __init__(self, case, ch, kind, slot, seed, start_chunk, code_error=0.15,
                  carrier_error=12.0, doppler=800.0, cn0=55.0, code_len=None, path_phase=0.2,
-                 streams=None):
+                 streams=None, secondaries=None, offsets=(0, 0, 0, 0), data_en=0):
         self.ch = ch
         self.kind = kind
         self.start_chunk = start_chunk
@@ -73,7 +73,13 @@ class Split:
                                lobe_ratio=ratio, pilot_slot0=slot, pilot_slot1=slot)
             lobe_phase = 32768
         else:
-            self.signal = signals.altboc_signal(bits, doppler=doppler,
+            # the signal lists each lobe's data code before its pilot, the lane the reverse
+            ordered = None
+            if secondaries:
+                # a code that leads code 0 by k epochs shows chip k at code 0's chip 0
+                shown = [np.roll(code, -offsets[j]) for j, code in enumerate(secondaries)]
+                ordered = [shown[1], shown[0], shown[3], shown[2]]
+            self.signal = signals.altboc_signal(bits, secondaries=ordered, doppler=doppler,
                                                 code_phase=code_len * 2 + 517.3, cn0_dbhz=cn0)
             if kind == "altboc":
                 self.streams = {STREAM_E5: signals.e5_stream(intermediate=1.5e6, seed=seed)}
@@ -90,6 +96,15 @@ class Split:
                                vel_off=341, lobe_ratio=ratio, pilot_slot0=slot + 1,
                                data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2)
             lobe_phase = 0
+        self.cfg.data_en = data_en
+        base = 0
+        for j, code in enumerate(secondaries or ()):
+            if code is not None and len(code):
+                case.codes.load_secondary(ch, base, code)
+                self.cfg.sec_base[j], self.cfg.sec_len[j] = base, len(code)
+                self.cfg.sec_offset[j] = offsets[j]
+                self.cfg.sec_follow[j] = int(j > 0)
+                base += len(code)
         self.sb_cal = round(-path_phase * 65536) & 0xFFFF if kind == "sideband" else 0
 
         lead = next(iter(self.streams.values()))
@@ -119,6 +134,8 @@ class Split:
 
         truth_stream = self.streams.get(STREAM_E5L, lead)
         self.nco, self.state = start_state(self.signal, truth_stream, start_chunk, self.cfg)
+        self.nco["sec_idx"] = [(index + offset) % length if length else 0 for index, offset, length
+                               in zip(self.nco["sec_idx"], offsets, self.cfg.sec_len)]
         phase = ((self.nco["code_idx"] << 32) | self.nco["code_frac"]) \
             - int(round(code_error * 2 ** 32))
         phase %= code_len << 32
@@ -764,6 +781,236 @@ def case_secondary():
     return case
 
 
+class Bpsk:
+    """A single-lobe BPSK channel with a secondary code and optional data, tracked with a Costas
+    PLL from its true state: an L1 pilot of 1,023 chips at 1.023 MHz, or an L5 data channel of
+    10,230 chips at 10.23 MHz on the lower sideband path. The secondary index starts `shift`
+    chips behind the signal and the carrier phase `flip` cycles ahead of it."""
+
+    def __init__(self, case, ch, kind, seed, start_chunk, secondary, data=None,
+                 epochs_per_symbol=1, doppler=-900.0, cn0=50.0, flip=0.0, shift=0):
+        self.ch, self.kind, self.start_chunk = ch, kind, start_chunk
+        self.band = 0 if kind == "l1" else 1
+        self.e5_mode = self.band
+        if kind == "l1":
+            code_len, chip_rate, carrier = 1023, signals.F_CHIP_L1, signals.F_L1
+            stream = signals.l1_stream(seed=seed)
+            self.streams = {STREAM_L1: stream}
+        else:
+            # the lower path is tuned to the L5 carrier itself, so the channel's carrier rate
+            # is its Doppler alone
+            code_len, chip_rate = 10230, signals.F_CHIP_E5
+            carrier = signals.F_E5 - signals.F_SUBCARRIER_E5
+            stream = signals.Stream("E5L", signals.FS_HALF, 2.0e6, sides=(0,), seed=seed)
+            self.streams = {STREAM_E5L: stream,
+                            STREAM_E5U: signals.e5u_stream(intermediate=-3.0e6, seed=seed + 1)}
+        bits = random_code(code_len, seed)
+        case.codes.load_ram(0, bits)
+        case.codes.set_slot(0, CodeSlot(source=0, ram_base=0, length=code_len))
+        case.codes.load_secondary(ch, 24, secondary)
+        self.cfg = LaneCfg(int_len=1, code_len=code_len, el_off=256, vel_off=512, pilot_slot0=0,
+                           sec_base=[24, 0, 0, 0], sec_len=[len(secondary), 0, 0, 0])
+        self.rate = stream.rate
+        self.period = code_len / chip_rate
+        component = signals.Component(
+            code=bits_to_signs(bits), secondary=bits_to_signs(secondary),
+            data=None if data is None else bits_to_signs(data),
+            epochs_per_symbol=epochs_per_symbol)
+        self.signal = signals.Signal(lobes=[signals.Lobe(0, [component])], chip_rate=chip_rate,
+                                     carrier=carrier, doppler=doppler,
+                                     code_phase=code_len * 2 + 61.5, cn0_dbhz=cn0)
+        unit = 2.0 ** 32 / self.rate
+        omega = 0.06 / self.period / 0.7845
+        self.loop_cfg = dict(
+            dll_type=0, dll_norm=1, pll_type=0, loop_closed=1, dump_ms_log2=0,
+            cn0_threshold=30, lobe_phase=0, pll_k1=gain_field(2.4 * omega * unit),
+            pll_k2=gain_field(1.1 * omega ** 2 * self.period * unit),
+            pll_k3=gain_field(omega ** 3 * self.period ** 2 * unit),
+            fll_k1=gain_field(0.1 * unit / self.period),
+            fll_k2=gain_field(0.005 * unit / self.period), dll_k1=gain_field(0.8),
+            dll_k2=0, sdll_k1=0, sc_half_period=0,
+            code_rate_nominal=round(chip_rate / self.rate * 2 ** 32),
+            carrier_to_code=round(chip_rate / carrier * 2 ** 32), pli_threshold=0x3333)
+        self.nco, self.state = start_state(self.signal, stream, start_chunk, self.cfg)
+        self.truth = self.nco["sec_idx"][0]
+        self.nco["sec_idx"][0] = (self.truth - shift) % len(secondary)
+        phase = ((self.nco["carr_cycles"] << 32) | self.nco["carr_phase"]) \
+            + int(round(flip * 2 ** 32))
+        self.nco["carr_cycles"], self.nco["carr_phase"] = (phase >> 32) & MASK32, phase & MASK32
+        self.state["carr_rate"] = (self.state["carr_rate"]
+                                   + signals.rate_word(3.0, self.rate)) & MASK32
+
+
+def sync_moves(channel):
+    return [index for index in range(1, len(channel.updates))
+            if channel.updates[index]["ctl"]["sync_toggle"]
+            != channel.updates[index - 1]["ctl"]["sync_toggle"]]
+
+
+def true_indices(spec, channel):
+    """Secondary indices of the signal at the start of the channel's next chunk."""
+    stream = next(iter(spec.streams.values()))
+    cfg = spec.cfg
+    truth = signals.true_state(spec.signal, stream, channel.chunk * CHUNK, cfg.code_len,
+                               cfg.int_len, tuple(cfg.sec_len))
+    return [(index + offset) % length if length else 0 for index, offset, length
+            in zip(truth["sec_idx"], cfg.sec_offset, cfg.sec_len)]
+
+
+def symbol_ring(script, base):
+    script.note("symbol ring")
+    script.wr(reg_ring(RING_SYM, RING_BASE_LO), base & 0xFFFFF000)
+    script.wr(reg_ring(RING_SYM, RING_BASE_HI), base >> 32)
+    script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
+    script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
+    script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
+
+
+def run_secondary(case, spec, settings, dumps, sync_bit, sync_settings):
+    """Start a channel with the secondary-code search on, run the model over `dumps` dumps and
+    more, and expect every symbol record up to the last required dump."""
+    chunks = int((dumps + 3) * spec.period * spec.rate / CHUNK) + 3
+    add_streams(case, spec, chunks)
+    begin(case, spec, settings)
+    script = case.script
+    symbol_ring(script, 0x12_3470_0000)
+    script.wr(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_BIT, sync_bit)
+    case.start(spec.ch, spec.start_chunk, spec.nco, spec.state["carr_rate"],
+               spec.state["code_rate"])
+    block, channel = follow(case, spec, settings, chunks, dumps, {0: sync_settings})
+    last = channel.dumps[dumps - 1]
+    last_sample = last["chunk"] * CHUNK + last["offset"]
+    case.symbols = []
+    for beats in channel.symbols:
+        sample = (beats[0] >> 64) & ((1 << 42) - 1)
+        case.symbols.append((beats[0] | beats[1] << 128, 0 if sample <= last_sample else 1))
+    return block, channel
+
+
+def end_secondary(case, spec):
+    script = case.script
+    required = sum(1 for _, flags in case.symbols if not flags & 1)
+    script.add("symbols", "%x" % 0x800000, "%x" % required)
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    case.stop(spec.ch)
+    script.poll(reg_chan(spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x8000)
+    script.add("symbols_final")
+    closing_checks(case)
+
+
+def distinct_code(length, seed, magnitude=False):
+    """A team-made secondary code that differs from each of its other cyclic shifts, and with
+    `magnitude` also from their inverses, in more than an eighth of its chips."""
+    for attempt in range(200):
+        bits = random_code(length, seed + attempt)
+        nearest = length
+        for shift in range(1, length):
+            differ = sum(bits[i] != bits[(i + shift) % length] for i in range(length))
+            nearest = min(nearest, differ, length - differ if magnitude else length)
+        if nearest > length >> 3:
+            return bits
+    raise SystemExit("no secondary code of %d chips from seed %d" % (length, seed))
+
+
+def case_secondary_altboc():
+    """An open-loop E5 AltBOC channel on the full band whose four codes all start off their
+    secondary phase. The search finds the E5a pilot's phase, and the E5a data code and both
+    E5b codes follow it by the epoch relation of the signal, so after the one move every
+    prompt of both lobes keeps its sign and the lane's four indices are the signal's."""
+    case = Case("track_secondary_altboc")
+    lengths, offsets, shifts = (10, 5, 10, 2), (0, 3, 4, 1), (2, 4, 2, 1)
+    codes = [distinct_code(length, 610 + 40 * j) for j, length in enumerate(lengths)]
+    split = Split(case, 5, "altboc", 0, 953, 3, code_error=0.0, carrier_error=0.0,
+                  secondaries=codes, offsets=offsets, data_en=1)
+    split.loop_cfg["loop_closed"] = 0
+    # a quarter cycle puts the pilots, which the signal carries in quadrature, on the
+    # in-phase prompt
+    phase = ((split.nco["carr_cycles"] << 32) | split.nco["carr_phase"]) + (1 << 30)
+    split.nco["carr_cycles"], split.nco["carr_phase"] = (phase >> 32) & MASK32, phase & MASK32
+    truth = list(split.nco["sec_idx"])
+    split.nco["sec_idx"] = [(truth[j] - shifts[j]) % lengths[j] for j in range(4)]
+    dumps = (shifts[0] + 1) * lengths[0] + 8
+    settings = LoopSettings()
+
+    def sync_settings(model):
+        model.sync.sec_on = 1
+
+    block, channel = run_secondary(case, split, settings, dumps, 1 << 17, sync_settings)
+    moves = sync_moves(channel)
+    final = list(channel.dyn.nco.sec_idx)
+    expected = true_indices(split, channel)
+    after = channel.dumps[moves[0]:dumps] if moves else []
+    pilots = [(dump["sums"][0][2][0] > 0, dump["sums"][1][2][0] > 0) for dump in after]
+    data = [(dump["sums"][0][5][1] > 0, dump["sums"][1][5][1] > 0) for dump in after]
+    events = [beats for beats in channel.symbols if beats[0] >> 56 & 1]
+    if len(moves) != 1 or final != expected or len(set(pilots)) != 1 or len(set(data)) != 1 \
+            or len(events) != 1:
+        raise SystemExit("%s: moves %s, indices %s against %s, %d events, pilot signs %s, data "
+                         "signs %s" % (case.name, moves, final, expected, len(events), pilots,
+                                       data))
+    print("%s: move at update %d by %s, indices %s, %d dumps of one sign after it"
+          % (case.name, moves[0], channel.updates[moves[0]]["ctl"]["sec_delta"], final,
+             len(after)))
+    end_secondary(case, split)
+    return case
+
+
+def case_secondary_data():
+    """A data-only L5 channel on the lower sideband path, tracked with a Costas PLL, whose
+    ten-chip secondary code starts three chips off. The prompt's sign carries the data bit, one
+    per secondary period, so the search works on the magnitude of the correlation with each
+    shift of the code, and after the move the prompt changes sign only between bits."""
+    case = Case("track_secondary_data")
+    length, shift = 10, 3
+    code = distinct_code(length, 820, magnitude=True)
+    # the bits alternate, so a signed count would fail on every window that holds an edge
+    spec = Bpsk(case, 5, "l5", 811, 3, code, data=np.arange(64) & 1, epochs_per_symbol=length,
+                flip=0.1, shift=shift)
+    dumps = (shift + 1) * length + 12
+    return finish_costas(case, spec, dumps, LoopSettings(), inverted=False)
+
+
+def case_secondary_costas():
+    """An L1 pilot tracked with a Costas PLL that holds the carrier half a cycle off, so every
+    wiped prompt is negative once the secondary code is aligned. The search on the correlation
+    magnitude finds the shift whatever the sign, and the lane's index moves onto the code."""
+    case = Case("track_secondary_costas")
+    length, shift = 25, 1
+    code = distinct_code(length, 840, magnitude=True)
+    spec = Bpsk(case, 1, "l1", 831, 3, code, flip=0.45, shift=shift)
+    dumps = (shift + 1) * length + 10
+    return finish_costas(case, spec, dumps, LoopSettings(), inverted=True)
+
+
+def finish_costas(case, spec, dumps, settings, inverted):
+    """Run a Costas-tracked channel through its search and check that it ends on the signal's
+    secondary index, with the prompt's sign changing after the move only at bit edges, or never
+    and negative for a carrier held half a cycle off."""
+
+    def sync_settings(model):
+        model.sync.sec_on = 1
+
+    block, channel = run_secondary(case, spec, settings, dumps, 1 << 17, sync_settings)
+    moves = sync_moves(channel)
+    final = channel.dyn.nco.sec_idx[0]
+    expected = true_indices(spec, channel)[0]
+    after = channel.discs[moves[0]:dumps] if moves else []
+    signs = [disc["sym_p"] > 0 for disc in after]
+    changes = [index for index in range(1, len(signs)) if signs[index] != signs[index - 1]]
+    edges = all(after[index]["sec_idx"] == 0 for index in changes)
+    held = not changes and not any(signs) if inverted else edges
+    events = [beats for beats in channel.symbols if beats[0] >> 56 & 1]
+    if len(moves) != 1 or final != expected or len(events) != 1 or not held:
+        raise SystemExit("%s: moves %s, index %s against %s, %d events, signs %s"
+                         % (case.name, moves, final, expected, len(events), signs))
+    print("%s: move at update %d by %d, index %d, sign changes at %s"
+          % (case.name, moves[0], channel.updates[moves[0]]["ctl"]["sec_delta"][0], final,
+             changes))
+    end_secondary(case, spec)
+    return case
+
+
 def write_symbols(case, out, banner):
     symbols = getattr(case, "symbols", [])
     with open(os.path.join(out, "sym_records.txt"), "w") as handle:
@@ -818,6 +1065,9 @@ def case_side_step():
 
 CASES = {
     "secondary": case_secondary,
+    "secondary_altboc": case_secondary_altboc,
+    "secondary_data": case_secondary_data,
+    "secondary_costas": case_secondary_costas,
     "side_step": case_side_step,
     "sync": case_sync,
     "aid_collide": case_aid_collide,
