@@ -783,8 +783,9 @@ def case_secondary():
 
 class Bpsk:
     """A single-lobe BPSK channel with a secondary code and optional data, tracked with a Costas
-    PLL from its true state: an L1 pilot of 1,023 chips at 1.023 MHz, or an L5 data channel of
-    10,230 chips at 10.23 MHz on the lower sideband path. The secondary index starts `shift`
+    PLL from its true state: an L1 pilot of 1,023 chips at five times the C/A rate, or an L5
+    data channel of 4,092 chips at 10.23 MHz on the lower sideband path, so that a search of
+    several code periods fits in the testbench's streams. The secondary index starts `shift`
     chips behind the signal and the carrier phase `flip` cycles ahead of it."""
 
     def __init__(self, case, ch, kind, seed, start_chunk, secondary, data=None,
@@ -793,13 +794,13 @@ class Bpsk:
         self.band = 0 if kind == "l1" else 1
         self.e5_mode = self.band
         if kind == "l1":
-            code_len, chip_rate, carrier = 1023, signals.F_CHIP_L1, signals.F_L1
+            code_len, chip_rate, carrier = 1023, 5 * signals.F_CHIP_L1, signals.F_L1
             stream = signals.l1_stream(seed=seed)
             self.streams = {STREAM_L1: stream}
         else:
             # the lower path is tuned to the L5 carrier itself, so the channel's carrier rate
             # is its Doppler alone
-            code_len, chip_rate = 10230, signals.F_CHIP_E5
+            code_len, chip_rate = 4092, signals.F_CHIP_E5
             carrier = signals.F_E5 - signals.F_SUBCARRIER_E5
             stream = signals.Stream("E5L", signals.FS_HALF, 2.0e6, sides=(0,), seed=seed)
             self.streams = {STREAM_E5L: stream,
@@ -891,7 +892,7 @@ def run_secondary(case, spec, settings, dumps, sync_bit, sync_settings):
 def end_secondary(case, spec):
     script = case.script
     required = sum(1 for _, flags in case.symbols if not flags & 1)
-    script.add("symbols", "%x" % 0x800000, "%x" % required)
+    script.add("symbols", "%x" % 0x1000000, "%x" % required)
     script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
     case.stop(spec.ch)
     script.poll(reg_chan(spec.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR, 0x8000)
@@ -917,10 +918,14 @@ def case_secondary_altboc():
     """An open-loop E5 AltBOC channel on the full band whose four codes all start off their
     secondary phase. The search finds the E5a pilot's phase, and the E5a data code and both
     E5b codes follow it by the epoch relation of the signal, so after the one move every
-    prompt of both lobes keeps its sign and the lane's four indices are the signal's."""
+    prompt of both lobes keeps its sign and the lane's four indices are the signal's.
+
+    Both pilots carry the same secondary sequence, because the search works on the combined
+    prompt of the two lobes, which different pilot codes would cancel before the lock."""
     case = Case("track_secondary_altboc")
-    lengths, offsets, shifts = (10, 5, 10, 2), (0, 3, 4, 1), (2, 4, 2, 1)
+    lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 2, 1)
     codes = [distinct_code(length, 610 + 40 * j) for j, length in enumerate(lengths)]
+    codes[2] = np.roll(codes[0], offsets[2])
     split = Split(case, 5, "altboc", 0, 953, 3, code_error=0.0, carrier_error=0.0,
                   secondaries=codes, offsets=offsets, data_en=1)
     split.loop_cfg["loop_closed"] = 0
@@ -930,7 +935,7 @@ def case_secondary_altboc():
     split.nco["carr_cycles"], split.nco["carr_phase"] = (phase >> 32) & MASK32, phase & MASK32
     truth = list(split.nco["sec_idx"])
     split.nco["sec_idx"] = [(truth[j] - shifts[j]) % lengths[j] for j in range(4)]
-    dumps = (shifts[0] + 1) * lengths[0] + 8
+    dumps = (shifts[0] + 1) * lengths[0] + 4
     settings = LoopSettings()
 
     def sync_settings(model):
@@ -976,10 +981,10 @@ def case_secondary_costas():
     wiped prompt is negative once the secondary code is aligned. The search on the correlation
     magnitude finds the shift whatever the sign, and the lane's index moves onto the code."""
     case = Case("track_secondary_costas")
-    length, shift = 25, 1
+    length, shift = 25, 2
     code = distinct_code(length, 840, magnitude=True)
     spec = Bpsk(case, 1, "l1", 831, 3, code, flip=0.45, shift=shift)
-    dumps = (shift + 1) * length + 10
+    dumps = (shift + 1) * length + 6
     return finish_costas(case, spec, dumps, LoopSettings(), inverted=True)
 
 
