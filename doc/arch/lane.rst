@@ -23,6 +23,12 @@ chip window start and the LFSR capture index. The wipeoff phase of a pass is
 one accumulator, because carrier, lobe and offset phases are all linear in
 the sample number modulo 2^32.
 
+The secondary index of a code that follows code 0 is the remainder of code
+0's aligned index plus the code's offset by the code's length. One restoring
+step is taken per set-up cycle (steps 4 to 15), and the indices after the
+chunk are formed from the result in steps 17 and 18, so the set-up still
+takes 20 cycles.
+
 Pass pipeline
 ~~~~~~~~~~~~~
 

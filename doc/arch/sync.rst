@@ -3,10 +3,11 @@ Synchronization unit microarchitecture
 
 ``rb_sync`` holds one update at a time. A register keeps the last
 discriminator set that the loop took, with the channel, generation, boundary
-index and the two symbol values. When the loop offers its next update the
-unit takes it, marks it as the answer to that set (or to a start
-initialization when no set was taken since the previous update) and reads
-the channel's state word.
+index, the two symbol values, code 0's secondary code and whether the
+channel's PLL is a Costas loop. When the loop offers its next update the unit
+takes it, marks it as the answer to that set (or to a start initialization
+when no set was taken since the previous update) and reads the channel's
+state word.
 
 .. list-table::
    :header-rows: 1
@@ -19,28 +20,46 @@ the channel's state word.
    * - 1
      - state word registered, generation compared
    * - 2
-     - bit position of the boundary, a nine-step restoring remainder
-   * - 3
-     - histogram bin, total, win test, grid remainder, move decision and
-       symbol sums; record beats, the update and the new state word
-       registered
-   * - 4 on
+     - bit position of the boundary (a nine-step restoring remainder),
+       search decision, hypothesis index, closed segment score, lock
+       threshold and the two secondary bit addresses
+   * - 3, 4
+     - search only: the read at the lane's index, then the read at the
+       hypothesis, each held until the code unit takes it
+   * - 5, 6
+     - search only: the two answers, in order, each chip selected from its
+       256-bit word
+   * - 3 (7 with a search)
+     - histogram bin, total, win test, grid remainder, move decision, symbol
+       sums and the window score; record beats, the update and the new state
+       word registered
+   * - 4 (8 with a search) on
      - update and record offered; the state is written when both have been
        accepted
 
 The histogram is a 160-bit field of the state word. The step reads and
 writes one 5-bit bin selected by the position, so the work per update is
-bounded and no bin is ever searched. The state word (284 bits used) lives in
+bounded and no bin is ever searched. The state word (308 bits used) lives in
 an ``rb_ram_sp`` of 128 words of 320 bits, five 128x64 macros, and a reset
 flop per channel marks state written by a start initialization since reset.
 
-The loop answers one set per 20 cycles and the unit needs five cycles per
-update when the scheduler and the record port accept at once, so it never
-limits the update rate. The scheduler sees each update four cycles later
-than it did without the unit. The two remainders (of a 9-bit and a 5-bit
-value by at most 32) are small restoring dividers, not divide operators.
+The search keeps five counters in the state word: the hypothesis, the
+window's dump count, the score of its closed segments and the current
+segment's agreements and dumps. A segment closes on a set whose predicted
+index is 0. The closed score is formed in the position stage from the stored
+counters, so the step adds only this set's agreement and the fold of the
+open segment (a subtraction, a compare and a select on 12 bits) to the score
+before the compare with the threshold. The two reads are presented in
+consecutive cycles and the answers come back in the same order, so a flag
+set by the first answer tells the two apart.
 
-The secondary-code search adds four phases between the position stage and
-the step: a read of the word that holds the chip at the lane's index, its
-answer, and the same for the hypothesis. Its counters take 36 bits of the
-state word.
+The unit needs five cycles per update without a search and nine with one
+when the scheduler, the record port and the secondary memory accept at
+once. The loop answers one set per 20 cycles, so the unit never limits the
+update rate. The two remainders (of a 9-bit and a 5-bit value by at most 32)
+are small restoring dividers, not divide operators.
+
+A move's update has every delta other than its own cleared in the step, so
+the deltas that the loop repeats from the previous dump are never applied a
+second time. The codes that follow code 0 are set by the lane, which holds
+their indices and lengths, so the unit never needs them.

@@ -246,14 +246,15 @@ a window score ``A``, and a segment's agreement count ``a`` and dump count
    ``f(a, m)``, and ``a`` and ``m`` restart from 0.
 4. ``a`` rises by one for an agreeing set, and ``m`` and ``n`` rise by one.
 5. When ``n`` reaches ``K`` the window closes with the score
-   ``S = A + f(a, m)``. If ``S >= K - (K >> 3)`` the channel is
+   ``S = A + f(a, m)``. If ``S >= K - t`` the channel is
    secondary-locked, the update leaves with ``sync_toggle`` inverted and
    ``sec_delta[0] = h``, a move is pending with ``delta = 0``, and an event
    record is written. Otherwise ``h`` advances by one (to 0 after ``K - 1``),
    and ``n``, ``A``, ``a`` and ``m`` restart from 0.
 
 ``f(a, m)`` is ``a`` for a signed search and the larger of ``a`` and
-``m - a`` for a search on magnitude. A segment holds the sets of one
+``m - a`` for a search on magnitude. The tolerance ``t`` is ``K >> 3`` for a
+signed search and ``K >> 4`` on magnitude. A segment holds the sets of one
 predicted code period, and on magnitude each segment counts with the sign
 that fits it best. The data bit of the standard data-only signals spans
 exactly one secondary period, so under the right hypothesis no segment holds
@@ -266,11 +267,16 @@ per dump is two word reads and one comparison, whatever the length. Any
 length up to the 2,048 bits of the memory is handled, but codes of more than
 about 100 chips take longer than a second per hypothesis, so the 1,800-chip
 pilots of GPS L1C and BeiDou B1C are better started at their index from the
-receiver time. The code must differ from each of its other cyclic shifts in
-more than an eighth of its chips, which holds for the standard secondary
-codes, or an early hypothesis can win. On magnitude the same margin is needed
-for every split of the window into two segments (a window of consecutive
-epochs has at most two), each segment taken with its better sign.
+receiver time. A wrong hypothesis must score less than ``K - t``, or it can
+win before the right one. For a signed search this means that the code
+differs from each of its other cyclic shifts in more than ``t`` chips, which
+holds for the standard secondary codes. On magnitude every split of the
+window into two segments counts (a window of consecutive epochs has at most
+two), each segment taken with its better sign, because a data bit can change
+at the true period start. The smaller tolerance keeps the 10, 20 and 25-chip
+standard codes clear of that (their worst wrong scores are 9, 15 and 20). A
+code of 5 chips or fewer cannot be searched on magnitude at all, so such a
+code (E5b-I, B2a data) is synchronized by following code 0.
 
 Codes that follow
 ^^^^^^^^^^^^^^^^^

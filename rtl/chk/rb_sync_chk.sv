@@ -1,22 +1,31 @@
 module rb_sync_chk
   import rb_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     set_taken,
-    input logic                     pending,
-    input logic        [  CH_W-1:0] pending_ch,
-    input logic                     loop_valid,
-    input logic                     loop_ready,
-    input nco_update_t              loop_update,
-    input logic                     update_valid,
-    input logic                     update_ready,
-    input nco_update_t              update_data,
-    input logic                     record_valid,
-    input logic                     record_ready,
-    input logic                     record_last,
-    input ring_id_t                 record_ring,
-    input logic        [BEAT_W-1:0] record_data
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         set_taken,
+    input logic                         pending,
+    input logic        [      CH_W-1:0] pending_ch,
+    input logic                         loop_valid,
+    input logic                         loop_ready,
+    input nco_update_t                  loop_update,
+    input logic                         update_valid,
+    input logic                         update_ready,
+    input nco_update_t                  update_data,
+    input logic                         record_valid,
+    input logic                         record_ready,
+    input logic                         record_last,
+    input ring_id_t                     record_ring,
+    input logic        [    BEAT_W-1:0] record_data,
+    input logic                         sec_valid,
+    input logic                         sec_ready,
+    input logic        [      CH_W-1:0] sec_ch,
+    input logic        [SEC_WORD_W-1:0] sec_word,
+    input logic                         sec_resp_valid,
+    input logic                         step,
+    input logic                         move_step,
+    input logic                         sec_event,
+    input logic                         moving_after
 );
 
   default clocking cb @(posedge clk);
@@ -41,7 +50,7 @@ module rb_sync_chk
     if (loop_valid && loop_ready) taken_q <= loop_update;
   end
 
-  // the unit only moves the epoch count or the pilot's secondary index, with the toggle
+  // the unit only changes the toggle and the deltas
   nco_update_t passed;
   nco_update_t taken_masked;
 
@@ -50,10 +59,10 @@ module rb_sync_chk
     taken_masked = taken_q;
     passed.ctl.sync_toggle = 1'b0;
     passed.ctl.epoch_delta = '0;
-    passed.ctl.sec_delta[CODE_LOBE0_PILOT] = '0;
+    passed.ctl.sec_delta = '0;
     taken_masked.ctl.sync_toggle = 1'b0;
     taken_masked.ctl.epoch_delta = '0;
-    taken_masked.ctl.sec_delta[CODE_LOBE0_PILOT] = '0;
+    taken_masked.ctl.sec_delta = '0;
   end
 
   a_update_unchanged :
@@ -62,6 +71,11 @@ module rb_sync_chk
   assert property (update_valid && update_data.ctl.sync_toggle == taken_q.ctl.sync_toggle |->
                    update_data.ctl.epoch_delta == taken_q.ctl.epoch_delta &&
                    update_data.ctl.sec_delta == taken_q.ctl.sec_delta);
+  a_move_own_delta :
+  assert property (update_valid && update_data.ctl.sync_toggle != taken_q.ctl.sync_toggle |->
+                   update_data.ctl.sec_delta == '0 ||
+                   update_data.ctl.epoch_delta == '0 &&
+                   update_data.ctl.sec_delta[N_CODES-1:1] == '0);
   a_take_when_empty :
   assert property (loop_valid && loop_ready |-> !holding_q);
   a_update_hold :
@@ -81,5 +95,31 @@ module rb_sync_chk
   assert property (record_valid |-> record_last == beat_q);
   a_record_ring :
   assert property (record_valid |-> record_ring == RING_SYM);
+
+  // one move at a time, never while one is pending
+  a_one_move :
+  assert property (step |-> !(move_step && sec_event));
+  a_no_move_while_pending :
+  assert property (step && (move_step || sec_event) |-> !moving_after);
+
+  // secondary memory reads
+  logic [1:0] outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 2'(sec_valid && sec_ready) - 2'(sec_resp_valid);
+    end
+  end
+
+  a_sec_read_hold :
+  assert property (sec_valid && !sec_ready |=> sec_valid && $stable(sec_ch) && $stable(sec_word));
+  a_sec_answer_expected :
+  assert property (sec_resp_valid |-> outstanding_q != '0);
+  a_sec_two_reads :
+  assert property (outstanding_q <= 2'd2);
+  a_sec_answered_before_offer :
+  assert property (update_valid || record_valid |-> outstanding_q == '0 && !sec_valid);
 
 endmodule

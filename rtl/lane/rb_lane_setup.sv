@@ -237,34 +237,17 @@ module rb_lane_setup
           end else begin
             result.epoch_end <= epoch_sum[EPOCH_W-1:0];
           end
-          for (int j = 0; j < N_CODES; j++) begin
-            result.sec_start[j] <= job.dyn.nco.sec_idx[j];
-            if (result.aligned) begin
-              result.sec_start[j] <= wrap_sec(sec_sum[j], job.cfg.lane.sec[j].len);
-            end
-          end
         end
         5'd3: begin
           result.wrap <= idx_less_len >= 0;
           result.idx_end <= (idx_less_len >= 0) ? idx_less_len[CHIP_IDX_W-1:0] :
                                                   idx_sum[CHIP_IDX_W-1:0];
-          result.sec_end <= result.sec_start;
           epoch_next <= {1'b0, result.epoch_end} + 1'b1;
-          for (int j = 0; j < N_CODES; j++) begin
-            sec_next[j] <= {1'b0, result.sec_start[j]} + 1'b1;
-          end
         end
         5'd4: begin
           result.boundary <= result.wrap && (epoch_next == {1'b0, int_len});
           if (result.wrap) begin
             result.epoch_end <= (epoch_next == {1'b0, int_len}) ? '0 : epoch_next[EPOCH_W-1:0];
-            for (int j = 0; j < N_CODES; j++) begin
-              if (job.cfg.lane.sec[j].len == '0 || sec_next[j] == job.cfg.lane.sec[j].len) begin
-                result.sec_end[j] <= '0;
-              end else begin
-                result.sec_end[j] <= sec_next[j][SEC_IDX_W-1:0];
-              end
-            end
           end
           result.chip_start <= window_start(idx, code_len);
           result.capture <= window_start(result.idx_end, code_len);
@@ -275,6 +258,72 @@ module rb_lane_setup
         end
         default: ;
       endcase
+    end
+  end
+
+  // codes that follow code 0, one restoring remainder step a set-up step
+  localparam int FollowW = SEC_IDX_W + 1;
+  localparam int SecStartStep = 2;
+  localparam int FollowLoad = SecStartStep + 1;
+  localparam int FollowApply = FollowLoad + FollowW + 1;
+  localparam int SecNextStep = FollowApply + 1;
+  localparam int SecEndStep = SecNextStep + 1;
+
+  logic [N_CODES-1:0][  FollowW-1:0] follow_dividend;
+  logic [N_CODES-1:0][SEC_LEN_W-1:0] follow_rest;
+  logic [N_CODES-1:0][  SEC_LEN_W:0] follow_partial;
+  logic [N_CODES-1:0][  SEC_LEN_W:0] follow_trial;
+
+  always_comb begin
+    for (int j = 0; j < N_CODES; j++) begin
+      follow_partial[j] = {follow_rest[j], follow_dividend[j][FollowW-1]};
+      follow_trial[j]   = follow_partial[j] - {1'b0, job.cfg.lane.sec[j].len};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      if (step == SETUP_STEP_W'(SecStartStep)) begin
+        for (int j = 0; j < N_CODES; j++) begin
+          result.sec_start[j] <= job.dyn.nco.sec_idx[j];
+          if (result.aligned) begin
+            result.sec_start[j] <= wrap_sec(sec_sum[j], job.cfg.lane.sec[j].len);
+          end
+        end
+      end
+
+      for (int j = 0; j < N_CODES; j++) begin
+        if (step == SETUP_STEP_W'(FollowLoad)) begin
+          follow_dividend[j] <= FollowW'(result.sec_start[CODE_LOBE0_PILOT]) +
+              FollowW'(job.cfg.lane.sec[j].offset);
+          follow_rest[j] <= '0;
+        end else if (step > SETUP_STEP_W'(FollowLoad) && step < SETUP_STEP_W'(FollowApply)) begin
+          follow_dividend[j] <= follow_dividend[j] << 1;
+          follow_rest[j] <= follow_trial[j][SEC_LEN_W] ? follow_partial[j][SEC_LEN_W-1:0] :
+              follow_trial[j][SEC_LEN_W-1:0];
+        end
+        if (step == SETUP_STEP_W'(FollowApply) && j != int'(CODE_LOBE0_PILOT) && result.aligned &&
+            job.cfg.lane.sec[j].follow && job.cfg.lane.sec[j].len != '0) begin
+          result.sec_start[j] <= SEC_IDX_W'(follow_rest[j]);
+        end
+      end
+
+      // indices after the chunk
+      if (step == SETUP_STEP_W'(SecNextStep)) begin
+        result.sec_end <= result.sec_start;
+        for (int j = 0; j < N_CODES; j++) begin
+          sec_next[j] <= {1'b0, result.sec_start[j]} + 1'b1;
+        end
+      end
+      if (step == SETUP_STEP_W'(SecEndStep) && result.wrap) begin
+        for (int j = 0; j < N_CODES; j++) begin
+          if (job.cfg.lane.sec[j].len == '0 || sec_next[j] == job.cfg.lane.sec[j].len) begin
+            result.sec_end[j] <= '0;
+          end else begin
+            result.sec_end[j] <= sec_next[j][SEC_IDX_W-1:0];
+          end
+        end
+      end
     end
   end
 

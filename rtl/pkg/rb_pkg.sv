@@ -174,6 +174,12 @@ package rb_pkg;
   localparam int unsigned SEC_LEN_W = 12;
   localparam int unsigned SEC_BITS = 2048;
   localparam int unsigned SEC_OFFSET_W = 5;
+  localparam int unsigned SEC_WORD_W = 3;
+
+  // bit synchronization settings
+  localparam int unsigned SYNC_EPOCHS_W = 6;
+  localparam int unsigned SYNC_WIN_W = 5;
+  localparam int unsigned SYNC_MAX_EPOCHS = 32;
   localparam int unsigned N_CODES = 4;
 
   // code index into the per-channel code arrays

@@ -39,8 +39,10 @@ class Channel:
         self.hist = [0] * BINS
         self.sec_locked = False
         self.sec_hyp = 0
-        self.sec_agree = 0
+        self.sec_score = 0
         self.sec_count = 0
+        self.seg_agree = 0
+        self.seg_count = 0
 
 
 class Sync:
@@ -66,41 +68,56 @@ class Sync:
     def chip(self, ch, bit):
         return self.secondary.get(ch, [0] * 2048)[bit]
 
-    def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied, sec=(0, 0, 0)):
+    def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied, sec=(0, 0, 0),
+             magnitude=False):
         """Returns the record beats (or None), the epoch delta of a move (or None) and the
         secondary-index delta of a secondary lock (or None)."""
         state = self.channels.setdefault(ch, Channel())
         if not state.seen or state.gen != gen:
             return None, None, None
         base, sec_len, sec_idx = sec
-        if self.sec_on and not state.sec_locked and int_len == 1 and sec_len >= 2 and \
-                sec_idx < sec_len:
+        pending = state.moving
+        # a set with sync_applied ends the pending move first
+        state.moving = pending and not sync_applied
+        if self.sec_on and not state.sec_locked and not state.moving and int_len == 1 and \
+                sec_len >= 2 and sec_idx < sec_len:
+            def fold(agree, count):
+                return max(agree, count - agree) if magnitude else agree
+
             lane_chip = self.chip(ch, base + sec_idx)
             hyp_index = sec_idx + state.sec_hyp
             if hyp_index >= sec_len:
                 hyp_index -= sec_len
             agree = int((int(sym_p < 0) ^ lane_chip) == self.chip(ch, base + hyp_index))
-            state.sec_agree = (state.sec_agree + agree) & 0xFFF
-            state.sec_count = (state.sec_count + 1) & 0xFFF
+            if hyp_index == 0 and state.seg_count:
+                state.sec_score += fold(state.seg_agree, state.seg_count)
+                state.seg_agree = state.seg_count = 0
+            state.seg_agree += agree
+            state.seg_count += 1
+            state.sec_count += 1
             if state.sec_count < sec_len:
                 return None, None, None
-            tolerance = sec_len >> 3
-            if state.sec_agree >= sec_len - tolerance:
+            score = state.sec_score + fold(state.seg_agree, state.seg_count)
+            state.sec_score = state.sec_count = state.seg_agree = state.seg_count = 0
+            tolerance = sec_len >> (4 if magnitude else 3)
+            if score >= sec_len - tolerance:
                 state.sec_locked = True
+                state.moving = True
+                state.delta = 0
                 flags = 5 | int(state.locked) << 1
                 beats = [pack([(0, 22), (index, 42), (header(ch, gen, state.seq, flags), 64)]),
-                         pack([(sec_len, 12), (0, 4), (state.sec_agree, 12), (0, 5),
+                         pack([(sec_len, 12), (0, 4), (score, 12), (0, 5),
                                (state.sec_hyp, 11)])]
                 state.seq = (state.seq + 1) & 0xFFFF
                 self.sec_events += 1
                 return beats, None, state.sec_hyp
             state.sec_hyp = 0 if state.sec_hyp + 1 >= sec_len else state.sec_hyp + 1
-            state.sec_agree = state.sec_count = 0
             return None, None, None
-        beats, move = self.bit_step(state, ch, gen, index, sym_p, sym_dp, int_len, sync_applied)
+        beats, move = self.bit_step(state, ch, gen, index, sym_p, sym_dp, int_len,
+                                    pending and sync_applied)
         return beats, move, None
 
-    def bit_step(self, state, ch, gen, index, sym_p, sym_dp, int_len, sync_applied):
+    def bit_step(self, state, ch, gen, index, sym_p, sym_dp, int_len, landed):
         if self.epochs < 2:
             return None, None
         length = int_len or 1
@@ -129,14 +146,13 @@ class Sync:
             state.prev_valid = True
             return None, None
         advance = state.pos + length
-        if state.moving and sync_applied:
+        if landed:
             advance -= state.delta
         boundary = advance % self.epochs
         grid = min(length, self.epochs)
         misalign = boundary % grid
-        moving = state.moving and not sync_applied
+        moving = state.moving
         state.pos = boundary
-        state.moving = moving
         state.sum_p += sym_p
         state.sum_dp += sym_dp
         if boundary == 0:
@@ -174,21 +190,44 @@ class Lane:
         self.sec_len = 0
         self.sec_pending = None
         self.sec_idx = 0
+        self.magnitude = 0
+        self.polarity = 1
+        self.data_code = False
 
-    def secondary(self, rng, length, base):
-        """A pilot with a secondary code whose lane index lags the signal's by a random error."""
+    def secondary(self, rng, length, base, magnitude=0, polarity=1, data_code=False):
+        """A code with a secondary code whose lane index lags the signal's by a random error:
+        a pilot, of either sign when tracked with a Costas PLL, or a data code whose bits
+        span one secondary period each."""
         self.sec_len = length
         self.sec_base = base
-        # a code whose every other shift differs from it in more than an eighth of its chips
+        self.magnitude = magnitude
+        self.polarity = polarity
+        self.data_code = data_code
+        # a code whose every wrong hypothesis scores below the lock threshold
         while True:
             self.sec_code = [rng.getrandbits(1) for _ in range(length)]
-            if all(sum(a == b for a, b in zip(self.sec_code, self.sec_code[shift:] +
-                                              self.sec_code[:shift])) < length - (length >> 3)
-                   for shift in range(1, length)):
+            if all(self.wrong_score(shift, start) < length - (length >> (3 + magnitude))
+                   for shift in range(1, length) for start in range(length)):
                 break
         self.sec_phase = rng.randrange(length)
         self.sec_error = rng.randrange(length)
         self.sec_shift = 0
+        if data_code:
+            self.epochs = length
+            self.offset = -self.sec_phase % length
+
+    def wrong_score(self, shift, start):
+        """The search's score for a hypothesis off by `shift`, window from true chip `start`."""
+        code, length = self.sec_code, self.sec_len
+        segments = [[]]
+        for step in range(length):
+            true_index = (start + step) % length
+            if (true_index + shift) % length == 0 and segments[-1]:
+                segments.append([])
+            segments[-1].append(code[true_index] == code[(true_index + shift) % length])
+        if not self.magnitude:
+            return sum(sum(segment) for segment in segments)
+        return sum(max(sum(segment), len(segment) - sum(segment)) for segment in segments)
 
     def sec_indices(self, epoch):
         true_index = (epoch + self.sec_phase) % self.sec_len
@@ -197,7 +236,13 @@ class Lane:
     def bit(self, epoch, data):
         if self.sec_len and data == 0:
             true_index, lane_index = self.sec_indices(epoch)
-            return (1 - 2 * self.sec_code[true_index]) * (1 - 2 * self.sec_code[lane_index])
+            sign = self.polarity
+            if self.data_code:
+                key = ((epoch + self.sec_phase) // self.sec_len, 0)
+                if key not in self.bits:
+                    self.bits[key] = self.rng.choice([1, -1])
+                sign *= self.bits[key]
+            return sign * (1 - 2 * self.sec_code[true_index]) * (1 - 2 * self.sec_code[lane_index])
         key = ((epoch - self.offset) // self.epochs, data)
         if key not in self.bits:
             self.bits[key] = self.rng.choice([1, -1])
@@ -236,7 +281,8 @@ def build(name, seed):
     settings = dict(lock=(20, 4, 1), noisy=(20, 12, 1), short=(2, 3, 1), disabled=(0, 8, 1),
                     quiet=(10, 4, 0), restart=(20, 3, 1), marginal=(8, 2, 1),
                     move=(20, 3, 1), move_short=(8, 3, 1), secondary=(0, 8, 1),
-                    secondary_bits=(20, 3, 1))[name]
+                    secondary_bits=(20, 3, 1), secondary_costas=(0, 8, 1),
+                    secondary_data=(20, 3, 1))[name]
     sec_on = int(name.startswith("secondary"))
     sync = Sync(*settings, sec_on=sec_on)
     epochs = settings[0]
@@ -244,26 +290,37 @@ def build(name, seed):
     gens = {ch: rng.randint(0, 3) for ch in channels}
     noise = dict(noisy=0.9, marginal=0.55).get(name, 0.25)
     lanes = {ch: Lane(rng, epochs, noise) for ch in channels}
-    lengths = dict(move=[4, 5, 10, 20, 20, 40], move_short=[2, 4, 8, 16, 2, 4])
+    lengths = dict(move=[4, 5, 10, 20, 20, 40], move_short=[2, 4, 8, 16, 2, 4],
+                   secondary_data=[4, 5, 10, 20, 1, 1])
     chunks = {ch: rng.getrandbits(28) for ch in channels}
     if sec_on:
         # pilots with secondary codes of 4 to 25 chips anywhere in the channel's memory; one
-        # channel without a code, one with int_len 2, which the search leaves alone
+        # channel without a code, one with int_len 2, which the search leaves alone. Costas
+        # pilots of either sign and data codes are searched on magnitude.
+        kinds = dict(secondary_costas=[(1, -1, False), (1, -1, False), (0, 1, False),
+                                       (1, 1, False), (0, 1, False), (1, -1, False)],
+                     secondary_data=[(1, 1, True), (1, 1, True), (1, 1, True), (1, 1, True),
+                                     (0, 1, False), (1, -1, False)])
         for position, ch in enumerate(channels):
             length = [25, 20, 4, 16, 0, 8][position]
+            if name == "secondary_data":
+                length = [20, 20, 20, 20, 25, 10][position]
             if length:
-                lanes[ch].secondary(rng, length, rng.randrange(2048 - length + 1))
+                magnitude, polarity, data_code = kinds.get(name, [(0, 1, False)] * 6)[position]
+                lanes[ch].secondary(rng, length, rng.randrange(2048 - length + 1), magnitude,
+                                    polarity, data_code)
                 memory = [rng.getrandbits(1) for _ in range(2048)]
                 memory[lanes[ch].sec_base:lanes[ch].sec_base + length] = lanes[ch].sec_code
                 sync.secondary[ch] = memory
-        lanes[channels[3]].length = 2
+        if name != "secondary_data":
+            lanes[channels[3]].length = 2
     requests = []
     records = []
     toggle_at = None
 
     def init(ch):
         requests.append((0, ch, gens[ch], 0, 0, 0, 0, 0, rng.getrandbits(100), 0, 0, 0, 0, 0,
-                         0))
+                         0, 0))
         sync.init(ch, gens[ch])
         lanes[ch].pending = None
         lanes[ch].sec_pending = None
@@ -276,10 +333,10 @@ def build(name, seed):
         index = chunks[ch] * 1024 + rng.getrandbits(10)
         sec = (lane.sec_base, lane.sec_len, lane.sec_idx) if lane.sec_len else (0, 0, 0)
         beats, move, sec_move = sync.dump(ch, gen, index, sym_p, sym_dp, lane.length,
-                                          lane.applied, sec)
+                                          lane.applied, sec, lane.magnitude)
         requests.append((1, ch, gen, sym_p, sym_dp, index, lane.length, lane.applied,
                          rng.getrandbits(100), 0 if move is None else move) + sec +
-                        (0 if sec_move is None else 1, sec_move or 0))
+                        (0 if sec_move is None else 1, sec_move or 0, lane.magnitude))
         if beats:
             records.append(beats[0] | beats[1] << 128)
         if move is not None:
@@ -306,7 +363,8 @@ def build(name, seed):
     dump(channels[0])
     for ch in channels:
         init(ch)
-    rounds = dict(short=120, restart=700, move=700, move_short=400).get(name, 400)
+    rounds = dict(short=120, restart=700, move=700, move_short=400, secondary_costas=700,
+                  secondary_data=1000).get(name, 400)
     for index in range(rounds):
         if name == "quiet" and index == rounds // 2:
             # symbol records are turned on half way
@@ -334,6 +392,8 @@ def build(name, seed):
         raise SystemExit("case marginal: no bin met the win count with exactly half the changes")
     if sec_on and sync.sec_events < 4:
         raise SystemExit("case %s: only %d secondary locks" % (name, sync.sec_events))
+    if name == "secondary_data" and sync.events < 4:
+        raise SystemExit("case %s: only %d data channels bit-locked" % (name, sync.events))
     if name in lengths and hits.get("aligned", 0) < 4:
         raise SystemExit("case %s: only %d moves landed" % (name, hits.get("aligned", 0)))
     memory = {ch: bits for ch, bits in sync.secondary.items()}
@@ -359,10 +419,10 @@ def main():
                 out.write("%064x\n" % value)
     with open(os.path.join(args.out, "requests.hex"), "w") as out:
         for (kind, ch, gen, sym_p, sym_dp, index, length, applied, noise, move, base, sec_len,
-             sec_idx, sec_lock, sec_move) in requests:
-            out.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+             sec_idx, sec_lock, sec_move, magnitude) in requests:
+            out.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                 kind, ch, gen, sym_p & 0xFFFF, sym_dp & 0xFFFF, index, length, applied, noise,
-                move, base, sec_len, sec_idx, sec_lock, sec_move))
+                move, base, sec_len, sec_idx, sec_lock, sec_move, magnitude))
     with open(os.path.join(args.out, "records.hex"), "w") as out:
         for record in records:
             out.write("%064x\n" % record)

@@ -21,8 +21,8 @@ module tb_sync;
   rb_nco_update_if sched_port ();
   rb_record_if record_port ();
   rb_sec_rd_if sec_port ();
-  logic [5:0] bit_epochs;
-  logic [4:0] bit_win;
+  logic [SYNC_EPOCHS_W-1:0] bit_epochs;
+  logic [SYNC_WIN_W-1:0] bit_win;
   logic symbols_on;
   logic sec_on;
 
@@ -59,6 +59,7 @@ module tb_sync;
   logic [SEC_IDX_W-1:0] request_sec_idx[];
   logic request_sec_lock[];
   logic [SEC_LEN_W-1:0] request_sec_move[];
+  logic request_magnitude[];
   logic [CODE_WORD_W-1:0] secondary[MAX_CHANNELS*8];
   int sec_stall = 0;
   record_bits_t expect_record[];
@@ -103,8 +104,8 @@ module tb_sync;
       $fatal(1, "bad settings");
     end
     $fclose(fd);
-    bit_epochs = 6'(epochs);
-    bit_win = 5'(win);
+    bit_epochs = SYNC_EPOCHS_W'(epochs);
+    bit_win = SYNC_WIN_W'(win);
     symbols_on = symbols != 0;
     sec_on = sec != 0;
     void'($value$plusargs("SEC_STALL=%d", sec_stall));
@@ -125,12 +126,13 @@ module tb_sync;
     request_sec_idx = new[request_count];
     request_sec_lock = new[request_count];
     request_sec_move = new[request_count];
+    request_magnitude = new[request_count];
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               request_kind[index],
               request_ch[index],
               request_gen[index],
@@ -145,8 +147,9 @@ module tb_sync;
               request_sec_len[index],
               request_sec_idx[index],
               request_sec_lock[index],
-              request_sec_move[index]
-          ) != 15) begin
+              request_sec_move[index],
+              request_magnitude[index]
+          ) != 16) begin
         $fatal(1, "short requests file");
       end
     end
@@ -181,6 +184,7 @@ module tb_sync;
       set.sec_base = request_sec_base[index];
       set.sec_len = request_sec_len[index];
       set.sec_idx = request_sec_idx[index];
+      set.cfg.pll_type = request_magnitude[index] ? PLL_COSTAS : PLL_FOUR_QUAD;
       disc_link.disc  <= set;
       disc_link.valid <= 1'b1;
       repeat ($urandom_range(0, 2)) @(posedge clk);
@@ -201,11 +205,14 @@ module tb_sync;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
       moved.ctl.epoch_delta = request_move[index];
+      moved.ctl.sec_delta = '0;
       update_expect.push_back(moved);
     end else if (request_sec_lock[index]) begin
       nco_update_t moved;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
+      moved.ctl.epoch_delta = '0;
+      moved.ctl.sec_delta = '0;
       moved.ctl.sec_delta[CODE_LOBE0_PILOT] = request_sec_move[index];
       update_expect.push_back(moved);
     end else begin
