@@ -154,7 +154,8 @@ class Sync:
             return []
 
         score = state.score + segment_score(state.agree, state.segment, signed)
-        if score >= length - (length >> 3):
+        tolerance = length >> 3 if signed else length >> 4
+        if score >= length - tolerance:
             state.sec_locked = True
             ctl = update["ctl"]
             ctl["sync_toggle"] ^= 1

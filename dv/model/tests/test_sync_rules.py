@@ -254,17 +254,29 @@ class Search(unittest.TestCase):
         self.assertEqual(self.locks(outcomes), [31])
         self.assertEqual(outcomes[31][1][0][1] >> 16 & 0xFFF, 8)
 
-    def test_score_with_a_sign_error(self):
-        # one error in the three-set segment leaves it two agreements of three
+    def test_magnitude_needs_every_chip_of_a_short_code(self):
+        # K >> 4 is 0 for eight chips, so one sign error on magnitude stops the lock, while
+        # the signed search keeps its tolerance of one
         sets = lane_run(self.CODE, 3, 0, 32, data=[1, -1, 1, -1, 1], errors=(30,))
-        outcomes = self.feed(sets, 0)
+        self.assertEqual(self.locks(self.feed(sets, 0)), [])
+        self.sync.start(3, 1)
+        outcomes = self.feed(lane_run(self.CODE, 3, 0, 32, errors=(30,)), 1)
         self.assertEqual(self.locks(outcomes), [31])
         self.assertEqual(outcomes[31][1][0][1] >> 16 & 0xFFF, 7)
+
+    def test_score_with_sign_errors(self):
+        code = [0, 0, 1, 0, 0, 1, 0, 0, 1, 0, 1, 1, 1, 1, 0, 1]
+        self.sync.codes.load_secondary(3, 40, code)
+        self.CODE = code
+        # the window of hypothesis 3 holds a segment of 13 sets and one of 3, and an error in
+        # the short one leaves it two agreements of three with the sign that fits best
+        data = [1, -1] * 3
+        outcomes = self.feed(lane_run(code, 3, 0, 64, data=data, errors=(62,)), 0)
+        self.assertEqual(self.locks(outcomes), [63])
+        self.assertEqual(outcomes[63][1][0][1] >> 16 & 0xFFF, 15)
         self.sync.start(3, 1)
-        # errors in both segments leave four of five and two of three
-        sets = lane_run(self.CODE, 3, 0, 40, data=[1, -1, 1, -1, 1, -1], errors=(25, 30))
-        self.assertEqual(self.locks(self.feed(sets, 0)), [])
-        self.assertEqual(self.sync.state[3].hypothesis, 5)
+        self.feed(lane_run(code, 3, 0, 64, data=data, errors=(55, 62)), 0)
+        self.assertEqual((self.sync.state[3].sec_locked, self.sync.state[3].hypothesis), (False, 4))
 
     def test_segment_state(self):
         self.feed(lane_run(self.CODE, 0, 6, 3), 0)
