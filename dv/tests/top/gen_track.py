@@ -900,16 +900,35 @@ def end_secondary(case, spec):
     closing_checks(case)
 
 
+def wrong_score(bits, magnitude):
+    """Best window score of a wrong hypothesis, over every window start and, on magnitude,
+    every pair of data bits on the two true code periods that a window can hold."""
+    length = len(bits)
+    best = 0
+    for step in range(1, length):
+        for first in range(length):
+            for data in ((0, 0), (0, 1)) if magnitude else ((0, 0),):
+                score = agree = count = period = 0
+                for k in range(length):
+                    true = (first + k) % length
+                    period |= int(true == 0 and k > 0)
+                    predicted = (true + step) % length
+                    if predicted == 0 and count:
+                        score += max(agree, count - agree) if magnitude else agree
+                        agree = count = 0
+                    agree += int(data[period] ^ bits[true] == bits[predicted])
+                    count += 1
+                score += max(agree, count - agree) if magnitude else agree
+                best = max(best, score)
+    return best
+
+
 def distinct_code(length, seed, magnitude=False):
-    """A team-made secondary code that differs from each of its other cyclic shifts, and with
-    `magnitude` also from their inverses, in more than an eighth of its chips."""
+    """A team-made secondary code whose wrong hypotheses all score below the lock threshold."""
+    threshold = length - (length >> 4 if magnitude else length >> 3)
     for attempt in range(200):
         bits = random_code(length, seed + attempt)
-        nearest = length
-        for shift in range(1, length):
-            differ = sum(bits[i] != bits[(i + shift) % length] for i in range(length))
-            nearest = min(nearest, differ, length - differ if magnitude else length)
-        if nearest > length >> 3:
+        if wrong_score(bits, magnitude) < threshold:
             return bits
     raise SystemExit("no secondary code of %d chips from seed %d" % (length, seed))
 
