@@ -129,7 +129,8 @@ prompt sign, and a histogram of 32 bins of 5 bits with their total ``T``
 
 For every paired set of the channel's generation, while the channel is not
 locked and ``N`` is at least 2, a set with ``int_len`` other than 1 only drops
-the previous sign. Otherwise:
+the previous sign. Otherwise the steps below use ``pos``, or 0 when ``pos`` is
+``N`` or more (after ``N`` was lowered):
 
 1. If a previous sign exists and differs from this one, ``h[pos]`` rises by
    one, saturating at 31, and ``T`` rises by one, saturating at 255.
@@ -137,8 +138,8 @@ the previous sign. Otherwise:
    The channel is then locked, this dump is the first of a bit (``pos``
    becomes 1, the bit position of its boundary), and an event record is
    written.
-3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` (and from any
-   value of ``N`` or more) to 0, and the sign is stored as the previous sign.
+3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` to 0, and the
+   sign is stored as the previous sign.
 
 Once locked, the histogram is no longer updated. The unit sums ``sym_p`` and
 ``sym_dp`` over the dumps of each bit, starting with the dump that won, and
@@ -188,11 +189,11 @@ channel.
      - Codes that follow, offset 0
    * - Galileo E5, full-band AltBOC
      - E5a-Q
-     - signed
+     - none yet (see below)
      - E5a-I (1), E5b-Q (2), E5b-I (3)
    * - Galileo E5, sideband streams
      - E5a-Q on E5L
-     - signed
+     - none yet (see below)
      - E5a-I (1), E5b-Q on E5U (2), E5b-I on E5U (3)
    * - Galileo E1
      - E1-C
@@ -214,6 +215,17 @@ channel.
      - the data code
      - magnitude
      - none
+
+A split channel is searched on ``sym_p``, the coherent prompt of both lobes.
+The search therefore finds code 0's phase only when lobe 1's pilot (code 2)
+carries the same secondary sequence as code 0, shifted by its offset, and
+code 2 is started in that relation to code 0. The
+E5a-Q and E5b-Q codes differ, so before the lock the two lobes cancel on
+about half of the epochs, and the right hypothesis scores near ``3K/4``,
+below the threshold. The discriminator set does not carry lobe 0's own
+prompt, so a Galileo E5 channel cannot be searched yet. Software starts it
+with every code at its index known from the receiver time. With ``sec_on``
+set its search is not expected to lock.
 
 The search is signed when the channel's ``pll_type`` is ``PLL_FOUR_QUAD``,
 since the pilot's wiped prompt is then positive once its secondary code is
