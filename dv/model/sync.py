@@ -91,7 +91,7 @@ class Sync:
                 state.prev_valid = False
                 return []
             sign = int(sym_p < 0)
-            pos = state.pos
+            pos = state.pos if state.pos < epochs else 0
             if state.prev_valid and state.prev_sign != sign:
                 state.bins[pos] = min(31, state.bins[pos] + 1)
                 state.total = min(255, state.total + 1)

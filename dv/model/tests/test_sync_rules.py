@@ -115,10 +115,13 @@ class BitSync(unittest.TestCase):
         self.sync.start(3, 2)
         self.assertEqual(self.sync.state[3].gen, 2)
 
-    def test_position_wraps_from_a_larger_value(self):
+    def test_position_past_a_lowered_length(self):
+        # a position of N or more counts as 0, for the bin and for the advance
+        self.feed([-100])
         self.sync.state[3].pos = 6
         self.feed([100])
-        self.assertEqual(self.sync.state[3].pos, 0)
+        self.assertEqual((self.sync.state[3].pos, self.sync.state[3].bins[:8]),
+                         (1, [1, 0, 0, 0, 0, 0, 0, 0]))
 
 
 class SecondarySync(unittest.TestCase):
