@@ -934,13 +934,14 @@ def distinct_code(length, seed, magnitude=False):
 
 
 def case_secondary_altboc():
-    """An open-loop E5 AltBOC channel on the full band whose four codes all start off their
-    secondary phase. The search finds the E5a pilot's phase, and the E5a data code and both
-    E5b codes follow it by the epoch relation of the signal, so after the one move every
-    prompt of both lobes keeps its sign and the lane's four indices are the signal's.
+    """An open-loop AltBOC channel on the full E5 band whose four codes all start off their
+    secondary phase. The search finds the lower pilot's phase, and the lower data code and
+    both upper codes follow it by their offsets, so after the one move every prompt of both
+    lobes keeps its sign and the lane's four indices are the signal's.
 
-    Both pilots carry the same secondary sequence, because the search works on the combined
-    prompt of the two lobes, which different pilot codes would cancel before the lock."""
+    Unlike Galileo E5, the upper pilot carries the lower pilot's secondary sequence shifted by
+    its offset and starts in that relation, because a split channel is searched on the prompt
+    of both lobes."""
     case = Case("track_secondary_altboc")
     lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 2, 1)
     codes = [distinct_code(length, 610 + 40 * j) for j, length in enumerate(lengths)]
