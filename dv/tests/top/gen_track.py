@@ -789,7 +789,8 @@ class Bpsk:
     chips behind the signal and the carrier phase `flip` cycles ahead of it."""
 
     def __init__(self, case, ch, kind, seed, start_chunk, secondary, data=None,
-                 epochs_per_symbol=1, doppler=-900.0, cn0=50.0, flip=0.0, shift=0):
+                 epochs_per_symbol=1, doppler=-900.0, cn0=50.0, flip=0.0, shift=0,
+                 code_len=4092):
         self.ch, self.kind, self.start_chunk = ch, kind, start_chunk
         self.band = 0 if kind == "l1" else 1
         self.e5_mode = self.band
@@ -800,7 +801,7 @@ class Bpsk:
         else:
             # the lower path is tuned to the L5 carrier itself, so the channel's carrier rate
             # is its Doppler alone
-            code_len, chip_rate = 4092, signals.F_CHIP_E5
+            chip_rate = signals.F_CHIP_E5
             carrier = signals.F_E5 - signals.F_SUBCARRIER_E5
             stream = signals.Stream("E5L", signals.FS_HALF, 2.0e6, sides=(0,), seed=seed)
             self.streams = {STREAM_E5L: stream,
@@ -1008,6 +1009,91 @@ def case_secondary_costas():
     return finish_costas(case, spec, dumps, LoopSettings(), inverted=True)
 
 
+def case_secondary_bits():
+    """An L5 data-only channel searched on magnitude, then bit-synchronized on its ten-epoch
+    bits, then lengthened to ten-epoch integrations by a commit while a lane holds it. The
+    loop repeats the secondary move's deltas in every later update, so the epoch move's update
+    must carry its own delta alone, or the lane would move the secondary index a second time."""
+    case = Case("track_secondary_bits")
+    length, shift, bit_win = 10, 3, 3
+    code = distinct_code(length, 850, magnitude=True)
+    spec = Bpsk(case, 6, "l5", 857, 3, code, data=signals.random_bits(256, 857),
+                epochs_per_symbol=length, flip=0.1, shift=shift, code_len=1023)
+    settings = LoopSettings()
+    period_chunks = spec.period * spec.rate / CHUNK
+    sync_bit = length | bit_win << 8 | 1 << 16 | 1 << 17
+
+    def sync_settings(model):
+        model.sync.bit_epochs, model.sync.bit_win = length, bit_win
+        model.sync.symbols_on, model.sync.sec_on = 1, 1
+
+    # a trial run finds the dump that wins the bit edge, and the commit follows five dumps later
+    trial_dumps = (shift + 1) * length + 12 * length
+    chunks = int((trial_dumps + 8 * length) * period_chunks) + 3
+    add_streams(case, spec, chunks)
+    kept, generations = len(case.records), dict(case.gen)
+    case.gen[spec.ch] = 1
+    _, trial = follow(case, spec, settings, int(trial_dumps * period_chunks), 0,
+                      {0: sync_settings})
+    del case.records[kept:]
+    case.gen = generations
+    edges = [beats for beats in trial.symbols if beats[0] >> 56 & 0b101 == 0b001]
+    if not edges:
+        raise SystemExit("%s: no bit edge in %d dumps" % (case.name, trial_dumps))
+    won = next(index for index, disc in enumerate(trial.discs)
+               if disc["chunk"] * CHUNK + disc["offset"] == edges[0][0] >> 64 & ((1 << 42) - 1))
+    held = trial.dumps[won + 5]["chunk"] + 1
+    longer = copy.deepcopy(spec.cfg)
+    longer.int_len = length
+
+    begin(case, spec, settings)
+    script = case.script
+    symbol_ring(script, 0x12_3480_0000)
+    script.wr(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_BIT, sync_bit)
+    case.start(spec.ch, spec.start_chunk, spec.nco, spec.state["carr_rate"],
+               spec.state["code_rate"])
+    block, channel = follow(case, spec, settings, chunks, 0, {0: sync_settings},
+                            commits={held + 1: longer})
+
+    long_dumps = [index for index, dump in enumerate(channel.dumps) if dump["chunk"] > held]
+    mandatory = long_dumps[5] + 1
+    for index in range(len(channel.records)):
+        record_value = case.records[kept + index][0]
+        case.records[kept + index] = (record_value, 0 if index < mandatory else 1)
+    last = channel.dumps[mandatory - 1]
+    last_sample = last["chunk"] * CHUNK + last["offset"]
+    case.symbols = []
+    for beats in channel.symbols:
+        sample = (beats[0] >> 64) & ((1 << 42) - 1)
+        case.symbols.append((beats[0] | beats[1] << 128, 0 if sample <= last_sample else 1))
+
+    moves = sync_moves(channel)
+    deltas = [(channel.updates[index]["ctl"]["epoch_delta"],
+               channel.updates[index]["ctl"]["sec_delta"]) for index in moves]
+    repeated = len(moves) == 2 and channel.updates[moves[1] - 1]["ctl"]["sec_delta"][0] == shift
+    final = channel.dyn.nco.sec_idx[0]
+    expected = true_indices(spec, channel)[0]
+    if len(moves) != 2 or deltas[0] != (0, [shift, 0, 0, 0]) or deltas[1][0] == 0 \
+            or deltas[1][1] != [0, 0, 0, 0] or not repeated or final != expected:
+        raise SystemExit("%s: moves %s with deltas %s, index %d against %d"
+                         % (case.name, moves, deltas, final, expected))
+    print("%s: secondary move at update %d, bit edge at dump %d, commit after chunk %d, epoch "
+          "move at update %d by %d, index %d" % (case.name, moves[0], won, held, moves[1],
+                                                 deltas[1][0], final))
+
+    script.note("ten-epoch integrations, committed while a lane holds the channel")
+    value = PACKAGE.pack("chan_cfg_t", {"lane": lane_cfg_value(longer), "loop": spec.loop_cfg})
+    for k in range(16):
+        script.wr(reg_chan(spec.ch, 4 * k), (value >> (32 * k)) & MASK32)
+    script.add("busy", "%x" % spec.ch, "%x" % held, "%x" % 0x800000)
+    script.wr(reg_chan(spec.ch, CHAN_COMMIT), 0)
+    script.poll(reg_chan(spec.ch, CHAN_STATUS), ST_ACTIVE,
+                ST_ACTIVE | ST_COMMIT | ST_OUTSTANDING | ST_ERROR, 0x8000)
+    end_secondary(case, spec)
+    return case
+
+
 def finish_costas(case, spec, dumps, settings, inverted):
     """Run a Costas-tracked channel through its search and check that it ends on the signal's
     secondary index, with the prompt's sign changing after the move only at bit edges, or never
@@ -1093,6 +1179,7 @@ CASES = {
     "secondary_altboc": case_secondary_altboc,
     "secondary_data": case_secondary_data,
     "secondary_costas": case_secondary_costas,
+    "secondary_bits": case_secondary_bits,
     "side_step": case_side_step,
     "sync": case_sync,
     "aid_collide": case_aid_collide,
