@@ -1,10 +1,5 @@
 """Bit-exact synchronization unit: bit edges, epoch moves, the secondary-code search of code 0,
-soft symbols and symbol records.
-
-``observe(disc, update)`` takes a discriminator set with the update that answers it, changes the
-update's ``sync_toggle`` and deltas when it makes a move, and returns the symbol records it
-writes, each as two 128-bit beats.
-"""
+soft symbols and symbol records."""
 
 from dataclasses import dataclass, field
 
@@ -47,6 +42,13 @@ def segment_score(agree, count, signed):
 
 
 class Sync:
+    """Per-channel state and the SYNC_BIT settings.
+
+    ``observe(disc, update)`` takes a discriminator set with the update that answers it,
+    changes the update's ``sync_toggle`` and deltas when it makes a move, and returns the
+    symbol records it writes, each as two 128-bit beats.
+    """
+
     def __init__(self, channels=128, codes=None):
         self.state = [SyncState() for _ in range(channels)]
         self.codes = codes
