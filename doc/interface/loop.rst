@@ -84,7 +84,7 @@ lie in registers CFG8 to CFG15.
    * - CFG8
      - 15:8
      - ``cn0_threshold``
-     - code lock threshold, dB-Hz
+     - code lock gain threshold, dB-Hz (combiner)
    * - CFG8
      - 31:16
      - ``lobe_phase``
@@ -254,8 +254,14 @@ Gains
 A gain field ``G`` holds a shift ``s = G[15:11]`` and a mantissa
 ``m = G[10:0]``. A gain applied to a discriminator ``e`` gives the term
 ``g(G, e) = (m * e) << (12 - s)`` for ``s <= 12`` and
-``(m * e) >> (s - 12)`` for ``s > 12``, rounded toward minus infinity. A gain
-of 0 turns its term off.
+``(m * e + 2^(s - 13)) >> (s - 12)`` for ``s > 12``, that is rounded to
+nearest with a half rounded up. A gain of 0 turns its term off.
+
+The carrier rate ``res`` and the code aiding term ``aid`` below are rounded
+the same way. Every term of the carrier, code and subcarrier rates is
+therefore rounded to nearest and none is truncated, because the bias of a
+truncation leaves a first-order loop with a standing error that cancels it.
+The lock filter ``cf`` is not a rate and keeps its truncation.
 
 Loop state
 ~~~~~~~~~~
@@ -348,8 +354,8 @@ Modes
 The tracking mode ``T`` of a channel is ``MODE_SUBCARRIER`` for a split-lobe
 set (``split`` = 1) and ``MODE_PLL`` otherwise. A start leaves every channel
 in code-only mode. The combiner combines the lobes of a split-lobe dump in
-power in ``MODE_CODE_ONLY`` and ``MODE_OPEN``, and coherently at
-``sc_offset`` in every other mode. ``code_disc`` is the envelope
+power in ``MODE_CODE_ONLY``, ``MODE_FLL`` and ``MODE_OPEN``, and coherently
+at ``sc_offset`` in every other mode. ``code_disc`` is the envelope
 discriminator in every mode.
 
 Null updates
@@ -419,10 +425,11 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
         - ``MODE_FLL``
 
    The lock indicators lag the loop. The phase lock indicator is filtered,
-   and the combiner restarts both indicators (0 for 16 dumps) when a
-   split-lobe channel changes between the envelope and the coherent form.
-   A channel that has just entered its tracking mode therefore keeps it for
-   ``pll_grace`` dumps whatever the indicators show. Lock is lost when
+   the code lock changes only when a C/N0 block closes, and the phase lock
+   indicator of a split-lobe channel changes its operands when the channel
+   changes between the envelope and the coherent form. A channel that has
+   just entered its tracking mode therefore keeps it for ``pll_grace`` dumps
+   whatever the indicators show. Lock is lost when
    ``M`` is ``MODE_PLL`` or ``MODE_SUBCARRIER`` and ``C`` is ``MODE_FLL``
    or ``MODE_COAST``, or when ``M = MODE_FLL`` and ``C = MODE_COAST``. The
    counter entering the update is ``n0 = count`` if ``C = M`` and 0
@@ -435,7 +442,7 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    * ``a' = sat48(a0 + P(pll_k3) + F(fll_k2))``
    * ``w' = sat48(w0 + h + P(pll_k2) + F(fll_k1))``, with ``h = 0`` in
      ``MODE_COAST`` and ``h = a'`` otherwise
-   * ``res = sat32((w' + P(pll_k1)) >> 16)``
+   * ``res = sat32((w' + P(pll_k1) + 2^15) >> 16)``
    * ``f = sat32(A + res)`` when ``V`` = 1, else ``f = res``, the carrier
      rate
 
@@ -444,9 +451,10 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
 4. Code loop. ``D = dll_k2`` for a split-lobe set with ``C`` other than
    ``MODE_CODE_ONLY``, else ``D = dll_k1``. The DLL term is
    ``d = g(D, e_c)``, or 0 in ``MODE_COAST``.
-   ``aid = (f * carrier_to_code) >> 32`` with ``f`` signed and
-   ``carrier_to_code`` unsigned, the exact 64-bit product, and the code rate
-   is ``r = min(2^30 + 2^16, max(0, code_rate_nominal + aid + d))``. The
+   ``aid = (f * carrier_to_code + 2^31) >> 32`` with ``f`` signed and
+   ``carrier_to_code`` unsigned, formed from the exact 64-bit product, and
+   the code rate is
+   ``r = min(2^30 + 2^16, max(0, code_rate_nominal + aid + d))``. The
    limit lies 61 ppm above one chip per four samples, so an E5 sideband
    channel (four samples a chip at zero Doppler) can follow positive code
    Doppler.
@@ -550,17 +558,17 @@ set is taken while an AID_RATE write with some strobes low is between its
 read and its write.
 
 The combiner takes at most one dump per 4 cycles and offers a dump's
-discriminator set 62 cycles after taking it. A dump therefore reaches its
+discriminator set 63 cycles after taking it. A dump therefore reaches its
 written update within 8,184 cycles of the lane offering it, with a wide
 margin. The worst case is a dump from every lane at once. Each lane offers at
 most one dump per job of at least 256 cycles, and the last of ``LANES``
-simultaneous dumps is answered within ``64 + 20 * LANES`` cycles (224 for
+simultaneous dumps is answered within ``65 + 20 * LANES`` cycles (225 for
 eight lanes) when the record port and the update port accept at once. The
 synchronization unit between the update port and the scheduler passes each
 update on 4 cycles later, or 8 for a set of a secondary-code search whose two
 reads of the secondary memory are taken when presented, and takes one update
-at a time. The last update is therefore written within ``72 + 20 * LANES``
-cycles (232), plus any cycles in which the secondary memory holds off the
+at a time. The last update is therefore written within ``73 + 20 * LANES``
+cycles (233), plus any cycles in which the secondary memory holds off the
 search's reads. That is less than a job, so no queue carries over from one
 burst to the next.
 

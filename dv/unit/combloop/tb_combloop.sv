@@ -84,6 +84,7 @@ module tb_combloop;
   int file_disc_bits;
   int case_e5_mode;
   int case_sideband_cal;
+  logic [31:0] case_cn0_ctl = 32'h0000_0004;
   logic [31:0] events[];
   logic [CH_W+GEN_W+63:0] init_request[];
   update_bits_t init_update[];
@@ -116,6 +117,11 @@ module tb_combloop;
     int fd;
     int count;
     string path;
+    logic [CH_W+GEN_W+63:0] request_word;
+    update_bits_t update_word;
+    dump_bits_t dump_word;
+    record_bits_t record_word;
+    disc_bits_t disc_word;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("RECORD_STALL=%d", record_stall));
     void'($value$plusargs("UPDATE_STALL=%d", update_stall));
@@ -150,6 +156,13 @@ module tb_combloop;
              file_disc_bits, $bits(dump_t), $bits(nco_update_t), $bits(disc_t));
     end
 
+    // a case may set COMB_CN0, else it keeps its reset value
+    fd = $fopen({case_dir, "/cn0_ctl.hex"}, "r");
+    if (fd != 0) begin
+      if ($fscanf(fd, "%h", case_cn0_ctl) != 1) $fatal(1, "bad cn0_ctl.hex");
+      $fclose(fd);
+    end
+
     events = new[event_count];
     fd = $fopen({case_dir, "/events.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open events");
@@ -160,12 +173,14 @@ module tb_combloop;
 
     init_request = new[init_count];
     init_update = new[init_count];
+    // wide values are scanned into plain variables and then copied, because one simulator leaves
+    // a dynamic array element wider than 64 bits unwritten when it is the target of $fscanf
     fd = $fopen({case_dir, "/inits.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open inits");
     foreach (init_request[index]) begin
-      if ($fscanf(fd, "%h %h", init_request[index], init_update[index]) != 2) begin
-        $fatal(1, "short inits file");
-      end
+      if ($fscanf(fd, "%h %h", request_word, update_word) != 2) $fatal(1, "short inits file");
+      init_request[index] = request_word;
+      init_update[index]  = update_word;
     end
     $fclose(fd);
 
@@ -173,6 +188,12 @@ module tb_combloop;
     record_done = new[dump_count];
     update_done = new[dump_count];
     dropped = new[dump_count];
+    foreach (pushed[index]) begin
+      pushed[index] = 1'b0;
+      record_done[index] = 1'b0;
+      update_done[index] = 1'b0;
+      dropped[index] = 1'b0;
+    end
     dump_value = new[dump_count];
     dump_record = new[dump_count];
     dump_update = new[dump_count];
@@ -180,16 +201,13 @@ module tb_combloop;
     fd = $fopen({case_dir, "/dumps.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open dumps");
     foreach (dump_value[index]) begin
-      if ($fscanf(
-              fd,
-              "%h %h %h %h",
-              dump_value[index],
-              dump_record[index],
-              dump_update[index],
-              dump_disc[index]
-          ) != 4) begin
+      if ($fscanf(fd, "%h %h %h %h", dump_word, record_word, update_word, disc_word) != 4) begin
         $fatal(1, "short dumps file");
       end
+      dump_value[index]  = dump_word;
+      dump_record[index] = record_word;
+      dump_update[index] = update_word;
+      dump_disc[index]   = disc_word;
     end
     $fclose(fd);
   endtask
@@ -268,6 +286,9 @@ module tb_combloop;
     init_port.code_rate <= request[31:0];
     do @(posedge clk); while (!init_port.ready);
     init_port.valid <= 1'b0;
+
+    // one idle cycle, so that the next request never drives valid low and high in one time step
+    @(posedge clk);
   endtask
 
   // core reset in mid-traffic; the dumps not yet answered are dropped
@@ -321,7 +342,13 @@ module tb_combloop;
     if (error || rdata != 32'(case_sideband_cal)) begin
       fail($sformatf("SB_CAL read %h, expected %h", rdata, case_sideband_cal));
     end
-    reg_access(1'b1, 16'h0002, 32'h1234, rdata, error);
+    reg_access(1'b0, 16'h0002, '0, rdata, error);
+    if (error || rdata != 32'h0000_0004) fail($sformatf("COMB_CN0 after reset %h", rdata));
+    reg_access(1'b1, 16'h0002, 32'hffff_ffff, rdata, error);
+    reg_access(1'b0, 16'h0002, '0, rdata, error);
+    if (error || rdata != 32'h0000_ff0f) fail($sformatf("COMB_CN0 read %h", rdata));
+    reg_access(1'b1, 16'h0002, case_cn0_ctl, rdata, error);
+    reg_access(1'b1, 16'h0003, 32'h1234, rdata, error);
     if (!error) fail("unmapped combiner register write answered without error");
     reg_access(1'b0, 16'h0040, '0, rdata, error);
     if (!error) fail("unmapped combiner register read answered without error");
@@ -506,6 +533,12 @@ module tb_combloop;
     comb_regs.req_addr = '0;
     comb_regs.req_wdata = '0;
     comb_regs.req_wstrb = '0;
+    // every flag is cleared here, because a simulator may start even two-state variables at random
+    for (int ch = 0; ch < Channels; ch++) begin
+      outstanding[ch] = 1'b0;
+      expect_dump[ch] = 1'b0;
+      offered_at[ch]  = 0;
+    end
     load_case();
     e5_mode = e5_mode_t'(case_e5_mode);
     repeat (8) @(posedge clk);
