@@ -3,11 +3,11 @@ Synchronization unit microarchitecture
 
 ``rb_sync`` holds one update at a time. A register keeps the last
 discriminator set that the loop took, with the channel, generation, boundary
-index, the two symbol values, code 0's secondary code and whether the
-channel's PLL is a Costas loop. When the loop offers its next update the unit
-takes it, marks it as the answer to that set (or to a start initialization
-when no set was taken since the previous update) and reads the channel's
-state word.
+index, the two symbol values, lobe 0's prompt term, code 0's secondary code
+and whether the channel's PLL is a Costas loop. When the loop offers its next
+update the unit takes it, marks it as the answer to that set (or to a start
+initialization when no set was taken since the previous update) and reads
+the channel's state word.
 
 .. list-table::
    :header-rows: 1

@@ -189,11 +189,11 @@ channel.
      - Codes that follow, offset 0
    * - Galileo E5, full-band AltBOC
      - E5a-Q
-     - none yet (see below)
+     - signed
      - E5a-I (1), E5b-Q (2), E5b-I (3)
    * - Galileo E5, sideband streams
      - E5a-Q on E5L
-     - none yet (see below)
+     - signed
      - E5a-I (1), E5b-Q on E5U (2), E5b-I on E5U (3)
    * - Galileo E1
      - E1-C
@@ -216,16 +216,11 @@ channel.
      - magnitude
      - none
 
-A split channel is searched on ``sym_p``, the coherent prompt of both lobes.
-The search therefore finds code 0's phase only when lobe 1's pilot (code 2)
-carries the same secondary sequence as code 0, shifted by its offset, and
-code 2 is started in that relation to code 0. The
-E5a-Q and E5b-Q codes differ, so before the lock the two lobes cancel on
-about half of the epochs, and the right hypothesis scores near ``3K/4``,
-below the threshold. The discriminator set does not carry lobe 0's own
-prompt, so a Galileo E5 channel cannot be searched yet. Software starts it
-with every code at its index known from the receiver time. With ``sec_on``
-set its search is not expected to lock.
+The search works on ``sym_p0``, lobe 0's own term of the prompt, which
+equals ``sym_p`` for a single-lobe channel. The coherent prompt of a split
+channel would not do, because before the lock lobe 1's pilot is wiped off
+its phase with a code of its own (E5b-Q beside E5a-Q), and the two lobes
+cancel on about half of the epochs.
 
 The search is signed when the channel's ``pll_type`` is ``PLL_FOUR_QUAD``,
 since the pilot's wiped prompt is then positive once its secondary code is
@@ -252,7 +247,7 @@ a window score ``A``, and a segment's agreement count ``a`` and dump count
    ``c_x`` at bit ``sec_base + x`` and chip ``c_y`` at bit ``sec_base + y``
    of the channel's secondary memory.
 2. The set agrees when ``s xor c_x`` equals ``c_y``, where ``s`` is 1 for a
-   negative ``sym_p``. This undoes the lane's wipeoff with the chip at its
+   negative ``sym_p0``. This undoes the lane's wipeoff with the chip at its
    own index and compares with the chip that hypothesis ``h`` predicts.
 3. When ``y`` is 0 and ``m`` is not 0, the segment closes. ``A`` rises by
    ``f(a, m)``, and ``a`` and ``m`` restart from 0.

@@ -62,6 +62,7 @@ module rb_sync
     logic [IndexW-1:0]        index;
     logic signed [DISC_W-1:0] sym_p;
     logic signed [DISC_W-1:0] sym_dp;
+    logic signed [DISC_W-1:0] sym_p0;
     logic                     sync_applied;
     logic                     magnitude;
     logic [EPOCH_W-1:0]       int_len;
@@ -135,6 +136,7 @@ module rb_sync
           index: {disc.disc.chunk, disc.disc.offset},
           sym_p: disc.disc.sym_p,
           sym_dp: disc.disc.sym_dp,
+          sym_p0: disc.disc.sym_p0,
           sync_applied: disc.disc.sync_applied,
           magnitude: disc.disc.cfg.pll_type == PLL_COSTAS,
           int_len: disc.disc.int_len,
@@ -365,6 +367,7 @@ module rb_sync
   logic enabled;
   logic [PosW-1:0] position;
   logic sign;
+  logic lobe0_sign;
   logic change;
   logic [BinW-1:0] bin_next;
   logic [TotalW-1:0] total_next;
@@ -387,6 +390,7 @@ module rb_sync
     enabled = epochs >= SYNC_EPOCHS_W'(2);
     position = SYNC_EPOCHS_W'(state_q.pos) >= epochs ? '0 : state_q.pos;
     sign = set_q.sym_p < 0;
+    lobe0_sign = set_q.sym_p0 < 0;
     change = state_q.prev_valid && sign != state_q.prev_sign;
     bin_next = change && state_q.histogram[position] != '1 ? state_q.histogram[position] + 1'b1 :
         state_q.histogram[position];
@@ -396,7 +400,7 @@ module rb_sync
     grid = AdvanceW'(length) < AdvanceW'(epochs) ? SYNC_EPOCHS_W'(length) : epochs;
     misalign = remainder(AdvanceW'(boundary_q), grid == '0 ? SYNC_EPOCHS_W'(1) : grid);
 
-    agree = (sign ^ lane_chip_q) == hyp_chip_q;
+    agree = (lobe0_sign ^ lane_chip_q) == hyp_chip_q;
     seg_agree_next = seg_agree_q + sec_count_t'(agree);
     seg_count_next = seg_count_q + 1'b1;
     sec_count_next = state_q.sec_count + 1'b1;

@@ -69,7 +69,7 @@ class Sync:
         return self.secondary.get(ch, [0] * 2048)[bit]
 
     def dump(self, ch, gen, index, sym_p, sym_dp, int_len, sync_applied, sec=(0, 0, 0),
-             magnitude=False):
+             magnitude=False, sym_p0=None):
         """Returns the record beats (or None), the epoch delta of a move (or None) and the
         secondary-index delta of a secondary lock (or None)."""
         state = self.channels.setdefault(ch, Channel())
@@ -88,7 +88,8 @@ class Sync:
             hyp_index = sec_idx + state.sec_hyp
             if hyp_index >= sec_len:
                 hyp_index -= sec_len
-            agree = int((int(sym_p < 0) ^ lane_chip) == self.chip(ch, base + hyp_index))
+            lobe0 = sym_p if sym_p0 is None else sym_p0
+            agree = int((int(lobe0 < 0) ^ lane_chip) == self.chip(ch, base + hyp_index))
             if hyp_index == 0 and state.seg_count:
                 state.sec_score += fold(state.seg_agree, state.seg_count)
                 state.seg_agree = state.seg_count = 0
@@ -193,6 +194,8 @@ class Lane:
         self.magnitude = 0
         self.polarity = 1
         self.data_code = False
+        self.lobe1_code = None
+        self.moved = False
 
     def secondary(self, rng, length, base, magnitude=0, polarity=1, data_code=False):
         """A code with a secondary code whose lane index lags the signal's by a random error:
@@ -215,6 +218,19 @@ class Lane:
         if data_code:
             self.epochs = length
             self.offset = -self.sec_phase % length
+
+    def split(self, rng):
+        """A second lobe whose pilot carries another code of the same length, started off its
+        phase and set from code 0 at the move, as a following code with offset 0 is."""
+        self.lobe1_code = [rng.getrandbits(1) for _ in range(self.sec_len)]
+        self.lobe1_error = rng.randrange(self.sec_len)
+
+    def lobe1(self, epoch):
+        true_index, lane_index = self.sec_indices(epoch)
+        if not self.moved:
+            lane_index = (true_index - self.lobe1_error) % self.sec_len
+        return self.polarity * (1 - 2 * self.lobe1_code[true_index]) * \
+            (1 - 2 * self.lobe1_code[lane_index])
 
     def wrong_score(self, shift, start):
         """The search's score for a hypothesis off by `shift`, window from true chip `start`."""
@@ -260,20 +276,25 @@ class Lane:
         if self.sec_pending is not None:
             self.sec_shift += self.sec_pending
             self.sec_pending = None
+            self.moved = True
             self.applied = 1
         if self.sec_len:
             self.sec_idx = self.sec_indices(self.epoch)[1]
-        pilot = data = 0.0
+        pilot = data = other = 0.0
         while True:
             pilot += self.bit(self.epoch, 0) * self.amplitude + rng.gauss(0, self.noise)
+            if self.lobe1_code is not None:
+                other += self.lobe1(self.epoch) * self.amplitude + rng.gauss(0, self.noise)
             data += self.bit(self.epoch, 1) * self.amplitude + rng.gauss(0, self.noise)
             self.epoch += 1
             self.counter += 1
             if self.counter >= self.length:
                 self.counter = 0
                 break
-        return (max(-32768, min(32767, int(round(pilot)))),
-                max(-32768, min(32767, int(round(data)))))
+        combined = pilot if self.lobe1_code is None else (pilot + other) / 2
+        return (max(-32768, min(32767, int(round(combined)))),
+                max(-32768, min(32767, int(round(data)))),
+                max(-32768, min(32767, int(round(pilot)))))
 
 
 def build(name, seed):
@@ -282,7 +303,7 @@ def build(name, seed):
                     quiet=(10, 4, 0), restart=(20, 3, 1), marginal=(8, 2, 1),
                     move=(20, 3, 1), move_short=(8, 3, 1), secondary=(0, 8, 1),
                     secondary_bits=(20, 3, 1), secondary_costas=(0, 8, 1),
-                    secondary_data=(20, 3, 1))[name]
+                    secondary_data=(20, 3, 1), secondary_split=(0, 8, 1))[name]
     sec_on = int(name.startswith("secondary"))
     sync = Sync(*settings, sec_on=sec_on)
     epochs = settings[0]
@@ -314,13 +335,18 @@ def build(name, seed):
                 sync.secondary[ch] = memory
         if name != "secondary_data":
             lanes[channels[3]].length = 2
+        if name == "secondary_split":
+            # split channels whose lobe 1 pilot carries a different code
+            for ch in channels:
+                if lanes[ch].sec_len:
+                    lanes[ch].split(rng)
     requests = []
     records = []
     toggle_at = None
 
     def init(ch):
         requests.append((0, ch, gens[ch], 0, 0, 0, 0, 0, rng.getrandbits(100), 0, 0, 0, 0, 0,
-                         0, 0))
+                         0, 0, 0))
         sync.init(ch, gens[ch])
         lanes[ch].pending = None
         lanes[ch].sec_pending = None
@@ -328,15 +354,15 @@ def build(name, seed):
     def dump(ch, gen=None):
         lane = lanes[ch]
         gen = gens[ch] if gen is None else gen
-        sym_p, sym_dp = lane.next_dump()
+        sym_p, sym_dp, sym_p0 = lane.next_dump()
         chunks[ch] += rng.randint(1, 3)
         index = chunks[ch] * 1024 + rng.getrandbits(10)
         sec = (lane.sec_base, lane.sec_len, lane.sec_idx) if lane.sec_len else (0, 0, 0)
         beats, move, sec_move = sync.dump(ch, gen, index, sym_p, sym_dp, lane.length,
-                                          lane.applied, sec, lane.magnitude)
+                                          lane.applied, sec, lane.magnitude, sym_p0)
         requests.append((1, ch, gen, sym_p, sym_dp, index, lane.length, lane.applied,
                          rng.getrandbits(100), 0 if move is None else move) + sec +
-                        (0 if sec_move is None else 1, sec_move or 0, lane.magnitude))
+                        (0 if sec_move is None else 1, sec_move or 0, lane.magnitude, sym_p0))
         if beats:
             records.append(beats[0] | beats[1] << 128)
         if move is not None:
@@ -364,6 +390,7 @@ def build(name, seed):
     for ch in channels:
         init(ch)
     rounds = dict(short=120, restart=700, move=700, move_short=400, secondary_costas=700,
+                  secondary_split=700,
                   secondary_data=1000).get(name, 400)
     for index in range(rounds):
         if name == "quiet" and index == rounds // 2:
@@ -419,10 +446,10 @@ def main():
                 out.write("%064x\n" % value)
     with open(os.path.join(args.out, "requests.hex"), "w") as out:
         for (kind, ch, gen, sym_p, sym_dp, index, length, applied, noise, move, base, sec_len,
-             sec_idx, sec_lock, sec_move, magnitude) in requests:
-            out.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
+             sec_idx, sec_lock, sec_move, magnitude, sym_p0) in requests:
+            out.write("%x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x %x\n" % (
                 kind, ch, gen, sym_p & 0xFFFF, sym_dp & 0xFFFF, index, length, applied, noise,
-                move, base, sec_len, sec_idx, sec_lock, sec_move, magnitude))
+                move, base, sec_len, sec_idx, sec_lock, sec_move, magnitude, sym_p0 & 0xFFFF))
     with open(os.path.join(args.out, "records.hex"), "w") as out:
         for record in records:
             out.write("%064x\n" % record)

@@ -60,6 +60,7 @@ module tb_sync;
   logic request_sec_lock[];
   logic [SEC_LEN_W-1:0] request_sec_move[];
   logic request_magnitude[];
+  logic [15:0] request_sym_p0[];
   logic [CODE_WORD_W-1:0] secondary[MAX_CHANNELS*8];
   int sec_stall = 0;
   record_bits_t expect_record[];
@@ -127,12 +128,13 @@ module tb_sync;
     request_sec_lock = new[request_count];
     request_sec_move = new[request_count];
     request_magnitude = new[request_count];
+    request_sym_p0 = new[request_count];
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               request_kind[index],
               request_ch[index],
               request_gen[index],
@@ -148,8 +150,9 @@ module tb_sync;
               request_sec_idx[index],
               request_sec_lock[index],
               request_sec_move[index],
-              request_magnitude[index]
-          ) != 16) begin
+              request_magnitude[index],
+              request_sym_p0[index]
+          ) != 17) begin
         $fatal(1, "short requests file");
       end
     end
@@ -179,6 +182,7 @@ module tb_sync;
       set.offset = request_index[index][9:0];
       set.sym_p = request_sym_p[index];
       set.sym_dp = request_sym_dp[index];
+      set.sym_p0 = request_sym_p0[index];
       set.int_len = request_length[index];
       set.sync_applied = request_applied[index];
       set.sec_base = request_sec_base[index];
