@@ -143,7 +143,7 @@ class Sync:
             shifted -= length
         chip_x = int(memory[(base + index) & SEC_ADDRESS_MASK])
         chip_y = int(memory[(base + shifted) & SEC_ADDRESS_MASK])
-        sign = int(disc["sym_p"] < 0)
+        sign = int(disc.get("sym_p0", disc["sym_p"]) < 0)
 
         # a segment holds the sets of one predicted code period
         if shifted == 0 and state.segment:

@@ -239,6 +239,16 @@ class Search(unittest.TestCase):
         self.assertEqual(outcomes[30][0]["ctl"], {"sync_toggle": 0, "epoch_delta": 3,
                                                   "sec_delta": [0, 4, 5, 6]})
 
+    def test_split_search_takes_lobe_0(self):
+        # the coherent prompt of a split set is inverted here, lobe 0's own term is not
+        outcomes = []
+        for step, (value, index) in enumerate(lane_run(self.CODE, 3, 0, 32)):
+            candidate = dict(disc(-value, chunk=step), sym_p0=value, sec_base=40, sec_len=8,
+                             sec_idx=index, cfg={"pll_type": 1})
+            update = {"ctl": {"sync_toggle": 0, "epoch_delta": 0, "sec_delta": [0, 0, 0, 0]}}
+            outcomes.append((update, self.sync.observe(candidate, update)))
+        self.assertEqual(self.locks(outcomes), [31])
+
     def test_inverted_carrier(self):
         sets = lane_run(self.CODE, 3, 0, 64, carrier=-1)
         self.assertEqual(self.locks(self.feed(sets, 1)), [])
