@@ -936,18 +936,14 @@ def distinct_code(length, seed, magnitude=False):
 
 
 def case_secondary_altboc():
-    """An open-loop AltBOC channel on the full E5 band whose four codes all start off their
-    secondary phase. The search finds the lower pilot's phase, and the lower data code and
-    both upper codes follow it by their offsets, so after the one move every prompt of both
-    lobes keeps its sign and the lane's four indices are the signal's.
-
-    Unlike Galileo E5, the upper pilot carries the lower pilot's secondary sequence shifted by
-    its offset and starts in that relation, because a split channel is searched on the prompt
-    of both lobes."""
+    """An open-loop E5 AltBOC channel on the full band whose four codes, each with a secondary
+    code of its own, all start off their secondary phase. The search finds the E5a pilot's
+    phase on lobe 0's prompt, and the E5a data code and both E5b codes follow it by their
+    offsets, so after the one move every prompt of both lobes keeps its sign and the lane's
+    four indices are the signal's."""
     case = Case("track_secondary_altboc")
-    lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 2, 1)
-    codes = [distinct_code(length, 610 + 40 * j) for j, length in enumerate(lengths)]
-    codes[2] = np.roll(codes[0], offsets[2])
+    lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 5, 1)
+    codes = [distinct_code(length, seed) for length, seed in zip(lengths, (610, 650, 700, 730))]
     split = Split(case, 5, "altboc", 0, 953, 3, code_error=0.0, carrier_error=0.0,
                   secondaries=codes, offsets=offsets, data_en=1)
     split.loop_cfg["loop_closed"] = 0
