@@ -935,17 +935,17 @@ def distinct_code(length, seed, magnitude=False):
     raise SystemExit("no secondary code of %d chips from seed %d" % (length, seed))
 
 
-def case_secondary_altboc():
-    """An open-loop E5 AltBOC channel on the full band whose four codes, each with a secondary
-    code of its own, all start off their secondary phase. The search finds the E5a pilot's
-    phase on lobe 0's prompt, and the E5a data code and both E5b codes follow it by their
-    offsets, so after the one move every prompt of both lobes keeps its sign and the lane's
-    four indices are the signal's."""
-    case = Case("track_secondary_altboc")
+def case_secondary_altboc(kind="altboc"):
+    """An open-loop E5 AltBOC channel on the full band, or on the two sideband streams, whose
+    four codes, each with a secondary code of its own, all start off their secondary phase.
+    The search finds the E5a pilot's phase on lobe 0's prompt, and the E5a data code and both
+    E5b codes follow it by their offsets, so after the one move every prompt of both lobes
+    keeps its sign and the lane's four indices are the signal's."""
+    case = Case("track_secondary_" + kind)
     lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 5, 1)
     codes = [distinct_code(length, seed) for length, seed in zip(lengths, (610, 650, 700, 730))]
-    split = Split(case, 5, "altboc", 0, 953, 3, code_error=0.0, carrier_error=0.0,
-                  secondaries=codes, offsets=offsets, data_en=1)
+    split = Split(case, 5, kind, 0, 953, 3, code_error=0.0, carrier_error=0.0,
+                  secondaries=codes, offsets=offsets, data_en=1, path_phase=0.0)
     split.loop_cfg["loop_closed"] = 0
     # a quarter cycle puts the pilots, which the signal carries in quadrature, on the
     # in-phase prompt
@@ -1177,6 +1177,7 @@ CASES = {
     "secondary_data": case_secondary_data,
     "secondary_costas": case_secondary_costas,
     "secondary_bits": case_secondary_bits,
+    "secondary_sideband": lambda: case_secondary_altboc("sideband"),
     "side_step": case_side_step,
     "sync": case_sync,
     "aid_collide": case_aid_collide,
