@@ -43,10 +43,13 @@ class Chain(unittest.TestCase):
         codes[20:23] = 7
         path = intake.Path()
         settings = intake.Settings(blank_en=1, blank_threshold=16 * 20, blank_hold=5)
-        out_i, _ = path.run(codes, codes.copy(), settings)
+        out_i, out_q = path.run(codes, codes.copy(), settings)
         self.assertEqual(path.blanked, 8)
-        np.testing.assert_array_equal(out_i[20:28], np.zeros(8))
+        # blanked samples alternate between levels +1 and -1, I and Q opposite
+        np.testing.assert_array_equal(out_i[20:28], [0, -1] * 4)
+        np.testing.assert_array_equal(out_q[20:28], [-1, 0] * 4)
         self.assertEqual(out_i[28], 0)
+        self.assertEqual(out_q[28], 0)
 
     def test_notch_suppresses_a_tone_and_reads_its_frequency(self):
         rate = signals.FS_HALF
