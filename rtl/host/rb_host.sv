@@ -14,44 +14,44 @@ module rb_host
 
     // AXI4-Lite slave
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic [            2:0] s_axil_awprot,
+    input  logic [ AXI_PROT_W-1:0] s_axil_awprot,
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [            3:0] s_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] s_axil_wstrb,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
-    output logic [            1:0] s_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_bresp,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic [            2:0] s_axil_arprot,
+    input  logic [ AXI_PROT_W-1:0] s_axil_arprot,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [            1:0] s_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_rresp,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
 
     // AXI4 write master
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [BEAT_BYTES-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
+    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
 
     // unit partners
     rb_ctl_if.host         ctl,
@@ -61,23 +61,23 @@ module rb_host
     rb_reg_if.host         unit_reg   [  N_REG_UNITS],
 
     // global inputs and outputs
-    input  logic                                    e5_active,
-    input  logic                                    snapshot_active,
-    input  logic     [         31:0]                late_count,
-    input  logic     [         31:0]                overrun_count,
-    input  logic                                    fe_configured,
-    input  e5_mode_t                                fe_e5_mode,
-    input  logic     [         31:0]                l1_drop_count,
-    input  logic     [         31:0]                e5_drop_count,
-    input  logic     [N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
-    input  logic     [N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
-    input  logic     [N_STREAMS-1:0]                stream_running,
-    input  logic     [    N_IRQ-1:0]                irq_event,
-    output logic                                    enable,
-    output e5_mode_t                                e5_mode,
-    output logic                                    e5_mode_change,
-    output logic     [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
-    output logic                                    irq
+    input  logic                                        e5_active,
+    input  logic                                        snapshot_active,
+    input  logic     [EVENT_COUNT_W-1:0]                late_count,
+    input  logic     [EVENT_COUNT_W-1:0]                overrun_count,
+    input  logic                                        fe_configured,
+    input  e5_mode_t                                    fe_e5_mode,
+    input  logic     [EVENT_COUNT_W-1:0]                l1_drop_count,
+    input  logic     [EVENT_COUNT_W-1:0]                e5_drop_count,
+    input  logic     [    N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
+    input  logic     [    N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
+    input  logic     [    N_STREAMS-1:0]                stream_running,
+    input  logic     [        N_IRQ-1:0]                irq_event,
+    output logic                                        enable,
+    output e5_mode_t                                    e5_mode,
+    output logic                                        e5_mode_change,
+    output logic     [    N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
+    output logic                                        irq
 );
 
   localparam int unsigned IndexW = 28;
@@ -86,31 +86,31 @@ module rb_host
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
-  logic      [N_HOST_RINGS-1:0]                 ring_enable;
-  logic      [N_HOST_RINGS-1:0][AXI_ADDR_W-1:0] ring_base;
-  logic      [N_HOST_RINGS-1:0][           4:0] ring_size_log2;
-  logic      [N_HOST_RINGS-1:0][    IndexW-1:0] ring_rd_index;
-  logic      [N_HOST_RINGS-1:0]                 ring_cfg_reset;
-  logic      [N_HOST_RINGS-1:0]                 ring_rearm;
-  logic      [N_HOST_RINGS-1:0][    IndexW-1:0] ring_wr_index;
-  logic      [N_HOST_RINGS-1:0]                 ring_stopped;
-  axi_resp_t [N_HOST_RINGS-1:0]                 ring_stop_resp;
-  logic      [N_HOST_RINGS-1:0]                 ring_busy;
-  logic      [N_HOST_RINGS-1:0][          31:0] ring_drop_count;
-  logic      [N_HOST_RINGS-1:0][          31:0] ring_record_count;
-  logic      [N_HOST_RINGS-1:0]                 ring_advance;
-  logic      [N_HOST_RINGS-1:0]                 ring_drop;
-  logic      [N_HOST_RINGS-1:0]                 ring_error;
+  logic      [N_HOST_RINGS-1:0]                       ring_enable;
+  logic      [N_HOST_RINGS-1:0][      AXI_ADDR_W-1:0] ring_base;
+  logic      [N_HOST_RINGS-1:0][RING_SIZE_LOG2_W-1:0] ring_size_log2;
+  logic      [N_HOST_RINGS-1:0][          IndexW-1:0] ring_rd_index;
+  logic      [N_HOST_RINGS-1:0]                       ring_cfg_reset;
+  logic      [N_HOST_RINGS-1:0]                       ring_rearm;
+  logic      [N_HOST_RINGS-1:0][          IndexW-1:0] ring_wr_index;
+  logic      [N_HOST_RINGS-1:0]                       ring_stopped;
+  axi_resp_t [N_HOST_RINGS-1:0]                       ring_stop_resp;
+  logic      [N_HOST_RINGS-1:0]                       ring_busy;
+  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_drop_count;
+  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_record_count;
+  logic      [N_HOST_RINGS-1:0]                       ring_advance;
+  logic      [N_HOST_RINGS-1:0]                       ring_drop;
+  logic      [N_HOST_RINGS-1:0]                       ring_error;
 
   // AXI valid outputs
   // the valids are also cleared by the unsynchronized reset pin, because AXI wants them low from
   // the first clock edge at which the interconnect sees reset, and the synchronized reset arrives
   // a few cycles later. The registers behind them are held in reset until after the pin rises,
   // so the release is synchronous.
-  logic                                         bvalid;
-  logic                                         rvalid;
-  logic                                         awvalid;
-  logic                                         wvalid;
+  logic                                               bvalid;
+  logic                                               rvalid;
+  logic                                               awvalid;
+  logic                                               wvalid;
 
   assign s_axil_bvalid = bvalid && rst_pin_n;
   assign s_axil_rvalid = rvalid && rst_pin_n;
@@ -120,16 +120,16 @@ module rb_host
   // unit register bus, padded to every code of the select, so that no read passes the array's end
   localparam int unsigned UnitSlots = 1 << $bits(reg_unit_t);
 
-  logic                             unit_req_valid;
-  reg_unit_t                        unit_sel;
-  logic                             unit_req_write;
-  logic      [REG_ADDR_W-1:0]       unit_req_addr;
-  logic      [          31:0]       unit_req_wdata;
-  logic      [           3:0]       unit_req_wstrb;
-  logic      [ UnitSlots-1:0]       unit_ready;
-  logic      [ UnitSlots-1:0]       unit_resp_valid;
-  logic      [ UnitSlots-1:0]       unit_resp_err;
-  logic      [ UnitSlots-1:0][31:0] unit_resp_rdata;
+  logic                                       unit_req_valid;
+  reg_unit_t                                  unit_sel;
+  logic                                       unit_req_write;
+  logic      [REG_ADDR_W-1:0]                 unit_req_addr;
+  logic      [REG_DATA_W-1:0]                 unit_req_wdata;
+  logic      [REG_STRB_W-1:0]                 unit_req_wstrb;
+  logic      [ UnitSlots-1:0]                 unit_ready;
+  logic      [ UnitSlots-1:0]                 unit_resp_valid;
+  logic      [ UnitSlots-1:0]                 unit_resp_err;
+  logic      [ UnitSlots-1:0][REG_DATA_W-1:0] unit_resp_rdata;
 
   assign unit_ready[UnitSlots-1:N_REG_UNITS] = '0;
   assign unit_resp_valid[UnitSlots-1:N_REG_UNITS] = '0;

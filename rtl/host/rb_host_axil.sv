@@ -9,7 +9,7 @@ module rb_host_axil
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [            3:0] s_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] s_axil_wstrb,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
@@ -22,8 +22,8 @@ module rb_host_axil
     output logic                   start_read,
     output logic [AXIL_ADDR_W-1:0] aw_addr,
     output logic [AXIL_ADDR_W-1:0] ar_addr,
-    output logic [           31:0] w_data,
-    output logic [            3:0] w_strb
+    output logic [AXIL_DATA_W-1:0] w_data,
+    output logic [AXIL_STRB_W-1:0] w_strb
 );
 
   logic aw_full_q;

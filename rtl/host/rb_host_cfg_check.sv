@@ -11,6 +11,8 @@ module rb_host_cfg_check
     output cfg_err_t  error
 );
 
+  localparam int unsigned SecSumW = SEC_LEN_W + 1;
+
   // verilator lint_off UNUSEDSIGNAL
   lane_cfg_t lane_cfg;
   // verilator lint_on UNUSEDSIGNAL
@@ -22,7 +24,7 @@ module rb_host_cfg_check
 
   always_comb begin
     for (int index = 0; index < N_CODES; index++) begin
-      sec_fail[index] = ({2'b0, sec[index].base} + {1'b0, sec[index].len}) > 13'(SEC_BITS);
+      sec_fail[index] = (SecSumW'(sec[index].base) + SecSumW'(sec[index].len)) > SecSumW'(SEC_BITS);
     end
   end
 

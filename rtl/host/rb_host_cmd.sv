@@ -19,12 +19,12 @@ module rb_host_cmd
     input cfg_err_t commit_error,
 
     // channel of the access
-    input  logic [   CH_W-1:0] chan,
-    output logic               chan_outstanding,
-    input  logic [  GEN_W+4:0] status_flags,
-    input  logic [CHUNK_W-1:0] next_chunk,
-    input  logic               next_chunk_read,
-    output logic [       31:0] status_word,
+    input  logic [      CH_W-1:0] chan,
+    output logic                  chan_outstanding,
+    input  logic [     GEN_W+4:0] status_flags,
+    input  logic [   CHUNK_W-1:0] next_chunk,
+    input  logic                  next_chunk_read,
+    output logic [REG_DATA_W-1:0] status_word,
 
     // interrupt events and control
     input logic [       N_IRQ-1:0] irq_event,
@@ -35,22 +35,26 @@ module rb_host_cmd
     input logic [       N_IRQ-1:0] irq_enable,
 
     // status
-    output logic                 cmd_outstanding,
-    output ctl_op_t              cmd_op,
-    output logic     [ CH_W-1:0] cmd_chan,
-    output cfg_err_t             cmd_error,
-    output logic     [     31:0] refused_count,
-    output logic     [N_IRQ-1:0] irq_raw,
-    output logic                 irq
+    output logic                         cmd_outstanding,
+    output ctl_op_t                      cmd_op,
+    output logic     [         CH_W-1:0] cmd_chan,
+    output cfg_err_t                     cmd_error,
+    output logic     [EVENT_COUNT_W-1:0] refused_count,
+    output logic     [        N_IRQ-1:0] irq_raw,
+    output logic                         irq
 );
 
   localparam int unsigned ChanIndexW = $clog2(CHANNELS);
+  localparam int unsigned RefusedIncW = 2;
+  localparam int unsigned StatusOutstandingBit = 8;
+  localparam int unsigned StatusErrorLsb = 12;
+  localparam int unsigned StatusPadW = StatusErrorLsb - StatusOutstandingBit - 1;
 
   cfg_err_t chan_error_q[CHANNELS];
   cfg_err_t chan_error;
   logic answer_refuse;
   logic answer_taken;
-  logic [1:0] refused_inc_q;
+  logic [RefusedIncW-1:0] refused_inc_q;
   logic [N_IRQ-1:0] irq_set;
 
   assign answer_taken  = cmd_outstanding && answer_valid;
@@ -98,8 +102,8 @@ module rb_host_cmd
   assign chan_outstanding = cmd_outstanding && cmd_chan == chan;
 
   // status flags
-  assign status_word = next_chunk_read ? 32'(next_chunk) :
-      {16'h0, chan_error, 3'b000, chan_outstanding, 1'b0, status_flags};
+  assign status_word = next_chunk_read ? REG_DATA_W'(next_chunk) :
+      REG_DATA_W'({chan_error, StatusPadW'(0), chan_outstanding, 1'b0, status_flags});
 
   // refusal count and interrupts
   always_ff @(posedge clk) begin
@@ -108,8 +112,8 @@ module rb_host_cmd
       refused_count <= '0;
       irq_raw <= '0;
     end else begin
-      refused_inc_q <= 2'(e5_refuse || commit_refuse) + 2'(answer_refuse);
-      refused_count <= refused_count + 32'(refused_inc_q);
+      refused_inc_q <= RefusedIncW'(e5_refuse || commit_refuse) + RefusedIncW'(answer_refuse);
+      refused_count <= refused_count + EVENT_COUNT_W'(refused_inc_q);
       irq_raw <= (irq_raw & ~irq_clear) | irq_set;
     end
   end

@@ -14,56 +14,61 @@ module rb_host_dma
     // verilator lint_off UNUSEDSIGNAL
     // rings without a record input ignore their configuration
     // ring configuration
-    input logic [N_HOST_RINGS-1:0]                 ring_enable,
-    input logic [N_HOST_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
-    input logic [N_HOST_RINGS-1:0][           4:0] ring_size_log2,
-    input logic [N_HOST_RINGS-1:0][   INDEX_W-1:0] ring_rd_index,
-    input logic [N_HOST_RINGS-1:0]                 ring_cfg_reset,
-    input logic [N_HOST_RINGS-1:0]                 ring_rearm,
+    input logic [N_HOST_RINGS-1:0]                       ring_enable,
+    input logic [N_HOST_RINGS-1:0][      AXI_ADDR_W-1:0] ring_base,
+    input logic [N_HOST_RINGS-1:0][RING_SIZE_LOG2_W-1:0] ring_size_log2,
+    input logic [N_HOST_RINGS-1:0][         INDEX_W-1:0] ring_rd_index,
+    input logic [N_HOST_RINGS-1:0]                       ring_cfg_reset,
+    input logic [N_HOST_RINGS-1:0]                       ring_rearm,
     // verilator lint_on UNUSEDSIGNAL
 
     // ring status
-    output logic      [N_HOST_RINGS-1:0][INDEX_W-1:0] ring_wr_index,
-    output logic      [N_HOST_RINGS-1:0]              ring_stopped,
-    output axi_resp_t [N_HOST_RINGS-1:0]              ring_stop_resp,
-    output logic      [N_HOST_RINGS-1:0]              ring_busy,
-    output logic      [N_HOST_RINGS-1:0][       31:0] ring_drop_count,
-    output logic      [N_HOST_RINGS-1:0][       31:0] ring_record_count,
-    output logic      [N_HOST_RINGS-1:0]              ring_advance,
-    output logic      [N_HOST_RINGS-1:0]              ring_drop,
-    output logic      [N_HOST_RINGS-1:0]              ring_error,
+    output logic      [N_HOST_RINGS-1:0][      INDEX_W-1:0] ring_wr_index,
+    output logic      [N_HOST_RINGS-1:0]                    ring_stopped,
+    output axi_resp_t [N_HOST_RINGS-1:0]                    ring_stop_resp,
+    output logic      [N_HOST_RINGS-1:0]                    ring_busy,
+    output logic      [N_HOST_RINGS-1:0][EVENT_COUNT_W-1:0] ring_drop_count,
+    output logic      [N_HOST_RINGS-1:0][EVENT_COUNT_W-1:0] ring_record_count,
+    output logic      [N_HOST_RINGS-1:0]                    ring_advance,
+    output logic      [N_HOST_RINGS-1:0]                    ring_drop,
+    output logic      [N_HOST_RINGS-1:0]                    ring_error,
 
     // AXI4 write master
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [BEAT_BYTES-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready
+    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready
 );
 
   localparam int unsigned Rings = RECORD_INPUTS;
-  localparam int unsigned RingW = 2;
+  localparam int unsigned RingW = $clog2(N_HOST_RINGS);
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobPtrW = $clog2(JobDepth) + 1;
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchPtrW = $clog2(PrefetchDepth) + 1;
 
+  // write burst attributes
+  localparam logic [AXI_BURST_W-1:0] BurstIncr = AXI_BURST_W'('b01);
+  localparam logic [AXI_CACHE_W-1:0] CacheModifiable = AXI_CACHE_W'('b0011);
+  localparam logic [AXI_PROT_W-1:0] ProtData = AXI_PROT_W'('b000);
+
   logic [N_HOST_RINGS-1:0] burst_ready;
   logic [AXI_ADDR_W-1:0] burst_addr[N_HOST_RINGS];
-  logic [4:0] burst_beats[N_HOST_RINGS];
+  logic [BURST_BEATS_W-1:0] burst_beats[N_HOST_RINGS];
   // verilator lint_off UNUSEDSIGNAL
   // absent rings never request
   logic [N_HOST_RINGS-1:0] grant;
@@ -137,7 +142,7 @@ module rb_host_dma
 
   // write jobs in address order
   logic [RingW-1:0] job_ring_q[JobDepth];
-  logic [4:0] job_beats_q[JobDepth];
+  logic [BURST_BEATS_W-1:0] job_beats_q[JobDepth];
   logic [JobPtrW-1:0] job_head_q;
   logic [JobPtrW-1:0] job_tail_q;
   logic [JobPtrW-1:0] job_count;
@@ -152,7 +157,7 @@ module rb_host_dma
   logic [RingW-1:0] pick;
   logic aw_valid_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
-  logic [4:0] aw_beats_q;
+  logic [BURST_BEATS_W-1:0] aw_beats_q;
   logic [RingW-1:0] aw_ring_q;
 
   always_comb begin
@@ -198,11 +203,11 @@ module rb_host_dma
 
   assign m_axi_awid = AXI_ID_W'(aw_ring_q);
   assign m_axi_awaddr = aw_addr_q;
-  assign m_axi_awlen = 8'(aw_beats_q - 5'd1);
-  assign m_axi_awsize = 3'($clog2(BEAT_BYTES));
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot = 3'b000;
+  assign m_axi_awlen = AXI_LEN_W'(aw_beats_q - BURST_BEATS_W'(1));
+  assign m_axi_awsize = AXI_SIZE_W'($clog2(BEAT_BYTES));
+  assign m_axi_awburst = BurstIncr;
+  assign m_axi_awcache = CacheModifiable;
+  assign m_axi_awprot = ProtData;
   // the valid outputs come from reset registers alone, so the reset tree stays off the output path
   // and they are low from the first cycle after the first reset edge
   assign m_axi_awvalid = aw_valid_q;
@@ -226,8 +231,8 @@ module rb_host_dma
 
   // beat prefetch
   logic [RingW-1:0] head_ring;
-  logic [4:0] head_beats;
-  logic [4:0] beat_index_q;
+  logic [BURST_BEATS_W-1:0] head_beats;
+  logic [BURST_BEATS_W-1:0] beat_index_q;
   logic [PrefetchPtrW-1:0] prefetch_head_q;
   logic [PrefetchPtrW-1:0] prefetch_tail_q;
   logic [PrefetchPtrW-1:0] prefetch_count;
@@ -252,7 +257,7 @@ module rb_host_dma
   end
 
   assign read_done = want_read && read_ack[head_ring];
-  assign job_pop   = read_done && beat_index_q == head_beats - 5'd1;
+  assign job_pop   = read_done && beat_index_q == head_beats - BURST_BEATS_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -265,7 +270,7 @@ module rb_host_dma
       if (read_done) begin
         inflight_last_q <= job_pop;
         inflight_ring_q <= head_ring;
-        beat_index_q <= job_pop ? '0 : beat_index_q + 5'd1;
+        beat_index_q <= job_pop ? '0 : beat_index_q + BURST_BEATS_W'(1);
       end
     end
   end

@@ -12,91 +12,118 @@ module rb_host_global
 
     // an access to the global range, by the byte offset's bits 11:2; a write is performed in
     // the cycle in which write is high, and write_error answers it in the next
-    input  logic [ 9:0] global_index,
-    input  logic        write,
-    input  logic [31:0] data,
-    input  logic [ 3:0] write_strobe,
-    output logic [31:0] read_data,
-    output logic        write_error,
-    output logic        e5_refuse,
+    input  logic [GLOBAL_INDEX_W-1:0] global_index,
+    input  logic                      write,
+    input  logic [    REG_DATA_W-1:0] data,
+    input  logic [    REG_STRB_W-1:0] write_strobe,
+    output logic [    REG_DATA_W-1:0] read_data,
+    output logic                      write_error,
+    output logic                      e5_refuse,
 
     // command status and interrupts
-    input  logic                 cmd_outstanding,
-    input  ctl_op_t              cmd_op,
-    input  logic     [ CH_W-1:0] cmd_chan,
-    input  cfg_err_t             cmd_error,
-    input  logic     [     31:0] refused_count,
-    input  logic     [N_IRQ-1:0] irq_raw,
-    output logic     [N_IRQ-1:0] irq_enable,
-    output logic     [N_IRQ-1:0] irq_clear,
+    input  logic                         cmd_outstanding,
+    input  ctl_op_t                      cmd_op,
+    input  logic     [         CH_W-1:0] cmd_chan,
+    input  cfg_err_t                     cmd_error,
+    input  logic     [EVENT_COUNT_W-1:0] refused_count,
+    input  logic     [        N_IRQ-1:0] irq_raw,
+    output logic     [        N_IRQ-1:0] irq_enable,
+    output logic     [        N_IRQ-1:0] irq_clear,
 
     // global inputs and outputs
-    input  logic                                    e5_active,
-    input  logic                                    snapshot_active,
-    input  logic     [         31:0]                late_count,
-    input  logic     [         31:0]                overrun_count,
-    input  logic                                    fe_configured,
-    input  e5_mode_t                                fe_e5_mode,
-    input  logic     [         31:0]                l1_drop_count,
-    input  logic     [         31:0]                e5_drop_count,
-    input  logic     [N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
-    input  logic     [N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
-    input  logic     [N_STREAMS-1:0]                stream_running,
-    output logic                                    enable,
-    output e5_mode_t                                e5_mode,
-    output logic                                    e5_mode_change,
-    output logic     [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
+    input  logic                                        e5_active,
+    input  logic                                        snapshot_active,
+    input  logic     [EVENT_COUNT_W-1:0]                late_count,
+    input  logic     [EVENT_COUNT_W-1:0]                overrun_count,
+    input  logic                                        fe_configured,
+    input  e5_mode_t                                    fe_e5_mode,
+    input  logic     [EVENT_COUNT_W-1:0]                l1_drop_count,
+    input  logic     [EVENT_COUNT_W-1:0]                e5_drop_count,
+    input  logic     [    N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
+    input  logic     [    N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
+    input  logic     [    N_STREAMS-1:0]                stream_running,
+    output logic                                        enable,
+    output e5_mode_t                                    e5_mode,
+    output logic                                        e5_mode_change,
+    output logic     [    N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
 
     // host ring configuration and status
-    output logic      [N_HOST_RINGS-1:0]                 ring_enable,
-    output logic      [N_HOST_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
-    output logic      [N_HOST_RINGS-1:0][           4:0] ring_size_log2,
-    output logic      [N_HOST_RINGS-1:0][   INDEX_W-1:0] ring_rd_index,
-    output logic      [N_HOST_RINGS-1:0]                 ring_cfg_reset,
-    output logic      [N_HOST_RINGS-1:0]                 ring_rearm,
-    input  logic      [N_HOST_RINGS-1:0][   INDEX_W-1:0] ring_wr_index,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_stopped,
-    input  axi_resp_t [N_HOST_RINGS-1:0]                 ring_stop_resp,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_busy,
-    input  logic      [N_HOST_RINGS-1:0][          31:0] ring_drop_count,
-    input  logic      [N_HOST_RINGS-1:0][          31:0] ring_record_count
+    output logic      [N_HOST_RINGS-1:0]                       ring_enable,
+    output logic      [N_HOST_RINGS-1:0][      AXI_ADDR_W-1:0] ring_base,
+    output logic      [N_HOST_RINGS-1:0][RING_SIZE_LOG2_W-1:0] ring_size_log2,
+    output logic      [N_HOST_RINGS-1:0][         INDEX_W-1:0] ring_rd_index,
+    output logic      [N_HOST_RINGS-1:0]                       ring_cfg_reset,
+    output logic      [N_HOST_RINGS-1:0]                       ring_rearm,
+    input  logic      [N_HOST_RINGS-1:0][         INDEX_W-1:0] ring_wr_index,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_stopped,
+    input  axi_resp_t [N_HOST_RINGS-1:0]                       ring_stop_resp,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_busy,
+    input  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_drop_count,
+    input  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_record_count
 );
 
-  localparam logic [31:0] IdValue = 32'h5242_4753;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
-  localparam logic [4:0] MinSizeLog2 = 5'd12;
+  localparam logic [REG_DATA_W-1:0] IdValue = 'h5242_4753;
+  localparam logic [REG_DATA_W-1:0] VersionValue = 'h0001_0000;
+  localparam logic [RING_SIZE_LOG2_W-1:0] MinSizeLog2 = RING_SIZE_LOG2_W'(12);
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] new_value,
-                                              logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+  // build word fields
+  localparam int unsigned BuildChannelW = 8;
+  localparam int unsigned BuildCountW = 4;
+
+  // ring words
+  localparam int unsigned RingSelW = $clog2(N_HOST_RINGS);
+  localparam int unsigned RingBaseAlignW = 12;
+  localparam int unsigned RingBaseLoW = REG_DATA_W - RingBaseAlignW;
+  localparam int unsigned RingBaseHiW = AXI_ADDR_W - REG_DATA_W;
+  localparam int unsigned RingEnableBit = 0;
+  localparam int unsigned RingRearmBit = 1;
+
+  // stream and rate words
+  localparam int unsigned StreamSelW = $clog2(N_STREAMS);
+  localparam int unsigned StreamWordW = 2;
+  localparam int unsigned StreamCountHiW = SCOUNT_W - REG_DATA_W;
+  localparam int unsigned IfRateHiW = IF_RATE_W - REG_DATA_W;
+
+  localparam logic [StreamWordW-1:0] StreamCountLo = StreamWordW'(0);
+  localparam logic [StreamWordW-1:0] StreamCountHi = StreamWordW'(1);
+  localparam logic [StreamWordW-1:0] StreamOriginLo = StreamWordW'(2);
+
+  function automatic logic [REG_DATA_W-1:0] merge_bytes(logic [REG_DATA_W-1:0] old_value,
+                                                        logic [REG_DATA_W-1:0] new_value,
+                                                        logic [REG_STRB_W-1:0] strobe);
+    logic [REG_DATA_W-1:0] result;
+    for (int lane = 0; lane < REG_STRB_W; lane++) begin
+      result[BYTE_W*lane+:BYTE_W] = strobe[lane] ? new_value[BYTE_W*lane+:BYTE_W] :
+          old_value[BYTE_W*lane+:BYTE_W];
     end
     return result;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
   // each merged word is wider than the field that it updates
-  function automatic logic [19:0] merge_base(logic [19:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strobe);
-    logic [31:0] merged;
-    merged = merge_bytes({old_value, 12'h000}, new_value, strobe);
-    return merged[31:12];
+  function automatic logic [RingBaseLoW-1:0] merge_base(logic [RingBaseLoW-1:0] old_value,
+                                                        logic [REG_DATA_W-1:0] new_value,
+                                                        logic [REG_STRB_W-1:0] strobe);
+    logic [REG_DATA_W-1:0] merged;
+    merged = merge_bytes({old_value, RingBaseAlignW'(0)}, new_value, strobe);
+    return merged[REG_DATA_W-1:RingBaseAlignW];
   endfunction
 
-  function automatic logic [15:0] merge_half(logic [15:0] old_value, logic [31:0] new_value,
-                                             logic [3:0] strobe);
-    logic [31:0] merged;
-    merged = merge_bytes({16'h0, old_value}, new_value, strobe);
-    return merged[15:0];
+  function automatic logic [IfRateHiW-1:0] merge_half(logic [IfRateHiW-1:0] old_value,
+                                                      logic [REG_DATA_W-1:0] new_value,
+                                                      logic [REG_STRB_W-1:0] strobe);
+    logic [REG_DATA_W-1:0] merged;
+    merged = merge_bytes(REG_DATA_W'(old_value), new_value, strobe);
+    return merged[IfRateHiW-1:0];
   endfunction
 
-  function automatic logic [INDEX_W-1:0] merge_index(logic [INDEX_W-1:0] old_value,
-                                                     logic [31:0] new_value, logic [3:0] strobe,
-                                                     logic [4:0] size_log2);
-    logic [31:0] merged;
-    merged = merge_bytes({old_value, 4'h0}, new_value, strobe);
-    return merged[31:4] & ~({INDEX_W{1'b1}} << (size_log2 - 5'd4));
+  function automatic logic [INDEX_W-1:0] merge_index(
+      logic [INDEX_W-1:0] old_value, logic [REG_DATA_W-1:0] new_value,
+      logic [REG_STRB_W-1:0] strobe, logic [RING_SIZE_LOG2_W-1:0] size_log2);
+    logic [REG_DATA_W-1:0] merged;
+    merged = merge_bytes({old_value, BEAT_OFFSET_W'(0)}, new_value, strobe);
+    return merged[REG_DATA_W-1:BEAT_OFFSET_W] &
+        ~({INDEX_W{1'b1}} << (size_log2 - RING_SIZE_LOG2_W'(BEAT_OFFSET_W)));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -104,69 +131,88 @@ module rb_host_global
   e5_mode_t e5_mode_q;
   logic e5_change_q;
   logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate_q;
-  logic [N_STREAMS-1:0][31:0] if_rate_lo_q;
+  logic [N_STREAMS-1:0][REG_DATA_W-1:0] if_rate_lo_q;
   logic [N_IRQ-1:0] irq_enable_q;
   logic [N_HOST_RINGS-1:0] ring_enable_q;
-  logic [N_HOST_RINGS-1:0][19:0] ring_base_lo_q;
-  logic [N_HOST_RINGS-1:0][7:0] ring_base_hi_q;
-  logic [N_HOST_RINGS-1:0][4:0] ring_size_q;
+  logic [N_HOST_RINGS-1:0][RingBaseLoW-1:0] ring_base_lo_q;
+  logic [N_HOST_RINGS-1:0][RingBaseHiW-1:0] ring_base_hi_q;
+  logic [N_HOST_RINGS-1:0][RING_SIZE_LOG2_W-1:0] ring_size_q;
   logic [N_HOST_RINGS-1:0][INDEX_W-1:0] ring_rd_q;
   logic [N_HOST_RINGS-1:0] ring_cfg_reset_q;
   logic [N_HOST_RINGS-1:0] ring_rearm_q;
   logic error_q;
-  logic [1:0] ring_sel;
-  logic [3:0] ring_reg;
+  logic [RingSelW-1:0] ring_sel;
+  logic [RING_REG_W-1:0] ring_reg;
+  logic [StreamSelW-1:0] stream_sel;
+  logic [StreamWordW-1:0] stream_word;
+  logic [StreamSelW-1:0] rate_sel;
+  logic rate_high;
 
-  assign ring_sel = global_index[5:4];
-  assign ring_reg = global_index[3:0];
+  assign ring_sel = global_index[RING_REG_W+:RingSelW];
+  assign ring_reg = global_index[RING_REG_W-1:0];
+  assign stream_sel = global_index[StreamWordW+:StreamSelW];
+  assign stream_word = global_index[StreamWordW-1:0];
+  assign rate_sel = global_index[1+:StreamSelW];
+  assign rate_high = global_index[0];
 
   // read data
   always_comb begin
     read_data = '0;
-    if (global_index >= 10'd64) begin
+    if (global_index >= GLOBAL_RING) begin
       case (ring_reg)
-        4'd0: read_data = {ring_base_lo_q[ring_sel], 12'h000};
-        4'd1: read_data = {24'h0, ring_base_hi_q[ring_sel]};
-        4'd2: read_data = {27'h0, ring_size_q[ring_sel]};
-        4'd3: read_data = {ring_wr_index[ring_sel], 4'h0};
-        4'd4: read_data = {ring_rd_q[ring_sel], 4'h0};
-        4'd5: read_data = {31'h0, ring_enable_q[ring_sel]};
-        4'd6:
-        read_data = {28'h0, ring_busy[ring_sel], ring_stop_resp[ring_sel], ring_stopped[ring_sel]};
-        4'd7: read_data = ring_drop_count[ring_sel];
-        4'd8: read_data = ring_record_count[ring_sel];
+        RING_REG_BASE_LO: read_data = {ring_base_lo_q[ring_sel], RingBaseAlignW'(0)};
+        RING_REG_BASE_HI: read_data = REG_DATA_W'(ring_base_hi_q[ring_sel]);
+        RING_REG_SIZE: read_data = REG_DATA_W'(ring_size_q[ring_sel]);
+        RING_REG_WR_INDEX: read_data = {ring_wr_index[ring_sel], BEAT_OFFSET_W'(0)};
+        RING_REG_RD_INDEX: read_data = {ring_rd_q[ring_sel], BEAT_OFFSET_W'(0)};
+        RING_REG_CTRL: read_data = REG_DATA_W'(ring_enable_q[ring_sel]);
+        RING_REG_STATUS:
+        read_data = REG_DATA_W'({
+          ring_busy[ring_sel], ring_stop_resp[ring_sel], ring_stopped[ring_sel]
+        });
+        RING_REG_DROP_COUNT: read_data = ring_drop_count[ring_sel];
+        RING_REG_RECORD_COUNT: read_data = ring_record_count[ring_sel];
         default: read_data = '0;
       endcase
-    end else if (global_index >= 10'd48 && global_index <= 10'd63) begin
-      case (global_index[1:0])
-        2'd0: read_data = stream_written[global_index[3:2]][31:0];
-        2'd1:
+    end else if (global_index >= GLOBAL_STREAM && global_index <= GLOBAL_STREAM_LAST) begin
+      case (stream_word)
+        StreamCountLo: read_data = stream_written[stream_sel][REG_DATA_W-1:0];
+        StreamCountHi:
         read_data = {
-          stream_running[global_index[3:2]], 21'h0, stream_written[global_index[3:2]][SCOUNT_W-1:32]
+          stream_running[stream_sel],
+          (REG_DATA_W - 1 - StreamCountHiW)'(0),
+          stream_written[stream_sel][SCOUNT_W-1:REG_DATA_W]
         };
-        2'd2: read_data = stream_origin[global_index[3:2]][31:0];
-        default: read_data = stream_origin[global_index[3:2]][TICK_W-1:32];
+        StreamOriginLo: read_data = stream_origin[stream_sel][TICK_LO_W-1:0];
+        default: read_data = stream_origin[stream_sel][TICK_W-1:TICK_LO_W];
       endcase
-    end else if (global_index >= 10'd8 && global_index <= 10'd15) begin
-      if (global_index[0]) read_data = {16'h0, if_rate_q[global_index[2:1]][47:32]};
-      else read_data = if_rate_q[global_index[2:1]][31:0];
+    end else if (global_index >= GLOBAL_IF_RATE && global_index <= GLOBAL_IF_RATE_LAST) begin
+      if (rate_high) read_data = REG_DATA_W'(if_rate_q[rate_sel][IF_RATE_W-1:REG_DATA_W]);
+      else read_data = if_rate_q[rate_sel][REG_DATA_W-1:0];
     end else begin
       case (global_index)
-        10'd0:   read_data = IdValue;
-        10'd1:   read_data = VersionValue;
-        10'd2:   read_data = {8'h0, 4'(RECORD_INPUTS), 4'(LANES), 8'(E5_CHANNELS), 8'(L1_CHANNELS)};
-        10'd4:   read_data = {31'h0, enable_q};
-        10'd5:   read_data = {31'h0, e5_mode_q};
-        10'd6:   read_data = {16'h0, cmd_error, 1'b0, cmd_chan, 1'b0, cmd_op, cmd_outstanding};
-        10'd16:  read_data = late_count;
-        10'd17:  read_data = overrun_count;
-        10'd18:  read_data = refused_count;
-        10'd19:  read_data = {30'h0, fe_e5_mode, fe_configured};
-        10'd20:  read_data = l1_drop_count;
-        10'd21:  read_data = e5_drop_count;
-        10'd32:  read_data = 32'(irq_raw & irq_enable_q);
-        10'd33:  read_data = 32'(irq_enable_q);
-        10'd34:  read_data = 32'(irq_raw);
+        GLOBAL_ID: read_data = IdValue;
+        GLOBAL_VERSION: read_data = VersionValue;
+        GLOBAL_BUILD:
+        read_data = REG_DATA_W'({
+          BuildCountW'(RECORD_INPUTS),
+          BuildCountW'(LANES),
+          BuildChannelW'(E5_CHANNELS),
+          BuildChannelW'(L1_CHANNELS)
+        });
+        GLOBAL_CTRL: read_data = REG_DATA_W'(enable_q);
+        GLOBAL_E5_MODE: read_data = REG_DATA_W'(e5_mode_q);
+        GLOBAL_CMD_STATUS:
+        read_data = REG_DATA_W'({cmd_error, 1'b0, cmd_chan, 1'b0, cmd_op, cmd_outstanding});
+        GLOBAL_LATE_COUNT: read_data = late_count;
+        GLOBAL_OVERRUN_COUNT: read_data = overrun_count;
+        GLOBAL_REFUSED_COUNT: read_data = refused_count;
+        GLOBAL_FE_STATUS: read_data = REG_DATA_W'({fe_e5_mode, fe_configured});
+        GLOBAL_L1_DROP_COUNT: read_data = l1_drop_count;
+        GLOBAL_E5_DROP_COUNT: read_data = e5_drop_count;
+        GLOBAL_IRQ_STATUS: read_data = REG_DATA_W'(irq_raw & irq_enable_q);
+        GLOBAL_IRQ_ENABLE: read_data = REG_DATA_W'(irq_enable_q);
+        GLOBAL_IRQ_RAW: read_data = REG_DATA_W'(irq_raw);
         default: read_data = '0;
       endcase
     end
@@ -203,36 +249,38 @@ module rb_host_global
       ring_rearm_q <= '0;
 
       if (write) begin
-        if (global_index >= 10'd64) begin
+        if (global_index >= GLOBAL_RING) begin
           case (ring_reg)
-            4'd0, 4'd1, 4'd2: begin
+            RING_REG_BASE_LO, RING_REG_BASE_HI, RING_REG_SIZE: begin
               if (ring_enable_q[ring_sel] || ring_busy[ring_sel]) begin
                 error_q <= 1'b1;
               end else begin
                 ring_cfg_reset_q[ring_sel] <= 1'b1;
                 ring_rd_q[ring_sel] <= '0;
-                if (ring_reg == 4'd0) begin
+                if (ring_reg == RING_REG_BASE_LO) begin
                   ring_base_lo_q[ring_sel] <=
                       merge_base(ring_base_lo_q[ring_sel], data, write_strobe);
-                end else if (ring_reg == 4'd1) begin
-                  ring_base_hi_q[ring_sel] <= write_strobe[0] ? data[7:0] : ring_base_hi_q[ring_sel];
+                end else if (ring_reg == RING_REG_BASE_HI) begin
+                  ring_base_hi_q[ring_sel] <=
+                      write_strobe[0] ? data[RingBaseHiW-1:0] : ring_base_hi_q[ring_sel];
                 end else if (write_strobe[0]) begin
-                  ring_size_q[ring_sel] <= data[4:0] < MinSizeLog2 ? MinSizeLog2 : data[4:0];
+                  ring_size_q[ring_sel] <= data[RING_SIZE_LOG2_W-1:0] < MinSizeLog2 ?
+                      MinSizeLog2 : data[RING_SIZE_LOG2_W-1:0];
                 end
               end
             end
-            4'd4: begin
+            RING_REG_RD_INDEX: begin
               ring_rd_q[ring_sel] <=
                   merge_index(ring_rd_q[ring_sel], data, write_strobe, ring_size_q[ring_sel]);
             end
-            4'd5: begin
+            RING_REG_CTRL: begin
               if (write_strobe[0]) begin
-                ring_enable_q[ring_sel] <= data[0];
-                if (data[1] && ring_stopped[ring_sel]) begin
+                ring_enable_q[ring_sel] <= data[RingEnableBit];
+                if (data[RingRearmBit] && ring_stopped[ring_sel]) begin
                   if (ring_busy[ring_sel]) error_q <= 1'b1;
                   else ring_rearm_q[ring_sel] <= 1'b1;
                 end
-                if (data[1] && ring_stopped[ring_sel] && ring_busy[ring_sel]) begin
+                if (data[RingRearmBit] && ring_stopped[ring_sel] && ring_busy[ring_sel]) begin
                   ring_enable_q[ring_sel] <= ring_enable_q[ring_sel];
                 end
               end
@@ -240,20 +288,19 @@ module rb_host_global
             default: begin
             end
           endcase
-        end else if (global_index >= 10'd8 && global_index <= 10'd15) begin
-          if (global_index[0]) begin
-            if_rate_q[global_index[2:1]] <= {
-              merge_half(if_rate_q[global_index[2:1]][47:32], data, write_strobe),
-              if_rate_lo_q[global_index[2:1]]
+        end else if (global_index >= GLOBAL_IF_RATE && global_index <= GLOBAL_IF_RATE_LAST) begin
+          if (rate_high) begin
+            if_rate_q[rate_sel] <= {
+              merge_half(if_rate_q[rate_sel][IF_RATE_W-1:REG_DATA_W], data, write_strobe),
+              if_rate_lo_q[rate_sel]
             };
           end else begin
-            if_rate_lo_q[global_index[2:1]] <=
-                merge_bytes(if_rate_lo_q[global_index[2:1]], data, write_strobe);
+            if_rate_lo_q[rate_sel] <= merge_bytes(if_rate_lo_q[rate_sel], data, write_strobe);
           end
         end else begin
           case (global_index)
-            10'd4: if (write_strobe[0]) enable_q <= data[0];
-            10'd5: begin
+            GLOBAL_CTRL: if (write_strobe[0]) enable_q <= data[0];
+            GLOBAL_E5_MODE: begin
               if (write_strobe[0]) begin
                 if (e5_active || snapshot_active) begin
                   e5_refuse_q <= 1'b1;
@@ -263,10 +310,11 @@ module rb_host_global
                 end
               end
             end
-            10'd32:
-            irq_clear_q <= data[N_IRQ-1:0] & {{(N_IRQ - 8) {write_strobe[1]}}, {8{write_strobe[0]}}};
-            10'd33: begin
-              irq_enable_q <= N_IRQ'(merge_bytes(32'(irq_enable_q), data, write_strobe));
+            GLOBAL_IRQ_STATUS:
+            irq_clear_q <= data[N_IRQ-1:0] &
+                {{(N_IRQ - BYTE_W) {write_strobe[1]}}, {BYTE_W{write_strobe[0]}}};
+            GLOBAL_IRQ_ENABLE: begin
+              irq_enable_q <= N_IRQ'(merge_bytes(REG_DATA_W'(irq_enable_q), data, write_strobe));
             end
             default: begin
             end
@@ -286,7 +334,7 @@ module rb_host_global
   assign if_rate = if_rate_q;
 
   for (genvar ring = 0; ring < N_HOST_RINGS; ring++) begin : g_ring_cfg
-    assign ring_base[ring] = {ring_base_hi_q[ring], ring_base_lo_q[ring], 12'h000};
+    assign ring_base[ring] = {ring_base_hi_q[ring], ring_base_lo_q[ring], RingBaseAlignW'(0)};
   end
 
   assign ring_enable = ring_enable_q;

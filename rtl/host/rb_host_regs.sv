@@ -15,17 +15,17 @@ module rb_host_regs
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [            3:0] s_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] s_axil_wstrb,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
-    output logic [            1:0] s_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_bresp,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [            1:0] s_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_rresp,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
 
@@ -39,55 +39,97 @@ module rb_host_regs
     output reg_unit_t                  unit_sel,
     output logic                       unit_req_write,
     output logic      [REG_ADDR_W-1:0] unit_req_addr,
-    output logic      [          31:0] unit_req_wdata,
-    output logic      [           3:0] unit_req_wstrb,
+    output logic      [REG_DATA_W-1:0] unit_req_wdata,
+    output logic      [REG_STRB_W-1:0] unit_req_wstrb,
     input  logic                       unit_req_ready,
     input  logic                       unit_resp_valid,
     input  logic                       unit_resp_err,
-    input  logic      [          31:0] unit_resp_rdata,
+    input  logic      [REG_DATA_W-1:0] unit_resp_rdata,
 
     // global inputs and outputs
-    input  logic                                    e5_active,
-    input  logic                                    snapshot_active,
-    input  logic     [         31:0]                late_count,
-    input  logic     [         31:0]                overrun_count,
-    input  logic                                    fe_configured,
-    input  e5_mode_t                                fe_e5_mode,
-    input  logic     [         31:0]                l1_drop_count,
-    input  logic     [         31:0]                e5_drop_count,
-    input  logic     [N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
-    input  logic     [N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
-    input  logic     [N_STREAMS-1:0]                stream_running,
-    input  logic     [    N_IRQ-1:0]                irq_event,
-    output logic                                    enable,
-    output e5_mode_t                                e5_mode,
-    output logic                                    e5_mode_change,
-    output logic     [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
-    output logic                                    irq,
+    input  logic                                        e5_active,
+    input  logic                                        snapshot_active,
+    input  logic     [EVENT_COUNT_W-1:0]                late_count,
+    input  logic     [EVENT_COUNT_W-1:0]                overrun_count,
+    input  logic                                        fe_configured,
+    input  e5_mode_t                                    fe_e5_mode,
+    input  logic     [EVENT_COUNT_W-1:0]                l1_drop_count,
+    input  logic     [EVENT_COUNT_W-1:0]                e5_drop_count,
+    input  logic     [    N_STREAMS-1:0][ SCOUNT_W-1:0] stream_written,
+    input  logic     [    N_STREAMS-1:0][   TICK_W-1:0] stream_origin,
+    input  logic     [    N_STREAMS-1:0]                stream_running,
+    input  logic     [        N_IRQ-1:0]                irq_event,
+    output logic                                        enable,
+    output e5_mode_t                                    e5_mode,
+    output logic                                        e5_mode_change,
+    output logic     [    N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
+    output logic                                        irq,
 
     // host ring configuration and status
-    output logic      [N_HOST_RINGS-1:0]                 ring_enable,
-    output logic      [N_HOST_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
-    output logic      [N_HOST_RINGS-1:0][           4:0] ring_size_log2,
-    output logic      [N_HOST_RINGS-1:0][   INDEX_W-1:0] ring_rd_index,
-    output logic      [N_HOST_RINGS-1:0]                 ring_cfg_reset,
-    output logic      [N_HOST_RINGS-1:0]                 ring_rearm,
-    input  logic      [N_HOST_RINGS-1:0][   INDEX_W-1:0] ring_wr_index,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_stopped,
-    input  axi_resp_t [N_HOST_RINGS-1:0]                 ring_stop_resp,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_busy,
-    input  logic      [N_HOST_RINGS-1:0][          31:0] ring_drop_count,
-    input  logic      [N_HOST_RINGS-1:0][          31:0] ring_record_count,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_advance,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_drop,
-    input  logic      [N_HOST_RINGS-1:0]                 ring_error
+    output logic      [N_HOST_RINGS-1:0]                       ring_enable,
+    output logic      [N_HOST_RINGS-1:0][      AXI_ADDR_W-1:0] ring_base,
+    output logic      [N_HOST_RINGS-1:0][RING_SIZE_LOG2_W-1:0] ring_size_log2,
+    output logic      [N_HOST_RINGS-1:0][         INDEX_W-1:0] ring_rd_index,
+    output logic      [N_HOST_RINGS-1:0]                       ring_cfg_reset,
+    output logic      [N_HOST_RINGS-1:0]                       ring_rearm,
+    input  logic      [N_HOST_RINGS-1:0][         INDEX_W-1:0] ring_wr_index,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_stopped,
+    input  axi_resp_t [N_HOST_RINGS-1:0]                       ring_stop_resp,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_busy,
+    input  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_drop_count,
+    input  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_record_count,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_advance,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_drop,
+    input  logic      [N_HOST_RINGS-1:0]                       ring_error
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
   localparam int unsigned ShadowRowsRaw = 1 << $clog2(4 * Channels);
   localparam int unsigned ShadowRows = ShadowRowsRaw < 64 ? 64 : ShadowRowsRaw;
   localparam int unsigned RowW = $clog2(ShadowRows);
-  localparam int unsigned RowWordW = 256;
+  localparam int unsigned RowWordW = SHADOW_ROW_W;
+
+  // address fields
+  localparam int unsigned UnitLsb = $clog2(REG_UNIT_BASE);
+  localparam int unsigned UnitW = AXIL_ADDR_W - UnitLsb;
+  localparam int unsigned UnitSelW = $bits(reg_unit_t);
+  localparam int unsigned ChanOffsetW = 8;
+  localparam int unsigned ChanLoopWordW = $clog2(REG_CHAN_LOOP_WORDS);
+  localparam int unsigned WindowWordLsb = REG_BYTE_OFFSET_W + WINDOW_WORD_W;
+  localparam int unsigned ChanRegionLsb = 15;
+  localparam int unsigned CodeRegionLsb = 17;
+  localparam int unsigned SlotRegionLsb = 11;
+  localparam int unsigned ChanRegionW = AXIL_ADDR_W - ChanRegionLsb;
+  localparam int unsigned CodeRegionW = AXIL_ADDR_W - CodeRegionLsb;
+  localparam int unsigned SlotRegionW = AXIL_ADDR_W - SlotRegionLsb;
+  localparam logic [ChanRegionW-1:0] ChanRegion = ChanRegionW'('h02);
+  localparam logic [ChanRegionW-1:0] SecRegion = ChanRegionW'('h08);
+  localparam logic [CodeRegionW-1:0] CodeRegion = CodeRegionW'('h1);
+  localparam logic [SlotRegionW-1:0] SlotRegion = SlotRegionW'('h090);
+
+  // channel block offsets
+  localparam logic [ChanOffsetW-1:0] ChanCommit = ChanOffsetW'('h40);
+  localparam logic [ChanOffsetW-1:0] ChanStatus = ChanOffsetW'('h4C);
+  localparam logic [ChanOffsetW-1:0] ChanStatusEnd = ChanOffsetW'('h54);
+  localparam logic [ChanOffsetW-1:0] ChanStartParam = ChanOffsetW'('h80);
+  localparam logic [ChanOffsetW-1:0] ChanStartParamEnd = ChanOffsetW'('hC0);
+  localparam int unsigned RowHalfBit = 5;
+  localparam int unsigned RowStartBit = 7;
+  localparam int unsigned NextChunkBit = 4;
+
+  // commit check latency
+  localparam int unsigned CheckCountW = 2;
+  localparam logic [CheckCountW-1:0] CheckLast = CheckCountW'(2);
+
+  // start row
+  localparam int unsigned StartRowUsedW = CHUNK_W + 2 * RATE_W + $bits(lfsr_states_t);
+
+  typedef struct packed {
+    lfsr_states_t lfsr;
+    logic [RATE_W-1:0] code_rate;
+    logic [RATE_W-1:0] carr_rate;
+    logic [CHUNK_W-1:0] chunk;
+  } start_row_t;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -120,11 +162,13 @@ module rb_host_regs
     KIND_NONE
   } kind_t;
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] new_value,
-                                              logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+  function automatic logic [REG_DATA_W-1:0] merge_bytes(logic [REG_DATA_W-1:0] old_value,
+                                                        logic [REG_DATA_W-1:0] new_value,
+                                                        logic [REG_STRB_W-1:0] strobe);
+    logic [REG_DATA_W-1:0] result;
+    for (int lane = 0; lane < REG_STRB_W; lane++) begin
+      result[BYTE_W*lane+:BYTE_W] = strobe[lane] ? new_value[BYTE_W*lane+:BYTE_W] :
+          old_value[BYTE_W*lane+:BYTE_W];
     end
     return result;
   endfunction
@@ -135,8 +179,8 @@ module rb_host_regs
   logic start_read;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
-  logic [31:0] w_data_q;
-  logic [3:0] w_strb_q;
+  logic [REG_DATA_W-1:0] w_data_q;
+  logic [REG_STRB_W-1:0] w_strb_q;
 
   rb_host_axil u_axil (
       .clk           (clk),
@@ -163,31 +207,36 @@ module rb_host_regs
   // access under way
   logic acc_write_q;
   logic [AXIL_ADDR_W-1:0] acc_addr_q;
-  logic [31:0] acc_data_q;
-  logic [3:0] acc_strb_q;
+  logic [REG_DATA_W-1:0] acc_data_q;
+  logic [REG_STRB_W-1:0] acc_strb_q;
   kind_t kind_q;
   logic [CH_W-1:0] chan_q;
   logic l1_chan_q;
   ctl_op_t op_q;
   mem_target_t target_q;
-  logic [11:0] word_addr_q;
+  logic [WINDOW_ADDR_W-1:0] word_addr_q;
   reg_unit_t unit_sel_q;
   logic [REG_ADDR_W-1:0] unit_addr_q;
   logic unit_valid_q;
-  logic [9:0] global_index;
-  logic [7:0] chan_offset;
+  logic [GLOBAL_INDEX_W-1:0] global_index;
+  logic [ChanOffsetW-1:0] chan_offset;
+  logic [CH_W-1:0] addr_chan;
 
-  assign global_index = acc_addr_q[11:2];
-  assign chan_offset  = acc_addr_q[7:0];
+  assign global_index = acc_addr_q[UnitLsb-1:REG_BYTE_OFFSET_W];
+  assign chan_offset  = acc_addr_q[ChanOffsetW-1:0];
+  assign addr_chan    = acc_addr_q[ChanOffsetW+:CH_W];
 
-  function automatic logic global_mapped(logic [9:0] index);
+  function automatic logic global_mapped(logic [GLOBAL_INDEX_W-1:0] index);
     logic mapped;
     mapped = 1'b0;
-    if (index <= 10'd2 || (index >= 10'd4 && index <= 10'd6)) mapped = 1'b1;
-    if (index >= 10'd8 && index <= 10'd21) mapped = 1'b1;
-    if (index >= 10'd32 && index <= 10'd34) mapped = 1'b1;
-    if (index >= 10'd48 && index <= 10'd63) mapped = 1'b1;
-    if (index >= 10'd64 && index <= 10'd127 && index[3:0] <= 4'd8) mapped = 1'b1;
+    if (index <= GLOBAL_BUILD || (index >= GLOBAL_CTRL && index <= GLOBAL_CMD_STATUS))
+      mapped = 1'b1;
+    if (index >= GLOBAL_IF_RATE && index <= GLOBAL_E5_DROP_COUNT) mapped = 1'b1;
+    if (index >= GLOBAL_IRQ_STATUS && index <= GLOBAL_IRQ_RAW) mapped = 1'b1;
+    if (index >= GLOBAL_STREAM && index <= GLOBAL_STREAM_LAST) mapped = 1'b1;
+    if (index >= GLOBAL_RING && index <= GLOBAL_RING_LAST &&
+        index[RING_REG_W-1:0] <= RING_REG_RECORD_COUNT)
+      mapped = 1'b1;
     return mapped;
   endfunction
 
@@ -198,15 +247,18 @@ module rb_host_regs
   logic [1:0][RowWordW-1:0] rows_q;
   logic row_index_q;
   logic [1:0] row_base;
-  logic [2:0] word_index;
+  logic [WINDOW_WORD_W-1:0] word_index;
   logic [RowWordW-1:0] merged_row;
+  start_row_t start_row;
 
-  assign row_base   = {acc_addr_q[7], acc_addr_q[5]};
-  assign word_index = acc_addr_q[4:2];
+  assign row_base   = {acc_addr_q[RowStartBit], acc_addr_q[RowHalfBit]};
+  assign word_index = acc_addr_q[REG_BYTE_OFFSET_W+:WINDOW_WORD_W];
+  assign start_row  = start_row_t'(rows_q[1][StartRowUsedW-1:0]);
 
   always_comb begin
     merged_row = row_q;
-    merged_row[32*word_index+:32] = merge_bytes(row_q[32*word_index+:32], acc_data_q, acc_strb_q);
+    merged_row[REG_DATA_W*word_index+:REG_DATA_W] =
+        merge_bytes(row_q[REG_DATA_W*word_index+:REG_DATA_W], acc_data_q, acc_strb_q);
   end
 
   rb_host_shadow #(
@@ -226,7 +278,7 @@ module rb_host_regs
 
   // commit checks
   cfg_err_t check_error;
-  logic [1:0] check_count_q;
+  logic [CheckCountW-1:0] check_count_q;
 
   rb_host_cfg_check u_check (
       .clk       (clk),
@@ -240,7 +292,7 @@ module rb_host_regs
   logic [N_IRQ-1:0] irq_raw_q;
   logic [N_IRQ-1:0] irq_enable_q;
   logic [N_IRQ-1:0] irq_clear;
-  logic [31:0] refused_count_q;
+  logic [EVENT_COUNT_W-1:0] refused_count_q;
   logic local_refuse;
   logic e5_refuse;
 
@@ -253,7 +305,7 @@ module rb_host_regs
   logic status_req_q;
 
   // channel status answer
-  logic [31:0] chan_status_word;
+  logic [REG_DATA_W-1:0] chan_status_word;
   logic chan_outstanding;
 
   // memory window staging
@@ -270,8 +322,8 @@ module rb_host_regs
   );
 
   // response
-  logic [ 1:0] resp_code_q;
-  logic [31:0] resp_data_q;
+  logic [AXI_RESP_W-1:0] resp_code_q;
+  logic [REG_DATA_W-1:0] resp_data_q;
 
   // the state register is reset, so the responses need no gating with rst_n, which would put the
   // reset tree on an output path
@@ -282,7 +334,7 @@ module rb_host_regs
   assign s_axil_rdata  = resp_data_q;
 
   // global and ring registers
-  logic [31:0] global_rdata;
+  logic [REG_DATA_W-1:0] global_rdata;
   logic global_error;
 
   rb_host_global #(
@@ -387,44 +439,46 @@ module rb_host_regs
 
         ST_DECODE: begin
           kind_q <= KIND_UNMAPPED;
-          chan_q <= acc_addr_q[14:8];
-          l1_chan_q <= acc_addr_q[14:8] < CH_W'(L1_CHANNELS);
+          chan_q <= addr_chan;
+          l1_chan_q <= addr_chan < CH_W'(L1_CHANNELS);
           op_q <= CTL_COMMIT;
           target_q <= MEM_CODE_RAM;
-          word_addr_q <= acc_addr_q[16:5];
-          unit_sel_q <= reg_unit_t'(acc_addr_q[14:12] - 3'd1);
-          unit_addr_q <= REG_ADDR_W'(acc_addr_q[11:2]);
-          if (acc_addr_q[19:12] == 8'h00) begin
+          word_addr_q <= acc_addr_q[WindowWordLsb+:WINDOW_ADDR_W];
+          unit_sel_q <= reg_unit_t'(acc_addr_q[UnitLsb+:UnitSelW] - UnitSelW'(1));
+          unit_addr_q <= REG_ADDR_W'(global_index);
+          if (acc_addr_q[AXIL_ADDR_W-1:UnitLsb] == '0) begin
             if (global_mapped(global_index)) kind_q <= KIND_GLOBAL;
-          end else if (acc_addr_q[19:12] <= 8'(N_REG_UNITS)) begin
+          end else if (acc_addr_q[AXIL_ADDR_W-1:UnitLsb] <= UnitW'(N_REG_UNITS)) begin
             kind_q <= KIND_UNIT;
-          end else if (acc_addr_q[19:15] == 5'b00010) begin
-            if (acc_addr_q[14:8] < CH_W'(Channels)) begin
-              if (chan_offset < 8'h40 || (chan_offset >= 8'h80 && chan_offset < 8'hC0)) begin
+          end else if (acc_addr_q[AXIL_ADDR_W-1:ChanRegionLsb] == ChanRegion) begin
+            if (addr_chan < CH_W'(Channels)) begin
+              if (chan_offset < ChanCommit ||
+                  (chan_offset >= ChanStartParam && chan_offset < ChanStartParamEnd)) begin
                 kind_q <= KIND_SHADOW;
-              end else if (chan_offset < 8'h4C) begin
+              end else if (chan_offset < ChanStatus) begin
                 kind_q <= acc_write_q ? KIND_COMMAND : KIND_NONE;
-                op_q   <= ctl_op_t'(chan_offset[3:2]);
-              end else if (chan_offset < 8'h54) begin
+                op_q   <= ctl_op_t'(chan_offset[REG_BYTE_OFFSET_W+:$bits(ctl_op_t)]);
+              end else if (chan_offset < ChanStatusEnd) begin
                 kind_q <= acc_write_q ? KIND_NONE : KIND_STATUS;
-              end else if (chan_offset >= 8'(REG_CHAN_LOOP_OFFSET)) begin
+              end else if (chan_offset >= ChanOffsetW'(REG_CHAN_LOOP_OFFSET)) begin
                 kind_q <= KIND_UNIT;
                 unit_sel_q <= REG_UNIT_LOOP;
-                unit_addr_q <= REG_ADDR_W'(REG_CHAN_FLAG) | REG_ADDR_W'({acc_addr_q[14:8], chan_offset[5:2]});
+                unit_addr_q <= REG_ADDR_W'(REG_CHAN_FLAG) |
+                    REG_ADDR_W'({addr_chan, chan_offset[REG_BYTE_OFFSET_W+:ChanLoopWordW]});
               end
             end
-          end else if (acc_addr_q[19:17] == 3'b001) begin
+          end else if (acc_addr_q[AXIL_ADDR_W-1:CodeRegionLsb] == CodeRegion) begin
             kind_q <= acc_write_q ? KIND_WINDOW : KIND_NONE;
-          end else if (acc_addr_q[19:15] == 5'b01000) begin
-            if (acc_addr_q[14:8] < CH_W'(Channels)) begin
+          end else if (acc_addr_q[AXIL_ADDR_W-1:ChanRegionLsb] == SecRegion) begin
+            if (addr_chan < CH_W'(Channels)) begin
               kind_q <= acc_write_q ? KIND_WINDOW : KIND_NONE;
             end
             target_q <= MEM_SECONDARY;
-            word_addr_q <= {2'b00, acc_addr_q[14:5]};
-          end else if (acc_addr_q[19:11] == 9'b0_1001_0000) begin
+            word_addr_q <= WINDOW_ADDR_W'(acc_addr_q[ChanRegionLsb-1:WindowWordLsb]);
+          end else if (acc_addr_q[AXIL_ADDR_W-1:SlotRegionLsb] == SlotRegion) begin
             kind_q <= acc_write_q ? KIND_WINDOW : KIND_NONE;
             target_q <= MEM_SLOT;
-            word_addr_q <= {6'b0, acc_addr_q[10:5]};
+            word_addr_q <= WINDOW_ADDR_W'(acc_addr_q[SlotRegionLsb-1:WindowWordLsb]);
           end
           state_q <= ST_EXEC;
         end
@@ -468,7 +522,7 @@ module rb_host_regs
             end
 
             KIND_WINDOW: begin
-              if (word_index == 3'd7) state_q <= ST_MEM_SEND;
+              if (word_index == WINDOW_WORD_W'(WINDOW_WORDS - 1)) state_q <= ST_MEM_SEND;
             end
 
             default: begin
@@ -509,7 +563,7 @@ module rb_host_regs
             state_q <= ST_RAM_WRITE;
           end else begin
             resp_code_q <= AXI_OKAY;
-            resp_data_q <= ram_rdata[32*word_index+:32];
+            resp_data_q <= ram_rdata[REG_DATA_W*word_index+:REG_DATA_W];
             state_q <= ST_RESP;
           end
         end
@@ -550,8 +604,8 @@ module rb_host_regs
         end
 
         ST_CHECK: begin
-          check_count_q <= check_count_q + 2'd1;
-          if (check_count_q == 2'd2) begin
+          check_count_q <= check_count_q + CheckCountW'(1);
+          if (check_count_q == CheckLast) begin
             if (check_error != CFG_OK) begin
               local_refuse <= 1'b1;
               resp_code_q <= AXI_OKAY;
@@ -630,7 +684,7 @@ module rb_host_regs
         chan_status.active
       }),
       .next_chunk(chan_status.next_chunk),
-      .next_chunk_read(acc_addr_q[4]),
+      .next_chunk_read(acc_addr_q[NextChunkBit]),
       .status_word(chan_status_word),
       .irq_event(irq_event),
       .ring_advance(ring_advance),
@@ -657,10 +711,10 @@ module rb_host_regs
     ctl.req_start = '0;
     ctl.req_start.ch = chan_q;
     ctl.req_start.nco = nco_state_t'(rows_q[0]);
-    ctl.req_start.chunk = rows_q[1][31:0];
-    ctl.req_start.carr_rate = rows_q[1][63:32];
-    ctl.req_start.code_rate = rows_q[1][95:64];
-    ctl.req_start.lfsr = lfsr_states_t'(rows_q[1][207:96]);
+    ctl.req_start.chunk = start_row.chunk;
+    ctl.req_start.carr_rate = start_row.carr_rate;
+    ctl.req_start.code_rate = start_row.code_rate;
+    ctl.req_start.lfsr = start_row.lfsr;
   end
 
   assign chan_status.req_valid = status_req_q;

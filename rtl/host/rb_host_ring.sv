@@ -15,18 +15,18 @@ module rb_host_ring
     input logic [BEAT_W-1:0] in_data,
 
     // configuration
-    input logic                  cfg_enable,
-    input logic [AXI_ADDR_W-1:0] cfg_base,
-    input logic [           4:0] cfg_size_log2,
-    input logic [   INDEX_W-1:0] cfg_rd_index,
-    input logic                  cfg_reset,
-    input logic                  rearm,
+    input logic                        cfg_enable,
+    input logic [      AXI_ADDR_W-1:0] cfg_base,
+    input logic [RING_SIZE_LOG2_W-1:0] cfg_size_log2,
+    input logic [         INDEX_W-1:0] cfg_rd_index,
+    input logic                        cfg_reset,
+    input logic                        rearm,
 
     // burst issue
-    output logic                  burst_ready,
-    output logic [AXI_ADDR_W-1:0] burst_addr,
-    output logic [           4:0] burst_beats,
-    input  logic                  grant,
+    output logic                     burst_ready,
+    output logic [   AXI_ADDR_W-1:0] burst_addr,
+    output logic [BURST_BEATS_W-1:0] burst_beats,
+    input  logic                     grant,
 
     // beat reads for the write channel
     input  logic              read_req,
@@ -38,15 +38,15 @@ module rb_host_ring
     input axi_resp_t resp,
 
     // status
-    output logic      [INDEX_W-1:0] wr_index,
-    output logic                    stopped,
-    output axi_resp_t               stop_resp,
-    output logic                    busy,
-    output logic      [       31:0] drop_count,
-    output logic      [       31:0] record_count,
-    output logic                    advance_event,
-    output logic                    drop_event,
-    output logic                    error_event
+    output logic      [      INDEX_W-1:0] wr_index,
+    output logic                          stopped,
+    output axi_resp_t                     stop_resp,
+    output logic                          busy,
+    output logic      [EVENT_COUNT_W-1:0] drop_count,
+    output logic      [EVENT_COUNT_W-1:0] record_count,
+    output logic                          advance_event,
+    output logic                          drop_event,
+    output logic                          error_event
 );
 
   localparam int unsigned PtrW = $clog2(FIFO_BEATS) + 1;
@@ -57,6 +57,12 @@ module rb_host_ring
   localparam int unsigned OutPtrW = $clog2(OUTSTANDING) + 1;
   localparam int unsigned HoldCycles = 4;
   localparam int unsigned PageBeats = 256;
+  localparam int unsigned PageBeatW = $clog2(PageBeats);
+  localparam int unsigned PageEndW = PageBeatW + 1;
+  localparam int unsigned SumW = BURST_BEATS_W + 1;
+  localparam int unsigned DropIncW = BURST_BEATS_W + 1;
+  localparam int unsigned HoldW = $clog2(HoldCycles) + 1;
+  localparam int unsigned AddrPadW = AXI_ADDR_W - INDEX_W - BEAT_OFFSET_W;
 
   // beat storage pointers
   logic [PtrW-1:0] write_ptr_q;
@@ -68,12 +74,12 @@ module rb_host_ring
   assign free_beats = PtrW'(FIFO_BEATS) - occupancy;
 
   // record lengths of whole records
-  logic [4:0] length_mem_q[RecordSlots];
+  logic [BURST_BEATS_W-1:0] length_mem_q[RecordSlots];
   logic [SlotPtrW-1:0] length_head_q;
   logic [SlotPtrW-1:0] length_tail_q;
   logic [SlotPtrW-1:0] length_count;
   logic head_valid;
-  logic [4:0] head_length;
+  logic [BURST_BEATS_W-1:0] head_length;
 
   assign length_count = length_tail_q - length_head_q;
   assign head_valid   = length_count != '0;
@@ -86,7 +92,7 @@ module rb_host_ring
   // verilator lint_on UNUSEDSIGNAL
   logic in_active_q;
   logic in_keep_q;
-  logic [4:0] in_count_q;
+  logic [BURST_BEATS_W-1:0] in_count_q;
   logic first_beat;
   logic admit;
   logic keep_beat;
@@ -94,7 +100,7 @@ module rb_host_ring
   logic length_push;
   logic input_drop;
 
-  assign header = rec_header_t'(in_data[63:0]);
+  assign header = rec_header_t'(in_data[$bits(rec_header_t)-1:0]);
   assign first_beat = in_valid && !in_active_q;
   assign admit = first_beat && in_ring_match && header.length_beats != '0 &&
       free_beats >= PtrW'(header.length_beats) && length_count < SlotPtrW'(RecordSlots);
@@ -115,43 +121,45 @@ module rb_host_ring
       end else begin
         in_active_q <= 1'b1;
         if (first_beat) in_keep_q <= admit;
-        if (store_beat) in_count_q <= in_count_q + 5'd1;
+        if (store_beat) in_count_q <= in_count_q + BURST_BEATS_W'(1);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (length_push) length_mem_q[length_tail_q[SlotPtrW-2:0]] <= in_count_q + 5'(store_beat);
+    if (length_push)
+      length_mem_q[length_tail_q[SlotPtrW-2:0]] <= in_count_q + BURST_BEATS_W'(store_beat);
   end
 
   // burst builder state
   logic [INDEX_W-1:0] distance_q;
   logic [INDEX_W-1:0] free_q;
-  logic [4:0] pend_beats_q;
-  logic [4:0] pend_records_q;
+  logic [BURST_BEATS_W-1:0] pend_beats_q;
+  logic [BURST_BEATS_W-1:0] pend_records_q;
   logic ready_q;
-  logic [2:0] holdoff_q;
+  logic [HoldW-1:0] holdoff_q;
   logic [INDEX_W-1:0] issue_q;
   logic [INDEX_W-1:0] wr_index_q;
   logic [INDEX_W-1:0] mask_q;
   logic [PtrW-1:0] unread_q;
   logic active;
-  logic [5:0] sum_beats;
-  logic [8:0] page_end;
+  logic [SumW-1:0] sum_beats;
+  logic [PageEndW-1:0] page_end;
   logic fits;
   logic page_cross;
   logic pop;
   logic skip;
-  logic [4:0] skip_beats;
-  logic [4:0] build_drop;
+  logic [BURST_BEATS_W-1:0] skip_beats;
+  logic [BURST_BEATS_W-1:0] build_drop;
   logic take_burst;
 
   assign active = cfg_enable && !stopped;
-  assign sum_beats = {1'b0, pend_beats_q} + {1'b0, head_length};
-  assign page_end = {1'b0, issue_q[7:0]} + {3'b0, sum_beats};
-  assign fits = sum_beats <= 6'd16 && page_end <= 9'(PageBeats) &&
+  assign sum_beats = SumW'(pend_beats_q) + SumW'(head_length);
+  assign page_end = PageEndW'(issue_q[PageBeatW-1:0]) + PageEndW'(sum_beats);
+  assign fits = sum_beats <= SumW'(AXI_MAX_BEATS) && page_end <= PageEndW'(PageBeats) &&
       INDEX_W'(sum_beats) <= free_q && holdoff_q == '0;
-  assign page_cross = {1'b0, issue_q[7:0]} + {4'b0, head_length} > 9'(PageBeats);
+  assign page_cross =
+      PageEndW'(issue_q[PageBeatW-1:0]) + PageEndW'(head_length) > PageEndW'(PageBeats);
   assign take_burst = grant && burst_ready;
 
   always_comb begin
@@ -169,7 +177,7 @@ module rb_host_ring
           pop = 1'b1;
           skip = 1'b1;
           skip_beats = head_length;
-          build_drop = 5'd1;
+          build_drop = BURST_BEATS_W'(1);
         end
       end
     end else if (!ready_q) begin
@@ -180,7 +188,7 @@ module rb_host_ring
         pop = 1'b1;
         skip = 1'b1;
         skip_beats = head_length;
-        build_drop = 5'd1;
+        build_drop = BURST_BEATS_W'(1);
       end
     end
   end
@@ -192,7 +200,7 @@ module rb_host_ring
       ready_q <= 1'b0;
       holdoff_q <= '0;
     end else begin
-      if (holdoff_q != '0) holdoff_q <= holdoff_q - 3'd1;
+      if (holdoff_q != '0) holdoff_q <= holdoff_q - HoldW'(1);
 
       if (!active) begin
         if (skip && pend_beats_q != '0) begin
@@ -202,17 +210,17 @@ module rb_host_ring
         ready_q <= 1'b0;
       end else if (!ready_q) begin
         if (pop && !skip) begin
-          pend_beats_q   <= sum_beats[4:0];
-          pend_records_q <= pend_records_q + 5'd1;
+          pend_beats_q   <= sum_beats[BURST_BEATS_W-1:0];
+          pend_records_q <= pend_records_q + BURST_BEATS_W'(1);
         end else if (!pop && pend_beats_q != '0 && holdoff_q == '0) begin
           ready_q   <= 1'b1;
-          holdoff_q <= 3'(HoldCycles);
+          holdoff_q <= HoldW'(HoldCycles);
         end
       end else if (take_burst) begin
         pend_beats_q <= '0;
         pend_records_q <= '0;
         ready_q <= 1'b0;
-        holdoff_q <= 3'(HoldCycles);
+        holdoff_q <= HoldW'(HoldCycles);
       end
     end
   end
@@ -232,7 +240,7 @@ module rb_host_ring
   logic [AXI_ADDR_W-1:0] addr_q;
   logic [AXI_ADDR_W-1:0] byte_mask;
 
-  assign byte_mask = {{(AXI_ADDR_W - INDEX_W - 4) {1'b0}}, mask_q, 4'hf};
+  assign byte_mask = {{AddrPadW{1'b0}}, mask_q, {BEAT_OFFSET_W{1'b1}}};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,21 +249,21 @@ module rb_host_ring
       free_q <= '0;
       addr_q <= '0;
     end else begin
-      mask_q <= ~({INDEX_W{1'b1}} << (cfg_size_log2 - 5'd4));
+      mask_q <= ~({INDEX_W{1'b1}} << (cfg_size_log2 - RING_SIZE_LOG2_W'(BEAT_OFFSET_W)));
       distance_q <= cfg_rd_index - issue_q;
       free_q <= (distance_q - INDEX_W'(1)) & mask_q;
-      addr_q <= (cfg_base & ~byte_mask) | {{(AXI_ADDR_W - INDEX_W - 4) {1'b0}}, issue_q, 4'h0};
+      addr_q <= (cfg_base & ~byte_mask) | {{AddrPadW{1'b0}}, issue_q, BEAT_OFFSET_W'(0)};
     end
   end
 
   // outstanding bursts
-  logic [4:0] out_records_q[OUTSTANDING];
-  logic [4:0] out_beats_q[OUTSTANDING];
+  logic [BURST_BEATS_W-1:0] out_records_q[OUTSTANDING];
+  logic [BURST_BEATS_W-1:0] out_beats_q[OUTSTANDING];
   logic [OutPtrW-1:0] out_head_q;
   logic [OutPtrW-1:0] out_tail_q;
   logic [OutPtrW-1:0] out_count;
-  logic [4:0] head_records;
-  logic [4:0] head_beats;
+  logic [BURST_BEATS_W-1:0] head_records;
+  logic [BURST_BEATS_W-1:0] head_beats;
 
   assign out_count = out_tail_q - out_head_q;
   assign head_records = out_records_q[out_head_q[OutPtrW-2:0]];
@@ -285,13 +293,13 @@ module rb_host_ring
   // responses and write index
   logic stopped_q;
   axi_resp_t stop_resp_q;
-  logic [4:0] resp_drop;
-  logic [4:0] delivered;
+  logic [BURST_BEATS_W-1:0] resp_drop;
+  logic [BURST_BEATS_W-1:0] delivered;
   logic resp_error;
 
-  assign resp_error = resp_valid && !stopped_q && resp[1];
-  assign resp_drop  = (resp_valid && (stopped_q || resp[1])) ? head_records : 5'd0;
-  assign delivered  = (resp_valid && !stopped_q && !resp[1]) ? head_records : 5'd0;
+  assign resp_error = resp_valid && !stopped_q && resp[AXI_RESP_ERROR_BIT];
+  assign resp_drop  = (resp_valid && (stopped_q || resp[AXI_RESP_ERROR_BIT])) ? head_records : '0;
+  assign delivered  = (resp_valid && !stopped_q && !resp[AXI_RESP_ERROR_BIT]) ? head_records : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -320,10 +328,10 @@ module rb_host_ring
   end
 
   // counters
-  logic [5:0] drop_inc_q;
-  logic [4:0] deliver_inc_q;
-  logic [31:0] drop_count_q;
-  logic [31:0] record_count_q;
+  logic [DropIncW-1:0] drop_inc_q;
+  logic [BURST_BEATS_W-1:0] deliver_inc_q;
+  logic [EVENT_COUNT_W-1:0] drop_count_q;
+  logic [EVENT_COUNT_W-1:0] record_count_q;
   logic error_q;
 
   always_ff @(posedge clk) begin
@@ -334,10 +342,10 @@ module rb_host_ring
       record_count_q <= '0;
       error_q <= 1'b0;
     end else begin
-      drop_inc_q <= 6'(input_drop) + 6'(build_drop) + 6'(resp_drop);
+      drop_inc_q <= DropIncW'(input_drop) + DropIncW'(build_drop) + DropIncW'(resp_drop);
       deliver_inc_q <= delivered;
-      drop_count_q <= drop_count_q + 32'(drop_inc_q);
-      record_count_q <= record_count_q + 32'(deliver_inc_q);
+      drop_count_q <= drop_count_q + EVENT_COUNT_W'(drop_inc_q);
+      record_count_q <= record_count_q + EVENT_COUNT_W'(deliver_inc_q);
       error_q <= resp_error;
     end
   end

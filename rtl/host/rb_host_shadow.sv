@@ -1,4 +1,6 @@
-module rb_host_shadow #(
+module rb_host_shadow
+  import rb_pkg::*;
+#(
     parameter int unsigned ROWS = 64
 ) (
     input logic clk,
@@ -10,8 +12,8 @@ module rb_host_shadow #(
     input  logic                    rows_read,
     input  logic [$clog2(ROWS)-1:0] addr,
     input  logic [$clog2(ROWS)-1:0] rows_addr,
-    input  logic [           255:0] wdata,
-    output logic [           255:0] rdata,
+    input  logic [SHADOW_ROW_W-1:0] wdata,
+    output logic [SHADOW_ROW_W-1:0] rdata,
     output logic                    clear_done
 );
 
@@ -20,7 +22,7 @@ module rb_host_shadow #(
   logic ram_en;
   logic ram_we;
   logic [RowW-1:0] ram_addr;
-  logic [255:0] ram_wdata;
+  logic [SHADOW_ROW_W-1:0] ram_wdata;
   logic [RowW-1:0] clear_row_q;
 
   // zero fill after reset
@@ -57,7 +59,7 @@ module rb_host_shadow #(
 
   rb_ram_sp #(
       .DEPTH(ROWS),
-      .WIDTH(256)
+      .WIDTH(SHADOW_ROW_W)
   ) u_ram (
       .clk  (clk),
       .en   (ram_en),

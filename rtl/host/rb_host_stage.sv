@@ -5,28 +5,30 @@ module rb_host_stage
     input logic rst_n,
 
     // memory window write
-    input logic               write,
-    input mem_target_t        target,
-    input logic        [11:0] word_addr,
-    input logic        [ 2:0] word_index,
-    input logic        [31:0] data,
-    input logic        [ 3:0] write_strobe,
+    input logic                            write,
+    input mem_target_t                     target,
+    input logic        [WINDOW_ADDR_W-1:0] word_addr,
+    input logic        [WINDOW_WORD_W-1:0] word_index,
+    input logic        [   REG_DATA_W-1:0] data,
+    input logic        [   REG_STRB_W-1:0] write_strobe,
 
     rb_mem_wr_if.host mem_wr
 );
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] old_value, logic [31:0] new_value,
-                                              logic [3:0] byte_strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = byte_strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+  function automatic logic [REG_DATA_W-1:0] merge_bytes(logic [REG_DATA_W-1:0] old_value,
+                                                        logic [REG_DATA_W-1:0] new_value,
+                                                        logic [REG_STRB_W-1:0] byte_strobe);
+    logic [REG_DATA_W-1:0] result;
+    for (int lane = 0; lane < REG_STRB_W; lane++) begin
+      result[BYTE_W*lane+:BYTE_W] = byte_strobe[lane] ? new_value[BYTE_W*lane+:BYTE_W] :
+          old_value[BYTE_W*lane+:BYTE_W];
     end
     return result;
   endfunction
 
-  logic [7:0][31:0] stage_q;
+  logic [WINDOW_WORDS-1:0][REG_DATA_W-1:0] stage_q;
   mem_target_t stage_target_q;
-  logic [11:0] stage_addr_q;
+  logic [WINDOW_ADDR_W-1:0] stage_addr_q;
   logic mem_valid_q;
 
   // a write to another word first clears the staged words; word 7 sends the whole word, and
@@ -45,13 +47,13 @@ module rb_host_stage
     end else if (write) begin
       if (stage_target_q != target || stage_addr_q != word_addr) begin
         stage_q <= '0;
-        stage_q[word_index] <= merge_bytes(32'h0, data, write_strobe);
+        stage_q[word_index] <= merge_bytes('0, data, write_strobe);
       end else begin
         stage_q[word_index] <= merge_bytes(stage_q[word_index], data, write_strobe);
       end
       stage_target_q <= target;
       stage_addr_q   <= word_addr;
-      if (word_index == 3'd7) mem_valid_q <= 1'b1;
+      if (word_index == WINDOW_WORD_W'(WINDOW_WORDS - 1)) mem_valid_q <= 1'b1;
     end
   end
 

@@ -2,37 +2,37 @@ interface rb_chip_if;
   import rb_pkg::*;
 
   // chip window request
-  logic                         req_valid;
-  logic                         req_ready;
-  logic        [      CH_W-1:0] req_ch;
-  logic        [    SLOT_W-1:0] req_pilot_slot;
-  logic        [    SLOT_W-1:0] req_data_slot;
-  logic                         req_data_en;
-  logic        [CHIP_IDX_W-1:0] req_start;
-  logic        [           3:0] req_beats;
-  lfsr_state_t                  req_pilot_lfsr;
-  lfsr_state_t                  req_data_lfsr;
-  logic        [CHIP_IDX_W-1:0] req_capture;
-  logic        [ SEC_IDX_W-1:0] req_pilot_sec_base;
-  logic        [ SEC_LEN_W-1:0] req_pilot_sec_len;
-  logic        [ SEC_IDX_W-1:0] req_pilot_sec_idx;
-  logic        [ SEC_IDX_W-1:0] req_data_sec_base;
-  logic        [ SEC_LEN_W-1:0] req_data_sec_len;
-  logic        [ SEC_IDX_W-1:0] req_data_sec_idx;
+  logic                             req_valid;
+  logic                             req_ready;
+  logic        [          CH_W-1:0] req_ch;
+  logic        [        SLOT_W-1:0] req_pilot_slot;
+  logic        [        SLOT_W-1:0] req_data_slot;
+  logic                             req_data_en;
+  logic        [    CHIP_IDX_W-1:0] req_start;
+  logic        [  CHIP_BEATS_W-1:0] req_beats;
+  lfsr_state_t                      req_pilot_lfsr;
+  lfsr_state_t                      req_data_lfsr;
+  logic        [    CHIP_IDX_W-1:0] req_capture;
+  logic        [     SEC_IDX_W-1:0] req_pilot_sec_base;
+  logic        [     SEC_LEN_W-1:0] req_pilot_sec_len;
+  logic        [     SEC_IDX_W-1:0] req_pilot_sec_idx;
+  logic        [     SEC_IDX_W-1:0] req_data_sec_base;
+  logic        [     SEC_LEN_W-1:0] req_data_sec_len;
+  logic        [     SEC_IDX_W-1:0] req_data_sec_idx;
 
   // response beats in order, never stalled by the lane
-  logic                         beat_valid;
-  logic                         beat_last;
-  logic        [ CHIP_BEAT-1:0] beat_pilot;
-  logic        [ CHIP_BEAT-1:0] beat_data;
+  logic                             beat_valid;
+  logic                             beat_last;
+  logic        [     CHIP_BEAT-1:0] beat_pilot;
+  logic        [     CHIP_BEAT-1:0] beat_data;
 
   // neighbouring secondary chips, first beat
-  logic        [           2:0] sec_pilot;
-  logic        [           2:0] sec_data;
+  logic        [SEC_NEIGHBOURS-1:0] sec_pilot;
+  logic        [SEC_NEIGHBOURS-1:0] sec_data;
 
   // LFSR capture, last beat
-  lfsr_state_t                  next_pilot_lfsr;
-  lfsr_state_t                  next_data_lfsr;
+  lfsr_state_t                      next_pilot_lfsr;
+  lfsr_state_t                      next_data_lfsr;
 
   modport lane(
       output req_valid,

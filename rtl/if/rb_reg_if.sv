@@ -6,13 +6,13 @@ interface rb_reg_if;
   logic                  req_ready;
   logic                  req_write;
   logic [REG_ADDR_W-1:0] req_addr;
-  logic [          31:0] req_wdata;
-  logic [           3:0] req_wstrb;
+  logic [REG_DATA_W-1:0] req_wdata;
+  logic [REG_STRB_W-1:0] req_wstrb;
 
   // exactly one answer per accepted request, a cycle or more later, never stalled
   logic                  resp_valid;
   logic                  resp_err;
-  logic [          31:0] resp_rdata;
+  logic [REG_DATA_W-1:0] resp_rdata;
 
   modport host(
       output req_valid,

@@ -5,7 +5,7 @@ interface rb_sec_rd_if;
   logic                   valid;
   logic                   ready;
   logic [       CH_W-1:0] ch;
-  logic [            2:0] word;
+  logic [ SEC_WORD_W-1:0] word;
   logic                   resp_valid;
   logic [CODE_WORD_W-1:0] resp_data;
 

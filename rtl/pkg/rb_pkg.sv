@@ -617,6 +617,79 @@ package rb_pkg;
   localparam int unsigned REG_CHAN_LOOP_WORDS = 16;
   localparam int unsigned REG_CHAN_FLAG = 32768;
 
+  // register words
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned REG_DATA_W = AXIL_DATA_W;
+  localparam int unsigned REG_STRB_W = REG_DATA_W / BYTE_W;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / BYTE_W;
+  localparam int unsigned AXI_RESP_W = 2;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned REG_BYTE_OFFSET_W = 2;
+  localparam int unsigned EVENT_COUNT_W = REG_DATA_W;
+  localparam int unsigned BEAT_OFFSET_W = 4;
+  localparam int unsigned RING_SIZE_LOG2_W = 5;
+  localparam int unsigned BURST_BEATS_W = $clog2(AXI_MAX_BEATS) + 1;
+  localparam int unsigned AXI_RESP_ERROR_BIT = 1;
+
+  // memory windows, written a 256-bit word at a time
+  localparam int unsigned WINDOW_ADDR_W = 12;
+  localparam int unsigned WINDOW_WORDS = 8;
+  localparam int unsigned WINDOW_WORD_W = 3;
+  localparam int unsigned SEC_WORD_W = 3;
+  localparam int unsigned SHADOW_ROW_W = 256;
+  localparam int unsigned CHIP_BEATS_W = 4;
+  localparam int unsigned SEC_NEIGHBOURS = 3;
+
+  // measurement widths
+  localparam int unsigned TICK_HI_W = TICK_W - TICK_LO_W;
+  localparam int unsigned MARK_LOST_W = 16;
+  localparam int unsigned PPS_TIME_W = 32;
+  localparam int unsigned MEAS_BOUND_W = TICK_LO_W;
+
+  // record header fields
+  localparam int unsigned REC_FLAGS_W = 8;
+  localparam int unsigned REC_LENGTH_W = 4;
+
+  // global register words by index
+  localparam int unsigned GLOBAL_INDEX_W = 10;
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_ID = GLOBAL_INDEX_W'(0);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_VERSION = GLOBAL_INDEX_W'(1);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_BUILD = GLOBAL_INDEX_W'(2);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_CTRL = GLOBAL_INDEX_W'(4);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_E5_MODE = GLOBAL_INDEX_W'(5);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_CMD_STATUS = GLOBAL_INDEX_W'(6);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_IF_RATE = GLOBAL_INDEX_W'(8);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_IF_RATE_LAST = GLOBAL_INDEX_W'(15);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_LATE_COUNT = GLOBAL_INDEX_W'(16);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_OVERRUN_COUNT = GLOBAL_INDEX_W'(17);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_REFUSED_COUNT = GLOBAL_INDEX_W'(18);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_FE_STATUS = GLOBAL_INDEX_W'(19);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_L1_DROP_COUNT = GLOBAL_INDEX_W'(20);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_E5_DROP_COUNT = GLOBAL_INDEX_W'(21);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_IRQ_STATUS = GLOBAL_INDEX_W'(32);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_IRQ_ENABLE = GLOBAL_INDEX_W'(33);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_IRQ_RAW = GLOBAL_INDEX_W'(34);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_STREAM = GLOBAL_INDEX_W'(48);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_STREAM_LAST = GLOBAL_INDEX_W'(63);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING = GLOBAL_INDEX_W'(64);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING_LAST = GLOBAL_INDEX_W'(127);
+
+  // host ring register words, by the global index's low bits
+  localparam int unsigned RING_REG_W = 4;
+  localparam logic [RING_REG_W-1:0] RING_REG_BASE_LO = RING_REG_W'(0);
+  localparam logic [RING_REG_W-1:0] RING_REG_BASE_HI = RING_REG_W'(1);
+  localparam logic [RING_REG_W-1:0] RING_REG_SIZE = RING_REG_W'(2);
+  localparam logic [RING_REG_W-1:0] RING_REG_WR_INDEX = RING_REG_W'(3);
+  localparam logic [RING_REG_W-1:0] RING_REG_RD_INDEX = RING_REG_W'(4);
+  localparam logic [RING_REG_W-1:0] RING_REG_CTRL = RING_REG_W'(5);
+  localparam logic [RING_REG_W-1:0] RING_REG_STATUS = RING_REG_W'(6);
+  localparam logic [RING_REG_W-1:0] RING_REG_DROP_COUNT = RING_REG_W'(7);
+  localparam logic [RING_REG_W-1:0] RING_REG_RECORD_COUNT = RING_REG_W'(8);
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage
