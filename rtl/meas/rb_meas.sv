@@ -40,15 +40,15 @@ module rb_meas
   localparam int unsigned MarkW = 16 + TICK_W;
 
   // front-end side
-  logic              pps_cfg_valid;
-  logic [  PpsW-1:0] pps_cfg_word;
-  logic              tick_ready;
-  logic              tick_fresh;
-  logic [TICK_W-1:0] tick_value;
-  logic              fe_mark_valid;
-  logic              fe_mark_ready;
-  logic [TICK_W-1:0] fe_mark_stamp;
-  logic [      15:0] fe_mark_lost;
+  logic                   pps_cfg_valid;
+  logic [       PpsW-1:0] pps_cfg_word;
+  logic                   tick_ready;
+  logic                   tick_fresh;
+  logic [     TICK_W-1:0] tick_value;
+  logic                   fe_mark_valid;
+  logic                   fe_mark_ready;
+  logic [     TICK_W-1:0] fe_mark_stamp;
+  logic [MARK_LOST_W-1:0] fe_mark_lost;
 
   rb_meas_fe u_fe (
       .clk       (fe_clk),
@@ -71,16 +71,16 @@ module rb_meas
   );
 
   // crossings
-  logic              core_tick_valid;
-  logic [ TickW-1:0] core_tick_word;
-  logic              core_mark_valid;
-  logic [ MarkW-1:0] core_mark_word;
-  logic              pps_valid;
-  logic              pps_ready;
-  logic              pps_enable;
-  logic [      31:0] pps_period;
-  logic [      31:0] pps_width;
-  logic [TICK_W-1:0] pps_offset;
+  logic                  core_tick_valid;
+  logic [     TickW-1:0] core_tick_word;
+  logic                  core_mark_valid;
+  logic [     MarkW-1:0] core_mark_word;
+  logic                  pps_valid;
+  logic                  pps_ready;
+  logic                  pps_enable;
+  logic [PPS_TIME_W-1:0] pps_period;
+  logic [PPS_TIME_W-1:0] pps_width;
+  logic [    TICK_W-1:0] pps_offset;
 
   rb_hs_cross #(
       .WIDTH(TickW)
@@ -125,24 +125,24 @@ module rb_meas
   );
 
   // registers, time and time marks
-  logic              time_valid;
-  logic [TICK_W-1:0] known_tick;
-  logic              mark_record_valid;
-  logic              mark_record_ready;
-  logic [TICK_W-1:0] mark_record_stamp;
-  logic [      31:0] mark_record_count;
-  logic [      31:0] mark_record_lost;
-  logic              mark_record_lost_flag;
-  logic              periodic;
-  logic              command;
-  logic [      31:0] bound;
-  logic [TICK_W-1:0] next_instant;
-  logic              next_changed;
-  logic              next_advance;
-  logic              epoch_open;
-  logic [      31:0] epoch_count;
-  logic [      31:0] skip_count;
-  logic [TICK_W-1:0] last_instant;
+  logic                     time_valid;
+  logic [       TICK_W-1:0] known_tick;
+  logic                     mark_record_valid;
+  logic                     mark_record_ready;
+  logic [       TICK_W-1:0] mark_record_stamp;
+  logic [EVENT_COUNT_W-1:0] mark_record_count;
+  logic [EVENT_COUNT_W-1:0] mark_record_lost;
+  logic                     mark_record_lost_flag;
+  logic                     periodic;
+  logic                     command;
+  logic [ MEAS_BOUND_W-1:0] bound;
+  logic [       TICK_W-1:0] next_instant;
+  logic                     next_changed;
+  logic                     next_advance;
+  logic                     epoch_open;
+  logic [ MEAS_EPOCH_W-1:0] epoch_count;
+  logic [EVENT_COUNT_W-1:0] skip_count;
+  logic [       TICK_W-1:0] last_instant;
 
   rb_meas_regs u_regs (
       .clk                  (clk),
@@ -255,27 +255,27 @@ module rb_meas
   );
 
   // extrapolation to the epoch instant
-  logic                          chan_valid;
-  logic                          chan_ready;
-  logic        [       CH_W-1:0] chan_ch;
-  logic        [      GEN_W-1:0] chan_gen;
-  logic        [           31:0] chan_epoch;
-  logic        [    CHUNK_W-1:0] chan_chunk;
-  stream_t                       chan_ref;
-  logic        [           10:0] chan_offset;
-  logic                          chan_split;
-  logic                          chan_wrap;
-  logic        [     TICK_W-1:0] chan_carrier;
-  logic        [ CHIP_IDX_W-1:0] chan_code_idx;
-  logic        [CHIP_FRAC_W-1:0] chan_code_frac;
-  logic        [ CHIP_IDX_W-1:0] chan_fine_idx;
-  logic        [CHIP_FRAC_W-1:0] chan_fine_frac;
-  logic signed [     RATE_W-1:0] chan_carr_rate;
-  logic        [     RATE_W-1:0] chan_code_rate;
-  logic signed [           31:0] chan_sc_offset;
-  logic        [    EPOCH_W-1:0] chan_epoch_count;
-  logic        [  SEC_IDX_W-1:0] chan_sec_idx;
-  loop_mode_t                    chan_mode;
+  logic                              chan_valid;
+  logic                              chan_ready;
+  logic        [           CH_W-1:0] chan_ch;
+  logic        [          GEN_W-1:0] chan_gen;
+  logic        [   MEAS_EPOCH_W-1:0] chan_epoch;
+  logic        [        CHUNK_W-1:0] chan_chunk;
+  stream_t                           chan_ref;
+  logic        [SAMPLE_OFFSET_W-1:0] chan_offset;
+  logic                              chan_split;
+  logic                              chan_wrap;
+  logic        [         TICK_W-1:0] chan_carrier;
+  logic        [     CHIP_IDX_W-1:0] chan_code_idx;
+  logic        [    CHIP_FRAC_W-1:0] chan_code_frac;
+  logic        [     CHIP_IDX_W-1:0] chan_fine_idx;
+  logic        [    CHIP_FRAC_W-1:0] chan_fine_frac;
+  logic signed [         RATE_W-1:0] chan_carr_rate;
+  logic        [         RATE_W-1:0] chan_code_rate;
+  logic signed [    CHIP_FRAC_W-1:0] chan_sc_offset;
+  logic        [        EPOCH_W-1:0] chan_epoch_count;
+  logic        [      SEC_IDX_W-1:0] chan_sec_idx;
+  loop_mode_t                        chan_mode;
 
   rb_meas_latch u_latch (
       .clk            (clk),

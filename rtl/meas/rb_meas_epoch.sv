@@ -7,14 +7,14 @@ module rb_meas_epoch
     input logic rst_n,
 
     // time and schedule
-    input  logic              time_valid,
-    input  logic [TICK_W-1:0] known_tick,
-    input  logic              periodic,
-    input  logic [TICK_W-1:0] next_instant,
-    input  logic              next_changed,
-    input  logic              command,
-    input  logic [      31:0] bound,
-    output logic              next_advance,
+    input  logic                    time_valid,
+    input  logic [      TICK_W-1:0] known_tick,
+    input  logic                    periodic,
+    input  logic [      TICK_W-1:0] next_instant,
+    input  logic                    next_changed,
+    input  logic                    command,
+    input  logic [MEAS_BOUND_W-1:0] bound,
+    output logic                    next_advance,
 
     // streams and channels
     input logic    [N_STREAMS-1:0][ TICK_W-1:0] origin,
@@ -49,16 +49,19 @@ module rb_meas_epoch
     output logic [MAX_CHANNELS-1:0] record_missing,
 
     // status
-    output logic              open,
-    output logic [      31:0] epoch_count,
-    output logic [      31:0] skip_count,
-    output logic [TICK_W-1:0] last_instant
+    output logic                     open,
+    output logic [ MEAS_EPOCH_W-1:0] epoch_count,
+    output logic [EVENT_COUNT_W-1:0] skip_count,
+    output logic [       TICK_W-1:0] last_instant
 );
 
   localparam int unsigned SettleCycles = 4;
   localparam logic [TICK_W-1:0] CommandLead = TICK_W'(64);
-  localparam logic [31:0] DueLead = 32'hFFFF_FFC0;
-  localparam logic [31:0] LateLead = 32'hFFFF_FFE0;
+  localparam logic [TICK_LO_W-1:0] DueLead = TICK_LO_W'('hFFFF_FFC0);
+  localparam logic [TICK_LO_W-1:0] LateLead = TICK_LO_W'('hFFFF_FFE0);
+  localparam int unsigned SettleW = $clog2(SettleCycles) + 1;
+  localparam int unsigned StepW = 2;
+  localparam int unsigned SkipEventsW = 2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -73,12 +76,12 @@ module rb_meas_epoch
   state_t state_q;
 
   // time to next instant
-  logic [2:0] settle_q;
-  logic [32:0] diff_lo_q;
-  logic [31:0] known_hi_q;
-  logic [31:0] next_hi_q;
-  logic [31:0] diff_hi_q;
-  logic [31:0] diff_lo_low_q;
+  logic [SettleW-1:0] settle_q;
+  logic [TICK_LO_W:0] diff_lo_q;
+  logic [TICK_HI_W-1:0] known_hi_q;
+  logic [TICK_HI_W-1:0] next_hi_q;
+  logic [TICK_HI_W-1:0] diff_hi_q;
+  logic [TICK_LO_W-1:0] diff_lo_low_q;
   logic diff_valid_q;
   logic due;
   logic late;
@@ -89,23 +92,23 @@ module rb_meas_epoch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      settle_q <= 3'(SettleCycles);
+      settle_q <= SettleW'(SettleCycles);
       diff_valid_q <= 1'b0;
     end else begin
-      if (next_changed || next_advance) settle_q <= 3'(SettleCycles);
-      else if (settle_q != '0) settle_q <= settle_q - 3'd1;
+      if (next_changed || next_advance) settle_q <= SettleW'(SettleCycles);
+      else if (settle_q != '0) settle_q <= settle_q - SettleW'(1);
       diff_valid_q <= settle_q == '0 && periodic && time_valid && !next_changed && !next_advance;
     end
-    diff_lo_q <= {1'b0, known_tick[31:0]} - {1'b0, next_instant[31:0]};
-    known_hi_q <= known_tick[TICK_W-1:32];
-    next_hi_q <= next_instant[TICK_W-1:32];
-    diff_hi_q <= known_hi_q - next_hi_q - 32'(diff_lo_q[32]);
-    diff_lo_low_q <= diff_lo_q[31:0];
+    diff_lo_q <= {1'b0, known_tick[TICK_LO_W-1:0]} - {1'b0, next_instant[TICK_LO_W-1:0]};
+    known_hi_q <= known_tick[TICK_W-1:TICK_LO_W];
+    next_hi_q <= next_instant[TICK_W-1:TICK_LO_W];
+    diff_hi_q <= known_hi_q - next_hi_q - TICK_HI_W'(diff_lo_q[TICK_LO_W]);
+    diff_lo_low_q <= diff_lo_q[TICK_LO_W-1:0];
   end
 
   // due at K - NEXT >= -64 and late at K - NEXT >= -32, both signed
-  assign due = !diff_hi_q[31] || (diff_hi_q == '1 && diff_lo_low_q >= DueLead);
-  assign late = !diff_hi_q[31] || (diff_hi_q == '1 && diff_lo_low_q >= LateLead);
+  assign due = !diff_hi_q[TICK_HI_W-1] || (diff_hi_q == '1 && diff_lo_low_q >= DueLead);
+  assign late = !diff_hi_q[TICK_HI_W-1] || (diff_hi_q == '1 && diff_lo_low_q >= LateLead);
   assign periodic_fire = diff_valid_q && periodic && due && settle_q == '0 && !next_changed;
   assign periodic_skip = periodic_fire && (late || state_q != ST_IDLE);
   assign command_ready = state_q == ST_IDLE && time_valid;
@@ -113,14 +116,14 @@ module rb_meas_epoch
   assign next_advance = periodic_fire;
 
   // commanded instant
-  logic [32:0] command_sum_q;
-  logic [31:0] command_lo_q;
-  logic [31:0] command_hi_q;
+  logic [  TICK_LO_W:0] command_sum_q;
+  logic [TICK_LO_W-1:0] command_lo_q;
+  logic [TICK_HI_W-1:0] command_hi_q;
 
   always_ff @(posedge clk) begin
-    command_sum_q <= {1'b0, known_tick[31:0]} + {1'b0, CommandLead[31:0]};
-    command_lo_q  <= command_sum_q[31:0];
-    command_hi_q  <= known_hi_q + 32'(command_sum_q[32]);
+    command_sum_q <= {1'b0, known_tick[TICK_LO_W-1:0]} + {1'b0, CommandLead[TICK_LO_W-1:0]};
+    command_lo_q  <= command_sum_q[TICK_LO_W-1:0];
+    command_hi_q  <= known_hi_q + TICK_HI_W'(command_sum_q[TICK_LO_W]);
   end
 
   // epoch instant per stream
@@ -128,20 +131,20 @@ module rb_meas_epoch
   logic commanded_q;
   logic [MEAS_EPOCH_W-1:0] epoch_q;
   logic [N_STREAMS-1:0][TICK_LO_W:0] rel_lo_q;
-  logic [N_STREAMS-1:0][TICK_W-TICK_LO_W-1:0] rel_raw_hi_q;
-  logic [N_STREAMS-1:0][TICK_W-TICK_LO_W-1:0] rel_hi_q;
+  logic [N_STREAMS-1:0][TICK_HI_W-1:0] rel_raw_hi_q;
+  logic [N_STREAMS-1:0][TICK_HI_W-1:0] rel_hi_q;
   logic [N_STREAMS-1:0] stream_open_q;
   logic [N_STREAMS-1:0][CHUNK_W-1:0] stream_chunk_q;
   logic [N_STREAMS-1:0][SAMPLE_OFFSET_W-1:0] stream_offset_q;
-  logic [1:0] step_q;
+  logic [StepW-1:0] step_q;
   logic [CHANNELS-1:0] pending_q;
   logic [CHANNELS-1:0] reported_q;
   logic [CHANNELS-1:0] absent_q;
   logic [CHANNELS-1:0] missing_q;
-  logic [31:0] remain_q;
+  logic [MEAS_BOUND_W-1:0] remain_q;
   logic bounded_q;
   logic expired_q;
-  logic [1:0] skip_events_q;
+  logic [SkipEventsW-1:0] skip_events_q;
   logic count_epoch_q;
 
   // chunk of a position
@@ -244,10 +247,12 @@ module rb_meas_epoch
     end else begin
       // the periodic skips and the epoch count add registered events, which keeps the due test
       // and the state decode off their carry chains
-      skip_events_q <= 2'(periodic_skip) + 2'(command && periodic_fire && command_ready);
+      skip_events_q <=
+          SkipEventsW'(periodic_skip) + SkipEventsW'(command && periodic_fire && command_ready);
       count_epoch_q <= 1'b0;
-      skip_count <= skip_count + 32'(skip_events_q) + 32'(command && !command_ready);
-      if (count_epoch_q) epoch_count <= epoch_count + 32'd1;
+      skip_count <= skip_count + EVENT_COUNT_W'(skip_events_q) +
+          EVENT_COUNT_W'(command && !command_ready);
+      if (count_epoch_q) epoch_count <= epoch_count + MEAS_EPOCH_W'(1);
 
       case (state_q)
         ST_IDLE: begin
@@ -265,8 +270,8 @@ module rb_meas_epoch
 
         // instant less origin
         ST_LOCATE: begin
-          step_q <= step_q + 2'd1;
-          if (step_q == 2'd1) begin
+          step_q <= step_q + StepW'(1);
+          if (step_q == StepW'(1)) begin
             epoch_q <= epoch_count;
             count_epoch_q <= 1'b1;
             last_instant <= instant_q;
@@ -293,8 +298,8 @@ module rb_meas_epoch
         end
 
         ST_COLLECT: begin
-          remain_q  <= remain_q == '0 ? '0 : remain_q - 32'd1;
-          expired_q <= remain_q <= 32'd1;
+          remain_q  <= remain_q == '0 ? '0 : remain_q - MEAS_BOUND_W'(1);
+          expired_q <= remain_q <= MEAS_BOUND_W'(1);
           for (int ch = 0; ch < CHANNELS; ch++) begin
             if (pending_q[ch] && chan_ended[ch]) begin
               pending_q[ch] <= 1'b0;
@@ -336,14 +341,18 @@ module rb_meas_epoch
     for (int stream = 0; stream < N_STREAMS; stream++) begin
       rel_lo_q[stream] <= {1'b0, instant_q[TICK_LO_W-1:0]} - {1'b0, origin[stream][TICK_LO_W-1:0]};
       rel_raw_hi_q[stream] <= instant_q[TICK_W-1:TICK_LO_W] - origin[stream][TICK_W-1:TICK_LO_W];
-      rel_hi_q[stream] <= rel_raw_hi_q[stream] - (TICK_W - TICK_LO_W)'(rel_lo_q[stream][TICK_LO_W]);
+      rel_hi_q[stream] <= rel_raw_hi_q[stream] - TICK_HI_W'(rel_lo_q[stream][TICK_LO_W]);
       if (state_q == ST_CHUNK) begin
-        stream_open_q[stream] <= running[stream] && !rel_hi_q[stream][31];
+        stream_open_q[stream] <= running[stream] && !rel_hi_q[stream][TICK_HI_W-1];
         if (two_ticks(stream_t'(stream))) begin
-          stream_chunk_q[stream]  <= {rel_hi_q[stream][10:0], rel_lo_q[stream][31:11]};
-          stream_offset_q[stream] <= rel_lo_q[stream][10:0];
+          stream_chunk_q[stream] <= {
+            rel_hi_q[stream][SAMPLE_OFFSET_W-1:0], rel_lo_q[stream][TICK_LO_W-1:SAMPLE_OFFSET_W]
+          };
+          stream_offset_q[stream] <= rel_lo_q[stream][SAMPLE_OFFSET_W-1:0];
         end else begin
-          stream_chunk_q[stream]  <= {rel_hi_q[stream][9:0], rel_lo_q[stream][31:10]};
+          stream_chunk_q[stream] <= {
+            rel_hi_q[stream][CHUNK_LOG2-1:0], rel_lo_q[stream][TICK_LO_W-1:CHUNK_LOG2]
+          };
           stream_offset_q[stream] <= {1'b0, rel_lo_q[stream][9:0]};
         end
       end

@@ -8,11 +8,11 @@ module rb_meas_fe
     output logic              pps_out,
 
     // PPS configuration from the core
-    input logic              cfg_valid,
-    input logic              cfg_enable,
-    input logic [      31:0] cfg_period,
-    input logic [      31:0] cfg_width,
-    input logic [TICK_W-1:0] cfg_offset,
+    input logic                  cfg_valid,
+    input logic                  cfg_enable,
+    input logic [PPS_TIME_W-1:0] cfg_period,
+    input logic [PPS_TIME_W-1:0] cfg_width,
+    input logic [    TICK_W-1:0] cfg_offset,
 
     // time to the core
     input  logic              tick_ready,
@@ -20,10 +20,10 @@ module rb_meas_fe
     output logic [TICK_W-1:0] tick_value,
 
     // time-mark captures to the core
-    output logic              mark_valid,
-    input  logic              mark_ready,
-    output logic [TICK_W-1:0] mark_stamp,
-    output logic [      15:0] mark_lost
+    output logic                   mark_valid,
+    input  logic                   mark_ready,
+    output logic [     TICK_W-1:0] mark_stamp,
+    output logic [MARK_LOST_W-1:0] mark_lost
 );
 
   // time to the core
@@ -35,14 +35,14 @@ module rb_meas_fe
   assign tick_value = tick;
 
   // pulse per second
-  logic              enable_q;
-  logic [      31:0] period_q;
-  logic [      31:0] width_q;
-  logic [TICK_W-1:0] next_q;
-  logic [      31:0] remain_q;
-  logic              pps_q;
-  logic              edge_hit;
-  logic              edge_missed;
+  logic                  enable_q;
+  logic [PPS_TIME_W-1:0] period_q;
+  logic [PPS_TIME_W-1:0] width_q;
+  logic [    TICK_W-1:0] next_q;
+  logic [PPS_TIME_W-1:0] remain_q;
+  logic                  pps_q;
+  logic                  edge_hit;
+  logic                  edge_missed;
 
   assign edge_hit    = enable_q && tick == next_q;
   assign edge_missed = enable_q && tick > next_q;
@@ -64,8 +64,8 @@ module rb_meas_fe
         remain_q <= '0;
         pps_q    <= 1'b0;
       end else begin
-        remain_q <= remain_q == '0 ? '0 : remain_q - 32'd1;
-        pps_q    <= remain_q > 32'd1;
+        remain_q <= remain_q == '0 ? '0 : remain_q - PPS_TIME_W'(1);
+        pps_q    <= remain_q > PPS_TIME_W'(1);
       end
     end else begin
       if (edge_hit || edge_missed) next_q <= next_q + TICK_W'(period_q);
@@ -73,8 +73,8 @@ module rb_meas_fe
         remain_q <= width_q;
         pps_q    <= width_q != '0;
       end else begin
-        remain_q <= remain_q == '0 ? '0 : remain_q - 32'd1;
-        pps_q    <= remain_q > 32'd1;
+        remain_q <= remain_q == '0 ? '0 : remain_q - PPS_TIME_W'(1);
+        pps_q    <= remain_q > PPS_TIME_W'(1);
       end
     end
   end
@@ -87,7 +87,7 @@ module rb_meas_fe
   logic mark_rise;
   logic mark_take;
   logic mark_held_q;
-  logic [15:0] lost_q;
+  logic [MARK_LOST_W-1:0] lost_q;
 
   rb_sync_bit #(
       .STAGES(2)
@@ -118,7 +118,7 @@ module rb_meas_fe
         lost_q      <= '0;
       end else begin
         if (mark_take) mark_held_q <= 1'b0;
-        if (mark_rise && lost_q != '1) lost_q <= lost_q + 16'd1;
+        if (mark_rise && lost_q != '1) lost_q <= lost_q + MARK_LOST_W'(1);
       end
     end
   end

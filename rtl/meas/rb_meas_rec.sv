@@ -7,27 +7,27 @@ module rb_meas_rec
     input logic rst_n,
 
     // channel measurements
-    input  logic                          chan_valid,
-    output logic                          chan_ready,
-    input  logic        [       CH_W-1:0] chan_ch,
-    input  logic        [      GEN_W-1:0] chan_gen,
-    input  logic        [           31:0] chan_epoch,
-    input  logic        [    CHUNK_W-1:0] chan_chunk,
-    input  stream_t                       chan_stream,
-    input  logic        [           10:0] chan_offset,
-    input  logic                          chan_split,
-    input  logic                          chan_wrap,
-    input  logic        [     TICK_W-1:0] chan_carrier,
-    input  logic        [ CHIP_IDX_W-1:0] chan_code_idx,
-    input  logic        [CHIP_FRAC_W-1:0] chan_code_frac,
-    input  logic        [ CHIP_IDX_W-1:0] chan_fine_idx,
-    input  logic        [CHIP_FRAC_W-1:0] chan_fine_frac,
-    input  logic signed [     RATE_W-1:0] chan_carr_rate,
-    input  logic        [     RATE_W-1:0] chan_code_rate,
-    input  logic signed [           31:0] chan_sc_offset,
-    input  logic        [    EPOCH_W-1:0] chan_epoch_count,
-    input  logic        [  SEC_IDX_W-1:0] chan_sec_idx,
-    input  loop_mode_t                    chan_mode,
+    input  logic                              chan_valid,
+    output logic                              chan_ready,
+    input  logic        [           CH_W-1:0] chan_ch,
+    input  logic        [          GEN_W-1:0] chan_gen,
+    input  logic        [   MEAS_EPOCH_W-1:0] chan_epoch,
+    input  logic        [        CHUNK_W-1:0] chan_chunk,
+    input  stream_t                           chan_stream,
+    input  logic        [SAMPLE_OFFSET_W-1:0] chan_offset,
+    input  logic                              chan_split,
+    input  logic                              chan_wrap,
+    input  logic        [         TICK_W-1:0] chan_carrier,
+    input  logic        [     CHIP_IDX_W-1:0] chan_code_idx,
+    input  logic        [    CHIP_FRAC_W-1:0] chan_code_frac,
+    input  logic        [     CHIP_IDX_W-1:0] chan_fine_idx,
+    input  logic        [    CHIP_FRAC_W-1:0] chan_fine_frac,
+    input  logic signed [         RATE_W-1:0] chan_carr_rate,
+    input  logic        [         RATE_W-1:0] chan_code_rate,
+    input  logic signed [    CHIP_FRAC_W-1:0] chan_sc_offset,
+    input  logic        [        EPOCH_W-1:0] chan_epoch_count,
+    input  logic        [      SEC_IDX_W-1:0] chan_sec_idx,
+    input  loop_mode_t                        chan_mode,
 
     // epoch records
     input  logic                    epoch_valid,
@@ -41,18 +41,31 @@ module rb_meas_rec
     input  logic [MAX_CHANNELS-1:0] epoch_missing,
 
     // time-mark records
-    input  logic              mark_valid,
-    output logic              mark_ready,
-    input  logic [TICK_W-1:0] mark_stamp,
-    input  logic [      31:0] mark_count,
-    input  logic [      31:0] mark_lost,
-    input  logic              mark_lost_flag,
+    input  logic                     mark_valid,
+    output logic                     mark_ready,
+    input  logic [       TICK_W-1:0] mark_stamp,
+    input  logic [EVENT_COUNT_W-1:0] mark_count,
+    input  logic [EVENT_COUNT_W-1:0] mark_lost,
+    input  logic                     mark_lost_flag,
 
     rb_record_if.source record
 );
 
   localparam logic [CH_W-1:0] NoChannel = '1;
   localparam int unsigned ChanSlots = 1 << CH_W;
+  localparam int unsigned BeatIndexW = $clog2(MEAS_BEATS);
+  localparam int unsigned HeaderW = $bits(rec_header_t);
+  localparam int unsigned CodePhaseW = CHIP_IDX_W + CHIP_FRAC_W;
+
+  // channel record fields, by beat
+  localparam int unsigned CodePhaseLsb = TICK_W;
+  localparam int unsigned CarrRateLsb = BEAT_W / 2;
+  localparam int unsigned CodeRateLsb = CarrRateLsb + RATE_W;
+  localparam int unsigned EpochCountLsb = 32;
+  localparam int unsigned SecIdxLsb = 40;
+  localparam int unsigned ModeLsb = 52;
+  localparam int unsigned OffsetLsb = 64;
+  localparam int unsigned StreamLsb = 80;
 
   typedef enum logic [1:0] {
     KIND_CHANNEL = 2'd0,
@@ -79,22 +92,23 @@ module rb_meas_rec
 
   assign chan_seq = gen_pad[chan_ch] == chan_gen ? seq_pad[chan_ch] : '0;
 
-  function automatic logic [63:0] header(kind_t kind, logic [CH_W-1:0] ch, logic [GEN_W-1:0] gen,
-                                         logic [SEQ_W-1:0] seq, logic flag_a, logic flag_b);
+  function automatic logic [HeaderW-1:0] header(kind_t kind, logic [CH_W-1:0] ch,
+                                                logic [GEN_W-1:0] gen, logic [SEQ_W-1:0] seq,
+                                                logic flag_a, logic flag_b);
     rec_header_t value;
     value = '0;
     value.rec_type = REC_MEAS;
     value.ch = ch;
     value.gen = gen;
-    value.length_beats = 4'(MEAS_BEATS);
+    value.length_beats = REC_LENGTH_W'(MEAS_BEATS);
     value.seq = seq;
-    value.flags = {4'h0, flag_b, flag_a, kind};
+    value.flags = REC_FLAGS_W'({flag_b, flag_a, kind});
     return value;
   endfunction
 
   // record assembly
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] beats_q;
-  logic [1:0] beat_q;
+  logic [BeatIndexW-1:0] beat_q;
   logic busy_q;
   logic free;
   logic take_mark;
@@ -105,7 +119,7 @@ module rb_meas_rec
   logic [MEAS_BEATS-1:0][BEAT_W-1:0] mark_beats;
 
   // back-to-back records
-  assign free        = !busy_q || (record.ready && beat_q == 2'(MEAS_BEATS - 1));
+  assign free        = !busy_q || (record.ready && beat_q == BeatIndexW'(MEAS_BEATS - 1));
   assign take_mark   = free && mark_valid;
   assign take_chan   = free && !mark_valid && chan_valid;
   assign take_epoch  = free && !mark_valid && !chan_valid && epoch_valid;
@@ -120,17 +134,17 @@ module rb_meas_rec
       chan_epoch,
       header(KIND_CHANNEL, chan_ch, chan_gen, chan_seq, chan_split, chan_wrap)
     };
-    chan_beats[1][63:0] = chan_carrier;
-    chan_beats[1][109:64] = {chan_code_idx, chan_code_frac};
-    chan_beats[2][45:0] = {chan_fine_idx, chan_fine_frac};
-    chan_beats[2][95:64] = chan_carr_rate;
-    chan_beats[2][127:96] = chan_code_rate;
-    chan_beats[3][31:0] = chan_sc_offset;
-    chan_beats[3][39:32] = chan_epoch_count;
-    chan_beats[3][50:40] = chan_sec_idx;
-    chan_beats[3][54:52] = chan_mode;
-    chan_beats[3][74:64] = chan_offset;
-    chan_beats[3][81:80] = chan_stream;
+    chan_beats[1][TICK_W-1:0] = chan_carrier;
+    chan_beats[1][CodePhaseLsb+:CodePhaseW] = {chan_code_idx, chan_code_frac};
+    chan_beats[2][CodePhaseW-1:0] = {chan_fine_idx, chan_fine_frac};
+    chan_beats[2][CarrRateLsb+:RATE_W] = chan_carr_rate;
+    chan_beats[2][CodeRateLsb+:RATE_W] = chan_code_rate;
+    chan_beats[3][CHIP_FRAC_W-1:0] = chan_sc_offset;
+    chan_beats[3][EpochCountLsb+:EPOCH_W] = chan_epoch_count;
+    chan_beats[3][SecIdxLsb+:SEC_IDX_W] = chan_sec_idx;
+    chan_beats[3][ModeLsb+:$bits(loop_mode_t)] = chan_mode;
+    chan_beats[3][OffsetLsb+:SAMPLE_OFFSET_W] = chan_offset;
+    chan_beats[3][StreamLsb+:$bits(stream_t)] = chan_stream;
 
     epoch_beats = '0;
     epoch_beats[0] = {
@@ -144,7 +158,7 @@ module rb_meas_rec
     mark_beats[0] = {
       mark_stamp, header(KIND_MARK, NoChannel, '0, mark_count[SEQ_W-1:0], mark_lost_flag, 1'b0)
     };
-    mark_beats[1][63:0] = {mark_lost, mark_count};
+    mark_beats[1][2*EVENT_COUNT_W-1:0] = {mark_lost, mark_count};
   end
 
   always_ff @(posedge clk) begin
@@ -155,7 +169,7 @@ module rb_meas_rec
       busy_q <= take_mark || take_chan || take_epoch;
       beat_q <= '0;
     end else if (record.ready) begin
-      beat_q <= beat_q + 2'd1;
+      beat_q <= beat_q + BeatIndexW'(1);
     end
   end
 
@@ -182,7 +196,7 @@ module rb_meas_rec
   end
 
   assign record.valid = busy_q;
-  assign record.last  = beat_q == 2'(MEAS_BEATS - 1);
+  assign record.last  = beat_q == BeatIndexW'(MEAS_BEATS - 1);
   assign record.ring  = RING_MEAS;
   assign record.data  = beats_q[beat_q];
 
