@@ -78,6 +78,7 @@ package rb_acq_pkg;
   localparam int unsigned DECIM_SUM_W = 16;
   localparam int unsigned PEAKS = 4;
   localparam int signed REPLICA_LEVEL = 16384;
+  localparam int unsigned ACQ_CYCLES_W = 32;
 
   typedef struct packed {
     logic [1:0]             stream;
