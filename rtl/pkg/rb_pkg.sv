@@ -632,7 +632,7 @@ package rb_pkg;
   localparam int unsigned EVENT_COUNT_W = REG_DATA_W;
   localparam int unsigned BEAT_OFFSET_W = 4;
   localparam int unsigned RING_SIZE_LOG2_W = 5;
-  localparam int unsigned BURST_BEATS_W = $clog2(AXI_MAX_BEATS) + 1;
+  localparam int unsigned BURST_BEATS_W = 5;
   localparam int unsigned AXI_RESP_ERROR_BIT = 1;
 
   // memory windows, written a 256-bit word at a time
