@@ -27,6 +27,9 @@ module rb_acq
     FLAG_LOST    = 2
   } acq_flag_t;
 
+  localparam int unsigned BeatIndexW = $clog2(ACQ_BEATS);
+  localparam logic [BeatIndexW-1:0] LastBeat = BeatIndexW'(ACQ_BEATS - 1);
+
   acq_cfg_t cfg;
   acq_state_t state_q;
   logic start;
@@ -37,9 +40,9 @@ module rb_acq
   logic snap_valid_q;
   logic search_started_q;
   logic [SEQ_W-1:0] count_q;
-  logic [31:0] cycles_q;
-  logic [31:0] last_cycles_q;
-  logic [1:0] beat_q;
+  logic [ACQ_CYCLES_W-1:0] cycles_q;
+  logic [ACQ_CYCLES_W-1:0] last_cycles_q;
+  logic [BeatIndexW-1:0] beat_q;
   logic stop;
 
   logic snap_start;
@@ -61,8 +64,8 @@ module rb_acq
   logic search_start;
   logic feed_running;
   logic acc_en;
-  logic [FFT_LOG2-4:0] acc_addr;
-  logic [8*$bits(cplx_t)-1:0] acc_data;
+  logic [FFT_LOG2-ACC_LANE_W-1:0] acc_addr;
+  logic [ACC_LANES*$bits(cplx_t)-1:0] acc_data;
   logic frame_valid;
   frame_t frame;
   logic fft_advance;
@@ -82,7 +85,7 @@ module rb_acq
   peak_t offer;
   peak_t [PEAKS-1:0] peaks;
   logic [POWER_SUM_W-1:0] power_sum;
-  logic [31:0] cell_count;
+  logic [CELL_COUNT_W-1:0] cell_count;
 
   // registers
   rb_acq_regs u_regs (
@@ -133,7 +136,7 @@ module rb_acq
             state_q <= start_reuse ? ACQ_CODE : ACQ_SNAPSHOT;
             aborted_q <= 1'b0;
             lost_q <= 1'b0;
-            cycles_q <= 32'd1;
+            cycles_q <= ACQ_CYCLES_W'(1);
             if (!start_reuse) snap_valid_q <= 1'b0;
           end
         end
@@ -165,7 +168,7 @@ module rb_acq
         default: begin
           if (record.ready) begin
             beat_q <= beat_q + 1'b1;
-            if (beat_q == 2'd3) begin
+            if (beat_q == LastBeat) begin
               state_q <= ACQ_IDLE;
               count_q <= count_q + 1'b1;
               last_cycles_q <= cycles_q;
@@ -275,7 +278,7 @@ module rb_acq
 
   // record
   rec_header_t header;
-  logic [7:0] flags;
+  logic [REC_FLAGS_W-1:0] flags;
 
   always_comb begin
     flags = '0;
@@ -285,7 +288,7 @@ module rb_acq
     header = '0;
     header.rec_type = REC_ACQ;
     header.ch = cfg.ch;
-    header.length_beats = 4'(ACQ_BEATS);
+    header.length_beats = REC_LENGTH_W'(ACQ_BEATS);
     header.seq = count_q;
     header.flags = flags;
   end
@@ -293,16 +296,16 @@ module rb_acq
   always_comb begin
     record.data = '0;
     unique case (beat_q)
-      2'd0: record.data = {20'd0, first_stream, first_sample, header};
-      2'd1: record.data = {cycles_q, cell_count, power_sum};
-      2'd2: record.data = {peaks[1], peaks[0]};
+      BeatIndexW'(0): record.data = BEAT_W'({first_stream, first_sample, header});
+      BeatIndexW'(1): record.data = {cycles_q, cell_count, power_sum};
+      BeatIndexW'(2): record.data = {peaks[1], peaks[0]};
       default: record.data = {peaks[3], peaks[2]};
     endcase
   end
 
   assign record.valid = state_q == ACQ_RECORD;
-  assign record.last = beat_q == 2'd3;
+  assign record.last = beat_q == LastBeat;
   assign record.ring = RING_ACQ;
-  assign irq_done = state_q == ACQ_RECORD && record.ready && beat_q == 2'd3;
+  assign irq_done = state_q == ACQ_RECORD && record.ready && beat_q == LastBeat;
 
 endmodule

@@ -24,6 +24,7 @@ module rb_acq_code
   localparam int unsigned StepBeats = WindowBeats - 1;
   localparam int unsigned StepChips = StepBeats * CHIP_BEAT;
   localparam int unsigned WordW = $clog2(CODE_WORDS);
+  localparam int unsigned ChipBeatLog2 = $clog2(CHIP_BEAT);
 
   typedef enum logic [1:0] {
     CODE_IDLE    = 2'd0,
@@ -34,18 +35,19 @@ module rb_acq_code
   code_state_t state_q;
   logic [CHIP_IDX_W-1:0] window_start_q;
   logic [WordW-1:0] beat_word;
-  logic [3:0] beats_q;
+  logic [CHIP_BEATS_W-1:0] beats_q;
   lfsr_state_t lfsr_q;
   logic last_window_q;
   logic stop_q;
   logic [CHIP_IDX_W:0] chips_left;
   logic last_window;
-  logic [3:0] window_beats;
+  logic [CHIP_BEATS_W-1:0] window_beats;
 
-  assign beat_word = WordW'(window_start_q >> 5) + WordW'(beats_q);
+  assign beat_word = WordW'(window_start_q >> ChipBeatLog2) + WordW'(beats_q);
   assign chips_left = (CHIP_IDX_W + 1)'(cfg.code_len) - (CHIP_IDX_W + 1)'(window_start_q);
   assign last_window = chips_left <= (CHIP_IDX_W + 1)'(WindowBeats * CHIP_BEAT);
-  assign window_beats = last_window ? 4'((chips_left + (CHIP_IDX_W + 1)'(CHIP_BEAT - 1)) >> 5) : 4'd0;
+  assign window_beats = last_window ?
+      CHIP_BEATS_W'((chips_left + (CHIP_IDX_W + 1)'(CHIP_BEAT - 1)) >> ChipBeatLog2) : '0;
 
   assign chip.req_valid = state_q == CODE_REQUEST;
   assign chip.req_ch = cfg.ch;

@@ -2,29 +2,29 @@ module rb_acq_feed
   import rb_pkg::*;
   import rb_acq_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // own search fields only
-    input  acq_cfg_t                          cfg,
+    input  acq_cfg_t                               cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              start,
-    input  logic                              abort_req,
-    output logic                              running,
-    output logic                              snap_en,
-    output logic     [       SNAP_WORD_W-2:0] snap_addr,
-    input  logic     [       RING_WORD_W-1:0] snap_data,
-    output logic                              code_en,
-    output logic     [$clog2(CODE_WORDS)-1:0] code_addr,
-    input  logic     [         CHIP_BEAT-1:0] code_data,
-    output logic                              acc_en,
-    output logic     [          FFT_LOG2-4:0] acc_addr,
-    input  logic     [   8*$bits(cplx_t)-1:0] acc_data,
-    output logic                              frame_valid,
-    output frame_t                            frame,
-    output logic                              fft_advance,
-    output cplx_t                             fft_data,
-    output fft_tag_t                          fft_tag
+    input  logic                                   start,
+    input  logic                                   abort_req,
+    output logic                                   running,
+    output logic                                   snap_en,
+    output logic     [            SNAP_WORD_W-2:0] snap_addr,
+    input  logic     [            RING_WORD_W-1:0] snap_data,
+    output logic                                   code_en,
+    output logic     [     $clog2(CODE_WORDS)-1:0] code_addr,
+    input  logic     [              CHIP_BEAT-1:0] code_data,
+    output logic                                   acc_en,
+    output logic     [    FFT_LOG2-ACC_LANE_W-1:0] acc_addr,
+    input  logic     [ACC_LANES*$bits(cplx_t)-1:0] acc_data,
+    output logic                                   frame_valid,
+    output frame_t                                 frame,
+    output logic                                   fft_advance,
+    output cplx_t                                  fft_data,
+    output fft_tag_t                               fft_tag
 );
 
   localparam logic [FFT_LOG2-1:0] LastPos = FFT_LOG2'(FFT_POINTS - 1);
@@ -32,6 +32,12 @@ module rb_acq_feed
   localparam logic [FFT_LOG2-1:0] ReplicaEndPos = FFT_LOG2'(FFT_HALF);
   localparam int unsigned FlushFrames = 2;
   localparam int unsigned GapFrames = 2;
+  localparam int unsigned IdleFramesW = 2;
+  localparam int unsigned PhaseHalfW = BIN_FREQ_W / 2;
+  localparam int unsigned ChipBeatLog2 = $clog2(CHIP_BEAT);
+  localparam int unsigned PatternIndexW = $clog2(PATTERN_W);
+  localparam int unsigned SubcarrierFracW = 8;
+  localparam int unsigned ParityProductW = SubcarrierFracW + SYM_PER_CHIP_W;
 
   typedef enum logic [2:0] {
     SEQ_IDLE    = 3'd0,
@@ -46,7 +52,7 @@ module rb_acq_feed
   seq_t seq_q;
   seq_t next_seq_q;
   logic [FFT_LOG2-1:0] pos_q;
-  logic [1:0] idle_frames_q;
+  logic [IdleFramesW-1:0] idle_frames_q;
   logic [SEG_W-1:0] segment_q;
   logic [BLOCKS_W-1:0] block_q;
   logic [WIN_W-1:0] window_q;
@@ -55,7 +61,7 @@ module rb_acq_feed
   logic [SNAP_INDEX_W-1:0] block_base_q;
   logic [SNAP_INDEX_W-1:0] block_step_q;
   logic [WIN_W-1:0] windows_q;
-  logic [31:0] bin_freq_q;
+  logic [BIN_FREQ_W-1:0] bin_freq_q;
   logic abort_q;
   logic exhausted_q;
   logic last_group;
@@ -108,7 +114,7 @@ module rb_acq_feed
           SEQ_REPLICA: begin
             if (exhausted_q) begin
               next_seq_q <= SEQ_GAP;
-              idle_frames_q <= 2'(GapFrames - 1);
+              idle_frames_q <= IdleFramesW'(GapFrames - 1);
             end else begin
               next_seq_q <= SEQ_SIGNAL;
               segment_q  <= segment_q + 1'b1;
@@ -140,14 +146,14 @@ module rb_acq_feed
             end
             if (last_group) begin
               next_seq_q <= SEQ_FLUSH;
-              idle_frames_q <= 2'(FlushFrames - 1);
+              idle_frames_q <= IdleFramesW'(FlushFrames - 1);
             end
           end
           default: next_seq_q <= idle_frames_q == '0 ? SEQ_IDLE : SEQ_FLUSH;
         endcase
         if (abort_q && seq_q != SEQ_FLUSH) begin
           next_seq_q <= SEQ_FLUSH;
-          idle_frames_q <= 2'(FlushFrames - 1);
+          idle_frames_q <= IdleFramesW'(FlushFrames - 1);
         end
       end
 
@@ -162,27 +168,29 @@ module rb_acq_feed
 
   // next frame start
   logic [SNAP_INDEX_W-1:0] next_index_q;
-  logic [31:0] phase_low_q;
-  logic [15:0] phase_cross_a_q;
-  logic [15:0] phase_cross_b_q;
-  logic [15:0] phase_cross_q;
-  logic [31:0] next_phase_q;
+  logic [  BIN_FREQ_W-1:0] phase_low_q;
+  logic [  PhaseHalfW-1:0] phase_cross_a_q;
+  logic [  PhaseHalfW-1:0] phase_cross_b_q;
+  logic [  PhaseHalfW-1:0] phase_cross_q;
+  logic [  BIN_FREQ_W-1:0] next_phase_q;
 
   always_ff @(posedge clk) begin
     if (pos_q == DecidePos + 1'b1) begin
       next_index_q <= block_base_q + (SNAP_INDEX_W'(window_q) + SNAP_INDEX_W'(segment_q) <<
                                       WINDOW_LOG2);
     end
-    phase_low_q <= bin_freq_q[15:0] * next_index_q[15:0];
-    phase_cross_a_q <= 16'(bin_freq_q[31:16] * next_index_q[15:0]);
-    phase_cross_b_q <= 16'(bin_freq_q[15:0] * 16'(next_index_q[SNAP_INDEX_W-1:16]));
+    phase_low_q <= bin_freq_q[PhaseHalfW-1:0] * next_index_q[PhaseHalfW-1:0];
+    phase_cross_a_q <=
+        PhaseHalfW'(bin_freq_q[BIN_FREQ_W-1:PhaseHalfW] * next_index_q[PhaseHalfW-1:0]);
+    phase_cross_b_q <= PhaseHalfW'(bin_freq_q[PhaseHalfW-1:0] *
+                                   PhaseHalfW'(next_index_q[SNAP_INDEX_W-1:PhaseHalfW]));
     phase_cross_q <= phase_cross_a_q + phase_cross_b_q;
-    next_phase_q <= phase_low_q + {phase_cross_q, 16'd0};
+    next_phase_q <= phase_low_q + {phase_cross_q, PhaseHalfW'(0)};
   end
 
   // signal source
   logic [SNAP_INDEX_W-1:0] index_q;
-  logic [31:0] phase_q;
+  logic [  BIN_FREQ_W-1:0] phase_q;
   logic [SNAP_INDEX_W-1:0] snap_limit;
 
   assign snap_limit = cfg.words == '0 ? SNAP_INDEX_W'(SNAP_SAMPLES) :
@@ -205,10 +213,10 @@ module rb_acq_feed
   logic [PERIODS_W-1:0] period_q;
   logic [PERIOD_W-1:0] in_period_q;
   logic [CODE_LEN_W-1:0] chip_q;
-  logic [31:0] chip_frac_q;
+  logic [RATE_W-1:0] chip_frac_q;
   logic replica_step;
   logic replica_restart;
-  logic [32:0] frac_sum;
+  logic [RATE_W:0] frac_sum;
   logic [CODE_LEN_W-1:0] chip_up;
 
   assign replica_step = seq_q == SEQ_REPLICA && !pos_q[FFT_LOG2-1];
@@ -238,8 +246,8 @@ module rb_acq_feed
         chip_frac_q <= '0;
       end else begin
         in_period_q <= in_period_q + 1'b1;
-        chip_frac_q <= frac_sum[31:0];
-        if (frac_sum[32]) chip_q <= chip_up;
+        chip_frac_q <= frac_sum[RATE_W-1:0];
+        if (frac_sum[RATE_W]) chip_q <= chip_up;
       end
     end else if (seq_q == SEQ_REPLICA && pos_q == ReplicaEndPos) begin
       exhausted_q <= period_q >= cfg.periods;
@@ -250,20 +258,20 @@ module rb_acq_feed
   assign snap_en = seq_q == SEQ_SIGNAL;
   assign snap_addr = index_q[WORD_SAMPLES_LOG2+:SNAP_WORD_W-1];
   assign code_en = seq_q == SEQ_REPLICA;
-  assign code_addr = chip_q[CODE_LEN_W-1:5];
+  assign code_addr = chip_q[CODE_LEN_W-1:ChipBeatLog2];
   assign acc_en = seq_q == SEQ_INVERSE;
-  assign acc_addr = bitrev13(pos_q) [FFT_LOG2-1:3];
+  assign acc_addr = bitrev13(pos_q) [FFT_LOG2-1:ACC_LANE_W];
 
   seq_t seq_1_q;
   logic valid_1_q;
   fft_tag_t tag_1_q;
-  logic [4:0] lane_1_q;
+  logic [WORD_SAMPLES_LOG2-1:0] lane_1_q;
   logic in_range_1_q;
-  logic [5:0] phase_1_q;
-  logic [4:0] chip_bit_1_q;
+  logic [TRIG_PHASES_LOG2-1:0] phase_1_q;
+  logic [ChipBeatLog2-1:0] chip_bit_1_q;
   logic negate_1_q;
   logic replica_on_1_q;
-  logic [2:0] acc_lane_1_q;
+  logic [ACC_LANE_W-1:0] acc_lane_1_q;
   fft_tag_t tag_0;
 
   always_comb begin
@@ -281,16 +289,17 @@ module rb_acq_feed
 
   always_ff @(posedge clk) begin
     logic sub_odd;
-    sub_odd = subcarrier_odd(chip_frac_q[31:24], cfg.sym);
+    sub_odd = subcarrier_odd(chip_frac_q[RATE_W-1-:SubcarrierFracW], cfg.sym);
     seq_1_q <= seq_q;
     tag_1_q <= tag_0;
-    lane_1_q <= index_q[4:0];
+    lane_1_q <= index_q[WORD_SAMPLES_LOG2-1:0];
     in_range_1_q <= index_q < snap_limit;
-    phase_1_q <= phase_q[31-:6];
-    chip_bit_1_q <= chip_q[4:0];
-    negate_1_q <= (cfg.sym != 4'd1 && sub_odd) ^ cfg.pattern[6'(hyp_q)+6'(period_q)];
+    phase_1_q <= phase_q[BIN_FREQ_W-1-:TRIG_PHASES_LOG2];
+    chip_bit_1_q <= chip_q[ChipBeatLog2-1:0];
+    negate_1_q <= (cfg.sym != SYM_PER_CHIP_W'(1) && sub_odd) ^
+        cfg.pattern[PatternIndexW'(hyp_q)+PatternIndexW'(period_q)];
     replica_on_1_q <= replica_step && period_q < cfg.periods;
-    acc_lane_1_q <= bitrev13(pos_q) [2:0];
+    acc_lane_1_q <= bitrev13(pos_q) [ACC_LANE_W-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -299,12 +308,13 @@ module rb_acq_feed
   end
 
   // half-subcarrier symbol parity
-  function automatic logic subcarrier_odd(input logic [7:0] fraction, input logic [3:0] symbols);
+  function automatic logic subcarrier_odd(input logic [SubcarrierFracW-1:0] fraction,
+                                          input logic [SYM_PER_CHIP_W-1:0] symbols);
     // verilator lint_off UNUSEDSIGNAL
-    logic [11:0] product;
+    logic [ParityProductW-1:0] product;
     // verilator lint_on UNUSEDSIGNAL
-    product = 12'(fraction) * 12'(symbols);
-    return product[8];
+    product = ParityProductW'(fraction) * ParityProductW'(symbols);
+    return product[SubcarrierFracW];
   endfunction
 
   // stage 1: operand select
@@ -313,8 +323,8 @@ module rb_acq_feed
   fft_tag_t tag_2_q;
   logic signed [LEVEL_W-1:0] level_i_2_q;
   logic signed [LEVEL_W-1:0] level_q_2_q;
-  logic signed [5:0] cos_2_q;
-  logic signed [5:0] sin_2_q;
+  logic signed [TRIG_W-1:0] cos_2_q;
+  logic signed [TRIG_W-1:0] sin_2_q;
   cplx_t other_2_q;
   logic [CSAMPLE_W-1:0] snap_sample;
   cplx_t acc_sample;
@@ -323,14 +333,14 @@ module rb_acq_feed
   assign acc_sample  = acc_data[acc_lane_1_q*$bits(cplx_t)+:$bits(cplx_t)];
 
   always_ff @(posedge clk) begin
-    logic [11:0] trig_pair;
+    logic [2*TRIG_W-1:0] trig_pair;
     trig_pair = trig(phase_1_q);
     seq_2_q <= seq_1_q;
     tag_2_q <= tag_1_q;
-    level_i_2_q <= in_range_1_q ? {snap_sample[3:0], 1'b1} : '0;
-    level_q_2_q <= in_range_1_q ? {snap_sample[7:4], 1'b1} : '0;
-    cos_2_q <= trig_pair[11:6];
-    sin_2_q <= trig_pair[5:0];
+    level_i_2_q <= in_range_1_q ? {snap_sample[SAMPLE_W-1:0], 1'b1} : '0;
+    level_q_2_q <= in_range_1_q ? {snap_sample[CSAMPLE_W-1:SAMPLE_W], 1'b1} : '0;
+    cos_2_q <= trig_pair[2*TRIG_W-1:TRIG_W];
+    sin_2_q <= trig_pair[TRIG_W-1:0];
     if (seq_1_q == SEQ_INVERSE) begin
       other_2_q <= acc_sample;
     end else if (seq_1_q == SEQ_REPLICA && replica_on_1_q) begin

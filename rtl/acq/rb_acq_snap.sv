@@ -24,6 +24,7 @@ module rb_acq_snap
 
   localparam int unsigned RingWordsW = 16;
   localparam int unsigned Credits = 2;
+  localparam int unsigned CreditW = 2;
   localparam int unsigned LaneW = 5;
 
   typedef enum logic [1:0] {
@@ -36,8 +37,8 @@ module rb_acq_snap
   stream_t stream_q;
   logic [WPOS_W-1:0] next_wpos_q;
   logic [RingWordsW-1:0] requests_left_q;
-  logic [1:0] outstanding_q;
-  logic [1:0] buffered_q;
+  logic [CreditW-1:0] outstanding_q;
+  logic [CreditW-1:0] buffered_q;
   logic failed_q;
   logic stopping_q;
   logic [WPOS_W-1:0] written_words;
@@ -50,7 +51,7 @@ module rb_acq_snap
   assign band_restart = stream_q == STREAM_L1 ? status.restart[BAND_L1] : status.restart[BAND_E5];
   // request held until taken
   assign issue = held_q || (state_q == SNAP_READ && !stopping_q && requests_left_q != '0 &&
-      2'(outstanding_q + buffered_q) < 2'(Credits) && written_words > next_wpos_q &&
+      CreditW'(outstanding_q + buffered_q) < CreditW'(Credits) && written_words > next_wpos_q &&
       written_words >= WPOS_W'(WORD_SAMPLES));
 
   assign ring.req_valid = issue;
@@ -91,8 +92,8 @@ module rb_acq_snap
       first_sample <= '0;
     end else begin
       held_q <= issue && !ring.req_ready;
-      outstanding_q <= outstanding_q + 2'(taken) - 2'(ring.resp_valid);
-      buffered_q <= buffered_q + 2'(keep) - 2'(pop);
+      outstanding_q <= outstanding_q + CreditW'(taken) - CreditW'(ring.resp_valid);
+      buffered_q <= buffered_q + CreditW'(keep) - CreditW'(pop);
       if (keep) word_tail_q <= !word_tail_q;
       if (pop) word_head_q <= !word_head_q;
       if (taken) begin
@@ -134,8 +135,8 @@ module rb_acq_snap
   endfunction
 
   // mixing, one sample a cycle
-  logic [31:0] psi_q;
-  logic [3:0] decim_count_q;
+  logic [SNAP_FREQ_W-1:0] psi_q;
+  logic [DECIM_W-1:0] decim_count_q;
   logic [RING_WORD_W-1:0] head_word;
   logic [CSAMPLE_W-1:0] sample;
   logic mix_valid_q;
@@ -143,8 +144,8 @@ module rb_acq_snap
   logic mix_last_q;
   logic signed [LEVEL_W-1:0] level_i_q;
   logic signed [LEVEL_W-1:0] level_q_q;
-  logic signed [5:0] cos_q;
-  logic signed [5:0] sin_q;
+  logic signed [TRIG_W-1:0] cos_q;
+  logic signed [TRIG_W-1:0] sin_q;
   logic prod_valid_q;
   logic prod_first_q;
   logic prod_last_q;
@@ -198,14 +199,14 @@ module rb_acq_snap
 
   // mix, decimate and requantize
   always_ff @(posedge clk) begin
-    logic [11:0] trig_pair;
-    trig_pair = trig(psi_q[31-:6]);
+    logic [2*TRIG_W-1:0] trig_pair;
+    trig_pair = trig(psi_q[SNAP_FREQ_W-1-:TRIG_PHASES_LOG2]);
     mix_first_q <= decim_count_q == '0;
     mix_last_q <= decim_count_q == cfg.decim;
-    level_i_q <= {sample[3:0], 1'b1};
-    level_q_q <= {sample[7:4], 1'b1};
-    cos_q <= trig_pair[11:6];
-    sin_q <= trig_pair[5:0];
+    level_i_q <= {sample[SAMPLE_W-1:0], 1'b1};
+    level_q_q <= {sample[CSAMPLE_W-1:SAMPLE_W], 1'b1};
+    cos_q <= trig_pair[2*TRIG_W-1:TRIG_W];
+    sin_q <= trig_pair[TRIG_W-1:0];
     prod_first_q <= mix_first_q;
     prod_last_q <= mix_last_q;
     prod_ic_q <= MIXED_W'(level_i_q * cos_q);
@@ -219,13 +220,13 @@ module rb_acq_snap
     code_q <= {requantize(acc_q_q, cfg.shift), requantize(acc_i_q, cfg.shift)};
   end
 
-  function automatic logic [3:0] requantize(input logic signed [DECIM_SUM_W-1:0] value,
-                                            input logic [3:0] shift);
+  function automatic logic [SAMPLE_W-1:0] requantize(input logic signed [DECIM_SUM_W-1:0] value,
+                                                     input logic [SNAP_SHIFT_W-1:0] shift);
     logic signed [DECIM_SUM_W-1:0] shifted;
     shifted = value >>> shift;
-    if (shifted > $signed(DECIM_SUM_W'(7))) return 4'sd7;
-    if (shifted < -$signed(DECIM_SUM_W'(8))) return -4'sd8;
-    return shifted[3:0];
+    if (shifted > $signed(DECIM_SUM_W'(7))) return SAMPLE_W'(7);
+    if (shifted < -$signed(DECIM_SUM_W'(8))) return SAMPLE_W'(-8);
+    return shifted[SAMPLE_W-1:0];
   endfunction
 
   // sample memory packing

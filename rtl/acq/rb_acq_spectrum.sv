@@ -1,30 +1,30 @@
 module rb_acq_spectrum
   import rb_acq_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // own search fields only
-    input  acq_cfg_t                       cfg,
+    input  acq_cfg_t                               cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                           clear,
-    input  logic                           frame_valid,
-    input  frame_t                         frame,
-    input  logic                           fft_valid,
-    input  logic     [       FFT_LOG2-1:0] fft_pos,
-    input  cplx_t                          fft_data,
-    input  logic                           acc_en,
-    input  logic     [       FFT_LOG2-4:0] acc_addr,
-    output logic     [8*$bits(cplx_t)-1:0] acc_data,
-    output logic                           busy,
-    output logic                           offer_valid,
-    output peak_t                          offer,
-    output logic     [    POWER_SUM_W-1:0] power_sum,
-    output logic     [               31:0] cell_count
+    input  logic                                   clear,
+    input  logic                                   frame_valid,
+    input  frame_t                                 frame,
+    input  logic                                   fft_valid,
+    input  logic     [               FFT_LOG2-1:0] fft_pos,
+    input  cplx_t                                  fft_data,
+    input  logic                                   acc_en,
+    input  logic     [    FFT_LOG2-ACC_LANE_W-1:0] acc_addr,
+    output logic     [ACC_LANES*$bits(cplx_t)-1:0] acc_data,
+    output logic                                   busy,
+    output logic                                   offer_valid,
+    output peak_t                                  offer,
+    output logic     [            POWER_SUM_W-1:0] power_sum,
+    output logic     [           CELL_COUNT_W-1:0] cell_count
 );
 
-  localparam int unsigned Lanes = 8;
-  localparam int unsigned LaneW = 3;
+  localparam int unsigned Lanes = ACC_LANES;
+  localparam int unsigned LaneW = ACC_LANE_W;
   localparam int unsigned WordW = Lanes * $bits(cplx_t);
   localparam int unsigned Words = FFT_POINTS / Lanes;
   localparam int unsigned WordAddrW = FFT_LOG2 - LaneW;
@@ -32,13 +32,14 @@ module rb_acq_spectrum
   localparam int unsigned PowerWordW = Lanes * POWER_W;
   localparam int unsigned PowerAddrW = $clog2(PowerWords / 2);
   localparam int unsigned Frames = 4;
+  localparam int unsigned FrameIndexW = $clog2(Frames);
   localparam int unsigned ProductW = 2 * FFT_W;
   localparam int unsigned SumW = ProductW + 1;
 
   // frame descriptors
   frame_t frames_q[Frames];
-  logic [1:0] frame_head_q;
-  logic [1:0] frame_tail_q;
+  logic [FrameIndexW-1:0] frame_head_q;
+  logic [FrameIndexW-1:0] frame_tail_q;
   frame_t current_q;
   frame_t current;
   logic frame_start;
