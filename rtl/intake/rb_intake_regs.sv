@@ -18,6 +18,26 @@ module rb_intake_regs
   localparam int unsigned MappedWords = 256;
   localparam int unsigned GlobalBlock = 3;
   localparam int unsigned CountWidth = 16;
+  localparam int unsigned BlockSelW = 2;
+  localparam int unsigned HistWordW = $clog2(HIST_BINS / 2);
+
+  // setting fields
+  localparam int unsigned CtrlDcShiftLsb = 0;
+  localparam int unsigned CtrlBlankEnBit = 4;
+  localparam int unsigned CtrlNotchEnBit = 5;
+  localparam int unsigned CtrlNotchFreezeBit = 6;
+  localparam int unsigned CtrlNotchStride = 2;
+  localparam int unsigned CtrlAgcEnBit = 9;
+  localparam int unsigned CtrlRequantLsb = 10;
+  localparam int unsigned BlankThresholdLsb = 0;
+  localparam int unsigned BlankHoldLsb = 16;
+  localparam int unsigned NotchMuLsb = 0;
+  localparam int unsigned NotchRLsb = 5;
+  localparam int unsigned NotchStride = 8;
+  localparam int unsigned AgcWindowLsb = 0;
+  localparam int unsigned AgcBinLsb = 4;
+  localparam int unsigned AgcShiftLsb = 8;
+  localparam int unsigned AgcPresetLsb = 16;
 
   typedef enum logic [BlockW-1:0] {
     REG_CTRL          = 6'h00,
@@ -44,20 +64,20 @@ module rb_intake_regs
   } global_reg_t;
 
   // writable bits
-  localparam logic [31:0] MaskCtrl = 32'h0000_0FFF;
-  localparam logic [31:0] MaskBlank = 32'h00FF_0FFF;
-  localparam logic [31:0] MaskNotch = 32'h0000_FFFF;
-  localparam logic [31:0] MaskAgc = 32'h00FF_0F7F;
-  localparam logic [31:0] MaskTarget = 32'h0000_FFFF;
-  localparam logic [31:0] MaskPreset = 32'hFFFF_FFFF;
+  localparam logic [REG_DATA_W-1:0] MaskCtrl = REG_DATA_W'('h0000_0FFF);
+  localparam logic [REG_DATA_W-1:0] MaskBlank = REG_DATA_W'('h00FF_0FFF);
+  localparam logic [REG_DATA_W-1:0] MaskNotch = REG_DATA_W'('h0000_FFFF);
+  localparam logic [REG_DATA_W-1:0] MaskAgc = REG_DATA_W'('h00FF_0F7F);
+  localparam logic [REG_DATA_W-1:0] MaskTarget = REG_DATA_W'('h0000_FFFF);
+  localparam logic [REG_DATA_W-1:0] MaskPreset = REG_DATA_W'('hFFFF_FFFF);
 
   typedef struct packed {
-    logic [31:0] ctrl;
-    logic [31:0] blank;
-    logic [31:0] notch;
-    logic [31:0] agc;
-    logic [31:0] target;
-    logic [NOTCHES-1:0][31:0] preset;
+    logic [REG_DATA_W-1:0] ctrl;
+    logic [REG_DATA_W-1:0] blank;
+    logic [REG_DATA_W-1:0] notch;
+    logic [REG_DATA_W-1:0] agc;
+    logic [REG_DATA_W-1:0] target;
+    logic [NOTCHES-1:0][REG_DATA_W-1:0] preset;
   } path_regs_t;
 
   path_regs_t regs_q[N_PATHS];
@@ -67,13 +87,13 @@ module rb_intake_regs
   logic [CountWidth-1:0] count_q;
 
   logic take;
-  logic [1:0] block;
+  logic [BlockSelW-1:0] block;
   logic [BlockW-1:0] index;
   logic in_range;
   logic path_block;
   logic global_block;
-  logic [31:0] strobe_mask;
-  logic [31:0] read_data;
+  logic [REG_DATA_W-1:0] strobe_mask;
+  logic [REG_DATA_W-1:0] read_data;
   logic read_ok;
   logic write_ok;
   path_regs_t read_regs;
@@ -84,20 +104,20 @@ module rb_intake_regs
 
   // decode
   assign in_range = reg_bus.req_addr < REG_ADDR_W'(MappedWords);
-  assign block = reg_bus.req_addr[BlockW+:2];
+  assign block = reg_bus.req_addr[BlockW+:BlockSelW];
   assign index = reg_bus.req_addr[BlockW-1:0];
-  assign path_block = in_range && block != 2'(GlobalBlock);
-  assign global_block = in_range && block == 2'(GlobalBlock);
+  assign path_block = in_range && block != BlockSelW'(GlobalBlock);
+  assign global_block = in_range && block == BlockSelW'(GlobalBlock);
 
-  for (genvar b = 0; b < 4; b++) begin : g_strobe
-    assign strobe_mask[8*b+:8] = {8{reg_bus.req_wstrb[b]}};
+  for (genvar b = 0; b < REG_STRB_W; b++) begin : g_strobe
+    assign strobe_mask[BYTE_W*b+:BYTE_W] = {BYTE_W{reg_bus.req_wstrb[b]}};
   end
 
   always_comb begin
     read_regs   = regs_q[0];
     read_status = copy_q[0];
     for (int p = 1; p < N_PATHS; p++) begin
-      if (block == 2'(p)) begin
+      if (block == BlockSelW'(p)) begin
         read_regs   = regs_q[p];
         read_status = copy_q[p];
       end
@@ -119,11 +139,13 @@ module rb_intake_regs
         REG_NOTCH0_PRESET: read_data = read_regs.preset[0];
         REG_NOTCH1_PRESET: read_data = read_regs.preset[1];
         REG_HIST0, REG_HIST1, REG_HIST2, REG_HIST3: begin
-          read_data = {read_status.hist[2*index[1:0]+1], read_status.hist[2*index[1:0]]};
-          write_ok  = 1'b0;
+          read_data = {
+            read_status.hist[2*index[HistWordW-1:0]+1], read_status.hist[2*index[HistWordW-1:0]]
+          };
+          write_ok = 1'b0;
         end
         REG_AGC_STATUS: begin
-          read_data = {16'd0, read_status.windows, read_status.gain};
+          read_data = REG_DATA_W'({read_status.windows, read_status.gain});
           write_ok  = 1'b0;
         end
         REG_BLANK_COUNT: begin
@@ -149,9 +171,9 @@ module rb_intake_regs
       endcase
     end else if (global_block) begin
       case (index)
-        REG_STATUS_HOLD: read_data = {31'd0, hold_q};
+        REG_STATUS_HOLD: read_data = REG_DATA_W'(hold_q);
         REG_STATUS_COUNT: begin
-          read_data = {16'd0, count_q};
+          read_data = REG_DATA_W'(count_q);
           write_ok  = 1'b0;
         end
         default: begin
@@ -165,21 +187,23 @@ module rb_intake_regs
     end
   end
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
-                                        input logic [31:0] strobe, input logic [31:0] mask);
+  function automatic logic [REG_DATA_W-1:0] merge(
+      input logic [REG_DATA_W-1:0] old, input logic [REG_DATA_W-1:0] data,
+      input logic [REG_DATA_W-1:0] strobe, input logic [REG_DATA_W-1:0] mask);
     return (old & ~(strobe & mask)) | (data & strobe & mask);
   endfunction
 
   // setting registers
   for (genvar p = 0; p < N_PATHS; p++) begin : g_path
     logic write_here;
-    assign write_here = take && reg_bus.req_write && write_ok && path_block && block == 2'(p);
+    assign write_here =
+        take && reg_bus.req_write && write_ok && path_block && block == BlockSelW'(p);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         regs_q[p] <= '{
-            agc: {8'd0, PATH_CFG_RESET.agc_preset, 16'd0},
-            preset: {NOTCHES{16'd0, Z_PRESET_RESET}},
+            agc: REG_DATA_W'(PATH_CFG_RESET.agc_preset) << AgcPresetLsb,
+            preset: {NOTCHES{REG_DATA_W'(Z_PRESET_RESET)}},
             default: '0
         };
       end else if (write_here) begin
@@ -218,23 +242,31 @@ module rb_intake_regs
     end
 
     // front-end fields
-    assign cfg[p].dc_shift = regs_q[p].ctrl[3:0];
-    assign cfg[p].blank_en = regs_q[p].ctrl[4];
-    assign cfg[p].notch_en = {regs_q[p].ctrl[7], regs_q[p].ctrl[5]};
-    assign cfg[p].notch_freeze = {regs_q[p].ctrl[8], regs_q[p].ctrl[6]};
-    assign cfg[p].agc_en = regs_q[p].ctrl[9];
-    assign cfg[p].requant_shift = regs_q[p].ctrl[11:10];
-    assign cfg[p].blank_threshold = regs_q[p].blank[11:0];
-    assign cfg[p].blank_hold = regs_q[p].blank[23:16];
-    assign cfg[p].notch_mu = {regs_q[p].notch[12:8], regs_q[p].notch[4:0]};
-    assign cfg[p].notch_r = {regs_q[p].notch[15:13], regs_q[p].notch[7:5]};
-    assign cfg[p].agc_window = regs_q[p].agc[3:0];
-    assign cfg[p].agc_bin = regs_q[p].agc[6:4];
-    assign cfg[p].agc_shift = regs_q[p].agc[11:8];
-    assign cfg[p].agc_preset = regs_q[p].agc[23:16];
-    assign cfg[p].agc_target = regs_q[p].target[15:0];
-    assign cfg[p].preset_re = {regs_q[p].preset[1][15:0], regs_q[p].preset[0][15:0]};
-    assign cfg[p].preset_im = {regs_q[p].preset[1][31:16], regs_q[p].preset[0][31:16]};
+    assign cfg[p].dc_shift = regs_q[p].ctrl[CtrlDcShiftLsb+:DC_SHIFT_W];
+    assign cfg[p].blank_en = regs_q[p].ctrl[CtrlBlankEnBit];
+    assign cfg[p].notch_en = {
+      regs_q[p].ctrl[CtrlNotchEnBit+CtrlNotchStride], regs_q[p].ctrl[CtrlNotchEnBit]
+    };
+    assign cfg[p].notch_freeze = {
+      regs_q[p].ctrl[CtrlNotchFreezeBit+CtrlNotchStride], regs_q[p].ctrl[CtrlNotchFreezeBit]
+    };
+    assign cfg[p].agc_en = regs_q[p].ctrl[CtrlAgcEnBit];
+    assign cfg[p].requant_shift = regs_q[p].ctrl[CtrlRequantLsb+:REQUANT_SHIFT_W];
+    assign cfg[p].blank_threshold = regs_q[p].blank[BlankThresholdLsb+:BLANK_THRESHOLD_W];
+    assign cfg[p].blank_hold = regs_q[p].blank[BlankHoldLsb+:BLANK_HOLD_W];
+    assign cfg[p].notch_mu = {
+      regs_q[p].notch[NotchStride+NotchMuLsb+:NOTCH_MU_W], regs_q[p].notch[NotchMuLsb+:NOTCH_MU_W]
+    };
+    assign cfg[p].notch_r = {
+      regs_q[p].notch[NotchStride+NotchRLsb+:NOTCH_R_W], regs_q[p].notch[NotchRLsb+:NOTCH_R_W]
+    };
+    assign cfg[p].agc_window = regs_q[p].agc[AgcWindowLsb+:AGC_WINDOW_W];
+    assign cfg[p].agc_bin = regs_q[p].agc[AgcBinLsb+:AGC_BIN_W];
+    assign cfg[p].agc_shift = regs_q[p].agc[AgcShiftLsb+:AGC_SHIFT_W];
+    assign cfg[p].agc_preset = regs_q[p].agc[AgcPresetLsb+:GAIN_W];
+    assign cfg[p].agc_target = regs_q[p].target[AGC_TARGET_W-1:0];
+    assign cfg[p].preset_re = {regs_q[p].preset[1][Z_W-1:0], regs_q[p].preset[0][Z_W-1:0]};
+    assign cfg[p].preset_im = {regs_q[p].preset[1][2*Z_W-1:Z_W], regs_q[p].preset[0][2*Z_W-1:Z_W]};
     assign cfg[p].preset_count = preset_count_q[p];
   end
 
