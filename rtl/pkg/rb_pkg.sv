@@ -633,6 +633,10 @@ package rb_pkg;
   localparam int unsigned BEAT_OFFSET_W = 4;
   localparam int unsigned RING_SIZE_LOG2_W = 5;
   localparam int unsigned BURST_BEATS_W = 5;
+  localparam int unsigned MARGIN_W = 16;
+  localparam int unsigned RING_MACRO_W = 2;
+  localparam int unsigned BIT_EPOCHS_W = 6;
+  localparam int unsigned BIT_WIN_W = 5;
   localparam int unsigned AXI_RESP_ERROR_BIT = 1;
 
   // memory windows, written a 256-bit word at a time

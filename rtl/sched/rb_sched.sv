@@ -16,13 +16,13 @@ module rb_sched
     rb_chan_status_if.sched chan_status,
     rb_ring_status_if.user  ring_status,
 
-    input  logic                                enable,
-    input  logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
-    output logic [         31:0]                late_count,
-    output logic [         31:0]                refused_start_count,
-    output logic                                irq_late,
-    output logic                                irq_restart,
-    output logic                                e5_active,
+    input  logic                                    enable,
+    input  logic [    N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
+    output logic [EVENT_COUNT_W-1:0]                late_count,
+    output logic [EVENT_COUNT_W-1:0]                refused_start_count,
+    output logic                                    irq_late,
+    output logic                                    irq_restart,
+    output logic                                    e5_active,
 
     // measurement views
     output logic    [L1_CHANNELS+E5_CHANNELS-1:0]              chan_live,
@@ -44,8 +44,8 @@ module rb_sched
       DEADLINE_FULL_SAMPLES - (WORST_JOB_CYCLES + CyclesE5 - 1) / CyclesE5;
   localparam int unsigned MarginSideband =
       DEADLINE_SIDEBAND_SAMPLES - (WORST_JOB_CYCLES + CyclesSideband - 1) / CyclesSideband;
-  localparam logic [N_STREAMS-1:0][15:0] Margin = {
-    16'(MarginSideband), 16'(MarginSideband), 16'(MarginE5), 16'(MarginL1)
+  localparam logic [N_STREAMS-1:0][MARGIN_W-1:0] Margin = {
+    MARGIN_W'(MarginSideband), MARGIN_W'(MarginSideband), MARGIN_W'(MarginE5), MARGIN_W'(MarginL1)
   };
 
   // lane ports

@@ -3,7 +3,7 @@ module rb_sched_ctl
 #(
     parameter int unsigned L1_CHANNELS = 48,
     parameter int unsigned E5_CHANNELS = 32,
-    parameter logic [N_STREAMS-1:0][15:0] MARGIN = '0
+    parameter logic [N_STREAMS-1:0][MARGIN_W-1:0] MARGIN = '0
 ) (
     input logic clk,
     input logic rst_n,

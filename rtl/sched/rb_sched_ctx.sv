@@ -69,6 +69,12 @@ module rb_sched_ctx
   localparam int unsigned LfsrW = $bits(lfsr_states_t);
   localparam int unsigned LaneIdxW = LANES > 1 ? $clog2(LANES) : 1;
   localparam int unsigned ChSlots = 2 ** ChIdxW;
+  localparam int unsigned CtxRams = 3;
+  localparam int unsigned StepW = 2;
+  localparam int unsigned LaneJobsW = 2;
+  localparam logic [StepW-1:0] StepFirst = StepW'(0);
+  localparam logic [StepW-1:0] StepSecond = StepW'(1);
+  localparam logic [StepW-1:0] StepLast = StepW'(2);
 
   typedef enum logic [2:0] {
     OP_IDLE,
@@ -102,7 +108,7 @@ module rb_sched_ctx
 
   // sequencer
   op_t                        op_q;
-  logic       [          1:0] step_q;
+  logic       [    StepW-1:0] step_q;
   logic       [     CH_W-1:0] op_ch_q;
   logic       [ CtxAddrW-1:0] op_row_q;
   logic       [ LaneIdxW-1:0] op_lane_q;
@@ -120,11 +126,11 @@ module rb_sched_ctx
   logic       [  3*WordW-1:0] write_sums;
 
   // RAM ports
-  logic                       ram_en             [    3];
-  logic                       ram_we             [    3];
-  logic       [ CtxAddrW-1:0] ram_addr           [    3];
-  logic       [    WordW-1:0] ram_wdata          [    3];
-  logic       [    WordW-1:0] ram_rdata          [    3];
+  logic                       ram_en             [CtxRams];
+  logic                       ram_we             [CtxRams];
+  logic       [ CtxAddrW-1:0] ram_addr           [CtxRams];
+  logic       [    WordW-1:0] ram_wdata          [CtxRams];
+  logic       [    WordW-1:0] ram_rdata          [CtxRams];
   logic                       loop_en;
   logic                       loop_we;
   logic       [LoopAddrW-1:0] loop_addr;
@@ -138,11 +144,11 @@ module rb_sched_ctx
   logic                       read_valid_q;
   logic       [    WordW-1:0] sums_low_q;
   logic       [    WordW-1:0] sums_mid_q;
-  logic       [          1:0] read_step_q;
+  logic       [    StepW-1:0] read_step_q;
   logic                       job_full_q;
   logic                       target_valid_q;
   logic       [ LaneIdxW-1:0] target_q;
-  logic       [          1:0] lane_jobs_q        [LANES];
+  logic       [LaneJobsW-1:0] lane_jobs_q        [  LANES];
   logic                       transfer;
   logic                       target_found;
   logic       [ LaneIdxW-1:0] target_pick;
@@ -171,10 +177,10 @@ module rb_sched_ctx
 
   always_comb begin
     case (op_q)
-      OP_WRITEBACK: last_step = op_stale_q ? (step_q == 2'd0) : (step_q == 2'd2);
-      OP_COMMIT:    last_step = step_q == 2'd1;
+      OP_WRITEBACK: last_step = op_stale_q ? (step_q == StepFirst) : (step_q == StepLast);
+      OP_COMMIT:    last_step = step_q == StepSecond;
       OP_IDLE:      last_step = 1'b0;
-      default:      last_step = step_q == 2'd2;
+      default:      last_step = step_q == StepLast;
     endcase
   end
 
@@ -253,7 +259,7 @@ module rb_sched_ctx
       OP_WRITEBACK, OP_START: begin
         if (!(op_q == OP_WRITEBACK && op_stale_q)) begin
           case (step_q)
-            2'd0: begin
+            StepFirst: begin
               ram_en[0]    = 1'b1;
               ram_we[0]    = 1'b1;
               ram_addr[0]  = op_row_q + CtxAddrW'(2);
@@ -265,7 +271,7 @@ module rb_sched_ctx
               ram_we[2]    = 1'b1;
               ram_wdata[2] = WordW'(write_dyn.lfsr);
             end
-            2'd1: begin
+            StepSecond: begin
               ram_en[1]    = 1'b1;
               ram_we[1]    = 1'b1;
               ram_addr[1]  = op_row_q + CtxAddrW'(1);
@@ -285,7 +291,7 @@ module rb_sched_ctx
         ram_en[1]   = 1'b1;
         ram_addr[0] = op_row_q + CtxAddrW'(step_q);
         ram_addr[1] = op_row_q + CtxAddrW'(step_q);
-        if (step_q == 2'd0) begin
+        if (step_q == StepFirst) begin
           ram_en[2] = 1'b1;
           loop_en   = 1'b1;
           loop_addr = LoopAddrW'(op_ch_q);
@@ -295,7 +301,7 @@ module rb_sched_ctx
         ram_en[0]    = 1'b1;
         ram_we[0]    = 1'b1;
         ram_addr[0]  = op_row_q + CtxAddrW'(step_q);
-        ram_wdata[0] = step_q == 2'd0 ? commit_cfg.lane : commit_cfg.loop;
+        ram_wdata[0] = step_q == StepFirst ? commit_cfg.lane : commit_cfg.loop;
       end
       default: ;
     endcase
@@ -306,7 +312,7 @@ module rb_sched_ctx
     end
   end
 
-  assign update_ready = rst_n && !(op_q == OP_JOB && step_q == 2'd0);
+  assign update_ready = rst_n && !(op_q == OP_JOB && step_q == StepFirst);
 
   for (genvar ram = 0; ram < 3; ram++) begin : g_ctx_ram
     rb_ram_sp #(
@@ -425,7 +431,7 @@ module rb_sched_ctx
       end
     end
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (job_ready[lane] && lane_jobs_q[lane] == 2'd0) target_pick = LaneIdxW'(lane);
+      if (job_ready[lane] && lane_jobs_q[lane] == '0) target_pick = LaneIdxW'(lane);
     end
   end
 
@@ -436,14 +442,14 @@ module rb_sched_ctx
       job_full_q     <= 1'b0;
       target_valid_q <= 1'b0;
     end else begin
-      if (read_valid_q && read_step_q == 2'd2) begin
+      if (read_valid_q && read_step_q == StepLast) begin
         job_full_q <= 1'b1;
       end else if (transfer) begin
         job_full_q <= 1'b0;
       end
       if (transfer) begin
         target_valid_q <= 1'b0;
-      end else if ((job_full_q || (read_valid_q && read_step_q == 2'd2)) && !target_valid_q &&
+      end else if ((job_full_q || (read_valid_q && read_step_q == StepLast)) && !target_valid_q &&
                    target_found) begin
         target_valid_q <= 1'b1;
       end

@@ -1,7 +1,7 @@
 module rb_sched_key
   import rb_pkg::*;
 #(
-    parameter logic [N_STREAMS-1:0][15:0] MARGIN = '0
+    parameter logic [N_STREAMS-1:0][MARGIN_W-1:0] MARGIN = '0
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
