@@ -14,8 +14,8 @@ module rb_ring
 
     rb_ring_status_if.ring status,
 
-    output logic [31:0] overrun_count,
-    output logic        irq_overrun
+    output logic [EVENT_COUNT_W-1:0] overrun_count,
+    output logic                     irq_overrun
 );
 
   localparam int unsigned Ports = LANES + 1;
@@ -31,7 +31,7 @@ module rb_ring
   stream_t [Ports-1:0] req_stream;
   logic [Ports-1:0][WPOS_W-1:0] req_wpos;
   logic [Ports-1:0] head_valid;
-  logic [1:0] head_macro[Ports];
+  logic [RING_MACRO_W-1:0] head_macro[Ports];
   logic [MacroAddrWidth-1:0] head_addr[Ports];
   stream_t head_stream[Ports];
   logic [WPOS_W-1:0] head_wpos[Ports];
@@ -138,7 +138,7 @@ module rb_ring
     assign write_busy[macro] = write_valid[Band] && write_odd[Band] == macro[0];
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_req
-      assign lane_req[lane] = head_valid[lane] && head_macro[lane] == 2'(macro);
+      assign lane_req[lane] = head_valid[lane] && head_macro[lane] == RING_MACRO_W'(macro);
     end
 
     rb_ring_arb #(
@@ -148,7 +148,7 @@ module rb_ring
         .rst_n     (rst_n),
         .write_busy(write_busy[macro]),
         .lane_req  (lane_req),
-        .snap_req  (head_valid[SnapPort] && head_macro[SnapPort] == 2'(macro)),
+        .snap_req  (head_valid[SnapPort] && head_macro[SnapPort] == RING_MACRO_W'(macro)),
         .lane_grant(lane_grant),
         .snap_grant(snap_grant)
     );
@@ -243,7 +243,7 @@ module rb_ring
     end else begin
       overrun_hits_q <= HitsWidth'($countones(resp_overrun_q));
       overrun_any_q  <= |resp_overrun_q;
-      overrun_count  <= overrun_count + 32'(overrun_hits_q);
+      overrun_count  <= overrun_count + EVENT_COUNT_W'(overrun_hits_q);
       irq_overrun    <= overrun_any_q;
     end
   end
