@@ -11,9 +11,9 @@ module rb_intake
     input  logic [SAMPLE_W-1:0] e5_i,
     input  logic [SAMPLE_W-1:0] e5_q,
     input  logic                e5_sb,
-    output logic [         7:0] agc_l1_gain,
-    output logic [         7:0] agc_e5a_gain,
-    output logic [         7:0] agc_e5b_gain,
+    output logic [  GAIN_W-1:0] agc_l1_gain,
+    output logic [  GAIN_W-1:0] agc_e5a_gain,
+    output logic [  GAIN_W-1:0] agc_e5b_gain,
     output logic [  TICK_W-1:0] fe_tick,
 
     input logic core_clk,
@@ -22,12 +22,12 @@ module rb_intake
     rb_group_if.source l1_group,
     rb_group_if.source e5_group,
 
-    input  e5_mode_t        cfg_e5_mode,
-    input  logic            cfg_req,
-    output e5_mode_t        fe_e5_mode,
-    output logic            fe_configured,
-    output logic     [31:0] l1_drop_count,
-    output logic     [31:0] e5_drop_count,
+    input  e5_mode_t                     cfg_e5_mode,
+    input  logic                         cfg_req,
+    output e5_mode_t                     fe_e5_mode,
+    output logic                         fe_configured,
+    output logic     [EVENT_COUNT_W-1:0] l1_drop_count,
+    output logic     [EVENT_COUNT_W-1:0] e5_drop_count,
 
     rb_reg_if.unit reg_bus
 );

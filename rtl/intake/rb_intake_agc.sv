@@ -5,23 +5,23 @@ module rb_intake_agc
     parameter int unsigned PATHS  = 1,
     parameter int unsigned PATH_W = 1
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         clear,
-    input logic [PATHS-1:0]             path_off,
-    input logic [PATHS-1:0]             enable,
-    input logic [PATHS-1:0][       3:0] window,
-    input logic [PATHS-1:0][       2:0] high_bin,
-    input logic [PATHS-1:0][       3:0] shift,
-    input logic [PATHS-1:0][GAIN_W-1:0] preset,
-    input logic [PATHS-1:0][      15:0] target,
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               clear,
+    input logic [PATHS-1:0]                   path_off,
+    input logic [PATHS-1:0]                   enable,
+    input logic [PATHS-1:0][AGC_WINDOW_W-1:0] window,
+    input logic [PATHS-1:0][   AGC_BIN_W-1:0] high_bin,
+    input logic [PATHS-1:0][ AGC_SHIFT_W-1:0] shift,
+    input logic [PATHS-1:0][      GAIN_W-1:0] preset,
+    input logic [PATHS-1:0][AGC_TARGET_W-1:0] target,
 
     input logic                  in_valid,
     input logic     [PATH_W-1:0] in_path,
     input csample_t              in_sample,
 
     output logic [PATHS-1:0][HIST_BINS-1:0][BIN_W-1:0] hist,
-    output logic [PATHS-1:0][          7:0]            windows,
+    output logic [PATHS-1:0][WINDOWS_W-1:0]            windows,
     output logic [PATHS-1:0][   GAIN_W-1:0]            gain
 );
 
@@ -49,7 +49,7 @@ module rb_intake_agc
     logic [WINDOW_COUNT_W-1:0] count_q;
     logic [WINDOW_COUNT_W-1:0] count_next;
     logic [WINDOW_COUNT_W-1:0] length;
-    logic [7:0] windows_q;
+    logic [WINDOWS_W-1:0] windows_q;
     logic [GAIN_W-1:0] gain_q;
     logic sample_here;
     logic close;
@@ -94,13 +94,13 @@ module rb_intake_agc
         windows_q  <= '0;
       end else if (close) begin
         snapshot_q <= bins_next;
-        windows_q  <= windows_q + 8'd1;
+        windows_q  <= windows_q + WINDOWS_W'(1);
       end
     end
 
     // control law: gain - rnd(high - target, shift), clamped
     assign error = ErrorWidth'(high_next) - ErrorWidth'(target[p]);
-    assign half = shift[p] == '0 ? '0 : ErrorWidth'(1) <<< (shift[p] - 4'd1);
+    assign half = shift[p] == '0 ? '0 : ErrorWidth'(1) <<< (shift[p] - AGC_SHIFT_W'(1));
     assign step = (error + half) >>> shift[p];
     assign gain_next = StepWidth'(gain_q) - StepWidth'(step);
 

@@ -4,12 +4,12 @@ module rb_intake_blank
     parameter int unsigned PATHS  = 1,
     parameter int unsigned PATH_W = 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   clear,
-    input logic [PATHS-1:0]       enable,
-    input logic [PATHS-1:0][11:0] threshold,
-    input logic [PATHS-1:0][ 7:0] hold,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    clear,
+    input logic [PATHS-1:0]                        enable,
+    input logic [PATHS-1:0][BLANK_THRESHOLD_W-1:0] threshold,
+    input logic [PATHS-1:0][     BLANK_HOLD_W-1:0] hold,
 
     input logic                     in_valid,
     input logic        [PATH_W-1:0] in_path,
@@ -22,20 +22,20 @@ module rb_intake_blank
     output logic signed [WORK_W-1:0] out_q,
     output logic                     out_blank,
 
-    output logic [PATHS-1:0][31:0] blanked
+    output logic [PATHS-1:0][BLANKED_W-1:0] blanked
 );
 
   localparam int unsigned MetricWidth = WORK_W + 1;
 
-  logic [7:0] hold_q[PATHS];
-  logic [PATHS-1:0][7:0] hold_live;
-  logic [31:0] blanked_q[PATHS];
+  logic [BLANK_HOLD_W-1:0] hold_q[PATHS];
+  logic [PATHS-1:0][BLANK_HOLD_W-1:0] hold_live;
+  logic [BLANKED_W-1:0] blanked_q[PATHS];
   logic [WORK_W-1:0] magnitude_i;
   logic [WORK_W-1:0] magnitude_q;
   logic [MetricWidth-1:0] metric;
   logic path_enable;
-  logic [11:0] path_threshold;
-  logic [7:0] path_count;
+  logic [BLANK_THRESHOLD_W-1:0] path_threshold;
+  logic [BLANK_HOLD_W-1:0] path_count;
   logic exceed;
   logic blank;
 
@@ -71,7 +71,7 @@ module rb_intake_blank
       end else if (sample_here && exceed) begin
         hold_q[p] <= hold[p];
       end else if (sample_here && hold_q[p] != '0) begin
-        hold_q[p] <= hold_q[p] - 8'd1;
+        hold_q[p] <= hold_q[p] - BLANK_HOLD_W'(1);
       end
     end
 
@@ -79,7 +79,7 @@ module rb_intake_blank
       if (!rst_n) begin
         blanked_q[p] <= '0;
       end else if (sample_here && blank) begin
-        blanked_q[p] <= blanked_q[p] + 32'd1;
+        blanked_q[p] <= blanked_q[p] + BLANKED_W'(1);
       end
     end
 

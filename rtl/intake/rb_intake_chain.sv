@@ -31,13 +31,13 @@ module rb_intake_chain
   logic [PATH_W-1:0] port_path_q;
   csample_t port_sample_q;
 
-  logic [PATHS-1:0][3:0] dc_shift;
-  logic [PATHS-1:0][15:0] dc_i;
-  logic [PATHS-1:0][15:0] dc_q;
+  logic [PATHS-1:0][DC_SHIFT_W-1:0] dc_shift;
+  logic [PATHS-1:0][DC_READ_W-1:0] dc_i;
+  logic [PATHS-1:0][DC_READ_W-1:0] dc_q;
   logic [PATHS-1:0] blank_en;
-  logic [PATHS-1:0][11:0] blank_threshold;
-  logic [PATHS-1:0][7:0] blank_hold;
-  logic [PATHS-1:0][31:0] blanked;
+  logic [PATHS-1:0][BLANK_THRESHOLD_W-1:0] blank_threshold;
+  logic [PATHS-1:0][BLANK_HOLD_W-1:0] blank_hold;
+  logic [PATHS-1:0][BLANKED_W-1:0] blanked;
 
   logic [Stages:0] stage_valid;
   logic [Stages:0][PATH_W-1:0] stage_path;
@@ -52,17 +52,17 @@ module rb_intake_chain
   logic [NOTCHES-1:0][PATHS-1:0][Z_W-1:0] z_im;
 
   logic [PATHS-1:0] agc_en;
-  logic [PATHS-1:0][3:0] agc_window;
-  logic [PATHS-1:0][2:0] agc_bin;
-  logic [PATHS-1:0][3:0] agc_shift;
+  logic [PATHS-1:0][AGC_WINDOW_W-1:0] agc_window;
+  logic [PATHS-1:0][AGC_BIN_W-1:0] agc_bin;
+  logic [PATHS-1:0][AGC_SHIFT_W-1:0] agc_shift;
   logic [PATHS-1:0][GAIN_W-1:0] agc_preset;
-  logic [PATHS-1:0][15:0] agc_target;
+  logic [PATHS-1:0][AGC_TARGET_W-1:0] agc_target;
   logic [PATHS-1:0][HIST_BINS-1:0][BIN_W-1:0] hist;
-  logic [PATHS-1:0][7:0] windows;
+  logic [PATHS-1:0][WINDOWS_W-1:0] windows;
   logic [PATHS-1:0][GAIN_W-1:0] gain;
 
-  logic [1:0] requant_shift;
-  logic [4:0] requant_drop;
+  logic [REQUANT_SHIFT_W-1:0] requant_shift;
+  logic [REQUANT_DROP_W-1:0] requant_drop;
 
   for (genvar p = 0; p < PATHS; p++) begin : g_cfg
     assign dc_shift[p] = cfg[p].dc_shift;
@@ -140,8 +140,8 @@ module rb_intake_chain
   for (genvar n = 0; n < NOTCHES; n++) begin : g_notch
     logic [PATHS-1:0] enable;
     logic [PATHS-1:0] freeze;
-    logic [PATHS-1:0][4:0] mu;
-    logic [PATHS-1:0][2:0] radius;
+    logic [PATHS-1:0][NOTCH_MU_W-1:0] mu;
+    logic [PATHS-1:0][NOTCH_R_W-1:0] radius;
     logic [PATHS-1:0][Z_W-1:0] preset_re;
     logic [PATHS-1:0][Z_W-1:0] preset_im;
     logic [PATHS-1:0] load;
@@ -197,10 +197,10 @@ module rb_intake_chain
     end
   end
 
-  assign requant_drop = 5'(WORK_FRAC + 1) - 5'(requant_shift);
+  assign requant_drop = REQUANT_DROP_W'(WORK_FRAC + 1) - REQUANT_DROP_W'(requant_shift);
 
   function automatic logic [SAMPLE_W-1:0] requant(input logic signed [WORK_W-1:0] value,
-                                                  input logic [4:0] drop);
+                                                  input logic [REQUANT_DROP_W-1:0] drop);
     logic signed [WORK_W-1:0] code;
     code = value >>> drop;
     if (code > WORK_W'(2 ** (SAMPLE_W - 1) - 1)) return SAMPLE_W'(2 ** (SAMPLE_W - 1) - 1);

@@ -5,10 +5,10 @@ module rb_intake_dc
     parameter int unsigned PATHS  = 1,
     parameter int unsigned PATH_W = 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  clear,
-    input logic [PATHS-1:0][3:0] dc_shift,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             clear,
+    input logic [PATHS-1:0][DC_SHIFT_W-1:0] dc_shift,
 
     input logic                  in_valid,
     input logic     [PATH_W-1:0] in_path,
@@ -19,8 +19,8 @@ module rb_intake_dc
     output logic signed [WORK_W-1:0] out_i,
     output logic signed [WORK_W-1:0] out_q,
 
-    output logic [PATHS-1:0][15:0] dc_i,
-    output logic [PATHS-1:0][15:0] dc_q
+    output logic [PATHS-1:0][DC_READ_W-1:0] dc_i,
+    output logic [PATHS-1:0][DC_READ_W-1:0] dc_q
 );
 
   localparam int unsigned OutShift = DC_FRAC - WORK_FRAC;
@@ -49,7 +49,7 @@ module rb_intake_dc
 
   function automatic logic signed [DC_W-1:0] dc_step(input logic signed [LEVEL_W-1:0] level,
                                                      input logic signed [DC_W-1:0] mean,
-                                                     input logic [3:0] shift);
+                                                     input logic [DC_SHIFT_W-1:0] shift);
     logic signed [DC_W-1:0] target;
     logic signed [DC_W-1:0] error;
     target = DC_W'(level) <<< DC_FRAC;
@@ -66,10 +66,10 @@ module rb_intake_dc
 
   // the estimate stays within 15 levels, so the readback fits 16 bits
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [15:0] dc_read(input logic signed [DC_W-1:0] mean);
+  function automatic logic [DC_READ_W-1:0] dc_read(input logic signed [DC_W-1:0] mean);
     logic signed [DC_W-1:0] rounded;
     rounded = (mean + DC_W'(1 << (DC_READ_SHIFT - 1))) >>> DC_READ_SHIFT;
-    return 16'(rounded);
+    return DC_READ_W'(rounded);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -4,16 +4,16 @@ module rb_intake_notch
     parameter int unsigned PATHS  = 1,
     parameter int unsigned PATH_W = 1
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      clear,
-    input logic [PATHS-1:0]          enable,
-    input logic [PATHS-1:0]          freeze,
-    input logic [PATHS-1:0][    4:0] mu,
-    input logic [PATHS-1:0][    2:0] radius,
-    input logic [PATHS-1:0][Z_W-1:0] preset_re,
-    input logic [PATHS-1:0][Z_W-1:0] preset_im,
-    input logic [PATHS-1:0]          preset_load,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             clear,
+    input logic [PATHS-1:0]                 enable,
+    input logic [PATHS-1:0]                 freeze,
+    input logic [PATHS-1:0][NOTCH_MU_W-1:0] mu,
+    input logic [PATHS-1:0][ NOTCH_R_W-1:0] radius,
+    input logic [PATHS-1:0][       Z_W-1:0] preset_re,
+    input logic [PATHS-1:0][       Z_W-1:0] preset_im,
+    input logic [PATHS-1:0]                 preset_load,
 
     input logic                     in_valid,
     input logic        [PATH_W-1:0] in_path,
@@ -34,6 +34,7 @@ module rb_intake_notch
   localparam int unsigned ProductWidth = 2 * WORK_W;
   localparam int unsigned SumWidth = ProductWidth + 1;
   localparam int unsigned WideWidth = SumWidth + 3;
+  localparam int unsigned ShiftW = 5;
 
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [WideWidth-1:0] wide_t;
@@ -54,8 +55,8 @@ module rb_intake_notch
   state_t next;
   logic path_enable;
   logic path_freeze;
-  logic [4:0] path_mu;
-  logic [2:0] path_radius;
+  logic [NOTCH_MU_W-1:0] path_mu;
+  logic [NOTCH_R_W-1:0] path_radius;
 
   logic signed [SumWidth-1:0] product_re;
   logic signed [SumWidth-1:0] product_im;
@@ -68,7 +69,7 @@ module rb_intake_notch
   work_t filtered_re;
   work_t filtered_im;
 
-  function automatic wide_t round_shift(input wide_t value, input logic [4:0] shift);
+  function automatic wide_t round_shift(input wide_t value, input logic [ShiftW-1:0] shift);
     wide_t half;
     half = shift == '0 ? '0 : wide_t'(1) <<< (shift - 5'd1);
     return (value + half) >>> shift;
@@ -108,10 +109,14 @@ module rb_intake_notch
   assign gradient_re = SumWidth'(state.y1_re * state.s2_re) + SumWidth'(state.y1_im * state.s2_im);
   assign gradient_im = SumWidth'(state.y1_im * state.s2_re) - SumWidth'(state.y1_re * state.s2_im);
 
-  assign pole_re = saturate(round_shift(wide_t'(product_re), 5'(Z_FRAC)));
-  assign pole_im = saturate(round_shift(wide_t'(product_im), 5'(Z_FRAC)));
-  assign leak_re = saturate(round_shift(wide_t'(product_re), 5'(Z_FRAC + 1) + 5'(path_radius)));
-  assign leak_im = saturate(round_shift(wide_t'(product_im), 5'(Z_FRAC + 1) + 5'(path_radius)));
+  assign pole_re = saturate(round_shift(wide_t'(product_re), ShiftW'(Z_FRAC)));
+  assign pole_im = saturate(round_shift(wide_t'(product_im), ShiftW'(Z_FRAC)));
+  assign leak_re = saturate(
+      round_shift(wide_t'(product_re), ShiftW'(Z_FRAC + 1) + ShiftW'(path_radius))
+  );
+  assign leak_im = saturate(
+      round_shift(wide_t'(product_im), ShiftW'(Z_FRAC + 1) + ShiftW'(path_radius))
+  );
   assign filtered_re = saturate(wide_t'(in_i) - wide_t'(leak_re));
   assign filtered_im = saturate(wide_t'(in_q) - wide_t'(leak_im));
 

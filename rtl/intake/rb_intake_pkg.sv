@@ -48,6 +48,7 @@ package rb_intake_pkg;
   localparam int unsigned WINDOWS_W = 8;
   localparam int unsigned BLANKED_W = 32;
   localparam int unsigned DC_READ_W = 16;
+  localparam int unsigned REQUANT_DROP_W = 5;
 
   typedef struct packed {
     logic [DC_SHIFT_W-1:0]                  dc_shift;
