@@ -98,9 +98,11 @@ module rb_acq_fft_stage
   end
 
   // twiddle pipeline
-  cplx_t data_q[4];
-  fft_tag_t tag_q[4];
-  logic [3:0] bypass_q;
+  localparam int unsigned TwiddleStages = 4;
+
+  cplx_t data_q[TwiddleStages];
+  fft_tag_t tag_q[TwiddleStages];
+  logic [TwiddleStages-1:0] bypass_q;
   logic [TWIDDLE_INDEX_W-1:0] cos_index_q;
   logic [TWIDDLE_INDEX_W-1:0] sin_index_q;
   logic cos_negate_q;
@@ -116,12 +118,12 @@ module rb_acq_fft_stage
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int index = 0; index < 4; index++) tag_q[index] <= '0;
+      for (int index = 0; index < TwiddleStages; index++) tag_q[index] <= '0;
       out_tag_q <= '0;
     end else if (advance) begin
       tag_q[0] <= second_half ? in_tag : diff_tag_q;
-      for (int index = 1; index < 4; index++) tag_q[index] <= tag_q[index-1];
-      out_tag_q <= tag_q[3];
+      for (int index = 1; index < TwiddleStages; index++) tag_q[index] <= tag_q[index-1];
+      out_tag_q <= tag_q[TwiddleStages-1];
     end
   end
 
@@ -138,7 +140,7 @@ module rb_acq_fft_stage
         sin_index_q  <= twiddle_index - TWIDDLE_INDEX_W'(FFT_POINTS / 4);
         cos_negate_q <= 1'b1;
       end
-      for (int index = 1; index < 4; index++) begin
+      for (int index = 1; index < TwiddleStages; index++) begin
         data_q[index]   <= data_q[index-1];
         bypass_q[index] <= bypass_q[index-1];
       end
@@ -170,8 +172,8 @@ module rb_acq_fft_stage
         sum_re_q <= SumW'(products_q.re_cos) + SumW'(products_q.im_sin);
         sum_im_q <= SumW'(products_q.im_cos) - SumW'(products_q.re_sin);
       end
-      if (bypass_q[3]) begin
-        out_data_q <= data_q[3];
+      if (bypass_q[TwiddleStages-1]) begin
+        out_data_q <= data_q[TwiddleStages-1];
       end else begin
         out_data_q.re <= round_product(sum_re_q);
         out_data_q.im <= round_product(sum_im_q);
