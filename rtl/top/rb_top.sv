@@ -20,52 +20,52 @@ module rb_top
     input logic                e5_sb,
 
     // front-end outputs and time
-    output logic [7:0] agc_l1_gain,
-    output logic [7:0] agc_e5a_gain,
-    output logic [7:0] agc_e5b_gain,
-    output logic       pps_out,
-    input  logic       time_mark,
+    output logic [rb_intake_pkg::GAIN_W-1:0] agc_l1_gain,
+    output logic [rb_intake_pkg::GAIN_W-1:0] agc_e5a_gain,
+    output logic [rb_intake_pkg::GAIN_W-1:0] agc_e5b_gain,
+    output logic                             pps_out,
+    input  logic                             time_mark,
 
     // AXI4-Lite slave
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic [            2:0] s_axil_awprot,
+    input  logic [ AXI_PROT_W-1:0] s_axil_awprot,
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [            3:0] s_axil_wstrb,
+    input  logic [AXIL_STRB_W-1:0] s_axil_wstrb,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
-    output logic [            1:0] s_axil_bresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_bresp,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic [            2:0] s_axil_arprot,
+    input  logic [ AXI_PROT_W-1:0] s_axil_arprot,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [            1:0] s_axil_rresp,
+    output logic [ AXI_RESP_W-1:0] s_axil_rresp,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
 
     // AXI4 write master
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [BEAT_BYTES-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
+    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ BEAT_BYTES-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
 
     output logic irq
 );
@@ -99,8 +99,8 @@ module rb_top
   rb_disc_if comb_disc ();
   rb_nco_update_if nco_update ();
   rb_nco_update_if loop_update ();
-  logic [5:0] sync_bit_epochs;
-  logic [4:0] sync_bit_win;
+  logic [BIT_EPOCHS_W-1:0] sync_bit_epochs;
+  logic [BIT_WIN_W-1:0] sync_bit_win;
   logic sync_symbols_on;
   logic sync_sec_on;
   rb_sec_rd_if sec_rd ();
@@ -120,12 +120,12 @@ module rb_top
   logic [TICK_W-1:0] fe_tick;
   // verilator lint_off UNUSEDSIGNAL
   // the host counts refused starts itself
-  logic [31:0] refused_start_count;
+  logic [EVENT_COUNT_W-1:0] refused_start_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic [31:0] l1_drop_count;
-  logic [31:0] e5_drop_count;
-  logic [31:0] late_count;
-  logic [31:0] overrun_count;
+  logic [EVENT_COUNT_W-1:0] l1_drop_count;
+  logic [EVENT_COUNT_W-1:0] e5_drop_count;
+  logic [EVENT_COUNT_W-1:0] late_count;
+  logic [EVENT_COUNT_W-1:0] overrun_count;
   logic irq_late;
   logic irq_time_mark;
   logic [LANES-1:0] job_fire;
