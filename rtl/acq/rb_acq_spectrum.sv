@@ -290,10 +290,12 @@ module rb_acq_spectrum
 
   // non-coherent sum over the blocks, two banks of words by word parity so
   // that the next word is read while the last one is written
-  logic [1:0] bank_en;
-  logic [1:0] bank_we;
-  logic [PowerAddrW-1:0] bank_addr[2];
-  logic [PowerWordW-1:0] bank_rdata[2];
+  localparam int unsigned PowerBanks = 2;
+
+  logic [PowerBanks-1:0] bank_en;
+  logic [PowerBanks-1:0] bank_we;
+  logic [PowerAddrW-1:0] bank_addr[PowerBanks];
+  logic [PowerWordW-1:0] bank_rdata[PowerBanks];
   logic [PowerWordW-1:0] bank_wdata;
   logic [POWER_W-1:0] power_gather_q[Lanes];
   logic power_write_q;
@@ -317,7 +319,7 @@ module rb_acq_spectrum
       new_power_sum[POWER_W] ? '1 : new_power_sum[POWER_W-1:0];
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < PowerBanks; bank++) begin
       bank_we[bank]   = power_write_q && power_word_q[0] == 1'(bank);
       bank_en[bank]   = bank_we[bank];
       bank_addr[bank] = power_word_q[FFT_LOG2-LaneW-2:1];
@@ -336,7 +338,7 @@ module rb_acq_spectrum
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_power_bank
+  for (genvar bank = 0; bank < PowerBanks; bank++) begin : g_power_bank
     rb_ram_sp #(
         .DEPTH(PowerWords / 2),
         .WIDTH(PowerWordW)
