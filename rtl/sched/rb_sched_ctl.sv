@@ -69,6 +69,7 @@ module rb_sched_ctl
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
   localparam int unsigned ChIdxW = Channels > 1 ? $clog2(Channels) : 1;
   localparam int unsigned ChSlots = 2 ** ChIdxW;
+  localparam int unsigned CheckStages = 2;
 
   typedef enum logic [1:0] {
     SLOT_IDLE,
@@ -77,40 +78,40 @@ module rb_sched_ctl
     SLOT_INIT
   } slot_state_t;
 
-  logic                                      handshake;
-  logic                                      command_busy_q;
-  logic        [          1:0]               check_q;
-  logic        [     CH_W-1:0]               check_ch_q;
-  logic        [  CHUNK_W-1:0]               check_chunk_q;
-  logic                                      check_busy_q;
-  logic                                      check_restart_q;
-  logic        [N_STREAMS-1:0]               check_running_q;
-  logic        [N_STREAMS-1:0][SCOUNT_W-1:0] check_written_q;
-  logic        [N_STREAMS-1:0][SCOUNT_W-1:0] check_limit_q;
-  logic        [N_STREAMS-1:0][   CHUNK_W:0] check_ahead_q;
-  logic                                      check_band;
-  logic                                      restart_now;
-  logic        [N_STREAMS-1:0]               in_window;
-  logic                                      streams_running;
-  logic                                      streams_inside;
-  cfg_err_t                                  start_err;
-  stream_t                                   check_lo;
-  stream_t                                   check_hi;
+  logic                                        handshake;
+  logic                                        command_busy_q;
+  logic        [CheckStages-1:0]               check_q;
+  logic        [       CH_W-1:0]               check_ch_q;
+  logic        [    CHUNK_W-1:0]               check_chunk_q;
+  logic                                        check_busy_q;
+  logic                                        check_restart_q;
+  logic        [  N_STREAMS-1:0]               check_running_q;
+  logic        [  N_STREAMS-1:0][SCOUNT_W-1:0] check_written_q;
+  logic        [  N_STREAMS-1:0][SCOUNT_W-1:0] check_limit_q;
+  logic        [  N_STREAMS-1:0][   CHUNK_W:0] check_ahead_q;
+  logic                                        check_band;
+  logic                                        restart_now;
+  logic        [  N_STREAMS-1:0]               in_window;
+  logic                                        streams_running;
+  logic                                        streams_inside;
+  cfg_err_t                                    start_err;
+  stream_t                                     check_lo;
+  stream_t                                     check_hi;
 
-  slot_state_t                               slot_state_q;
-  logic        [    GEN_W-1:0]               slot_gen_q;
-  logic signed [   RATE_W-1:0]               slot_carr_rate_q;
-  logic        [   RATE_W-1:0]               slot_code_rate_q;
+  slot_state_t                                 slot_state_q;
+  logic        [      GEN_W-1:0]               slot_gen_q;
+  logic signed [     RATE_W-1:0]               slot_carr_rate_q;
+  logic        [     RATE_W-1:0]               slot_code_rate_q;
 
   // channel views padded to every index, so that a read past the last channel gives zero in
   // simulation and netlist alike
-  logic        [  ChSlots-1:0]               active_pad;
-  logic        [  ChSlots-1:0]               start_pending_pad;
-  logic        [  ChSlots-1:0]               busy_pad;
-  logic        [  ChSlots-1:0]               update_pending_pad;
-  stream_t                                   lo_pad             [ChSlots];
-  stream_t                                   hi_pad             [ChSlots];
-  logic        [    GEN_W-1:0]               gen_pad            [ChSlots];
+  logic        [    ChSlots-1:0]               active_pad;
+  logic        [    ChSlots-1:0]               start_pending_pad;
+  logic        [    ChSlots-1:0]               busy_pad;
+  logic        [    ChSlots-1:0]               update_pending_pad;
+  stream_t                                     lo_pad             [ChSlots];
+  stream_t                                     hi_pad             [ChSlots];
+  logic        [      GEN_W-1:0]               gen_pad            [ChSlots];
 
   assign active_pad         = ChSlots'(chan_active);
   assign start_pending_pad  = ChSlots'(chan_start_pending);
