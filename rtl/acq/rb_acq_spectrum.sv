@@ -1,30 +1,30 @@
 module rb_acq_spectrum
   import rb_acq_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // own search fields only
-    input  acq_cfg_t                       cfg,
+    input  acq_cfg_t                               cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                           clear,
-    input  logic                           frame_valid,
-    input  frame_t                         frame,
-    input  logic                           fft_valid,
-    input  logic     [       FFT_LOG2-1:0] fft_pos,
-    input  cplx_t                          fft_data,
-    input  logic                           acc_en,
-    input  logic     [       FFT_LOG2-4:0] acc_addr,
-    output logic     [8*$bits(cplx_t)-1:0] acc_data,
-    output logic                           busy,
-    output logic                           offer_valid,
-    output peak_t                          offer,
-    output logic     [    POWER_SUM_W-1:0] power_sum,
-    output logic     [               31:0] cell_count
+    input  logic                                   clear,
+    input  logic                                   frame_valid,
+    input  frame_t                                 frame,
+    input  logic                                   fft_valid,
+    input  logic     [               FFT_LOG2-1:0] fft_pos,
+    input  cplx_t                                  fft_data,
+    input  logic                                   acc_en,
+    input  logic     [    FFT_LOG2-ACC_LANE_W-1:0] acc_addr,
+    output logic     [ACC_LANES*$bits(cplx_t)-1:0] acc_data,
+    output logic                                   busy,
+    output logic                                   offer_valid,
+    output peak_t                                  offer,
+    output logic     [            POWER_SUM_W-1:0] power_sum,
+    output logic     [           CELL_COUNT_W-1:0] cell_count
 );
 
-  localparam int unsigned Lanes = 8;
-  localparam int unsigned LaneW = 3;
+  localparam int unsigned Lanes = ACC_LANES;
+  localparam int unsigned LaneW = ACC_LANE_W;
   localparam int unsigned WordW = Lanes * $bits(cplx_t);
   localparam int unsigned Words = FFT_POINTS / Lanes;
   localparam int unsigned WordAddrW = FFT_LOG2 - LaneW;
@@ -32,13 +32,14 @@ module rb_acq_spectrum
   localparam int unsigned PowerWordW = Lanes * POWER_W;
   localparam int unsigned PowerAddrW = $clog2(PowerWords / 2);
   localparam int unsigned Frames = 4;
+  localparam int unsigned FrameIndexW = $clog2(Frames);
   localparam int unsigned ProductW = 2 * FFT_W;
   localparam int unsigned SumW = ProductW + 1;
 
   // frame descriptors
   frame_t frames_q[Frames];
-  logic [1:0] frame_head_q;
-  logic [1:0] frame_tail_q;
+  logic [FrameIndexW-1:0] frame_head_q;
+  logic [FrameIndexW-1:0] frame_tail_q;
   frame_t current_q;
   frame_t current;
   logic frame_start;
@@ -289,10 +290,12 @@ module rb_acq_spectrum
 
   // non-coherent sum over the blocks, two banks of words by word parity so
   // that the next word is read while the last one is written
-  logic [1:0] bank_en;
-  logic [1:0] bank_we;
-  logic [PowerAddrW-1:0] bank_addr[2];
-  logic [PowerWordW-1:0] bank_rdata[2];
+  localparam int unsigned PowerBanks = 2;
+
+  logic [PowerBanks-1:0] bank_en;
+  logic [PowerBanks-1:0] bank_we;
+  logic [PowerAddrW-1:0] bank_addr[PowerBanks];
+  logic [PowerWordW-1:0] bank_rdata[PowerBanks];
   logic [PowerWordW-1:0] bank_wdata;
   logic [POWER_W-1:0] power_gather_q[Lanes];
   logic power_write_q;
@@ -316,7 +319,7 @@ module rb_acq_spectrum
       new_power_sum[POWER_W] ? '1 : new_power_sum[POWER_W-1:0];
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < PowerBanks; bank++) begin
       bank_we[bank]   = power_write_q && power_word_q[0] == 1'(bank);
       bank_en[bank]   = bank_we[bank];
       bank_addr[bank] = power_word_q[FFT_LOG2-LaneW-2:1];
@@ -335,7 +338,7 @@ module rb_acq_spectrum
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_power_bank
+  for (genvar bank = 0; bank < PowerBanks; bank++) begin : g_power_bank
     rb_ram_sp #(
         .DEPTH(PowerWords / 2),
         .WIDTH(PowerWordW)
