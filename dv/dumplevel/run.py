@@ -696,6 +696,10 @@ def check_outage(name, history, channels, track, outage, timeout, arguments):
           f"C/N0 on noise reads {noise_cn0[0]:.1f} dB-Hz (99.9% below {noise_cn0[1]:.1f})")
     print(f"  fine delay moved up to {drift.max():.4f} chip during the outage; subcarrier mode again "
           f"{recovered_at.min()} to {recovered_at.max()} dumps after the signal returned")
+    if np.all(coast_at >= 0):
+        trials = np.arange(len(channels))
+        before = np.abs(fine[track + coast_at, trials] - fine[track - 1])
+        print(f"  of that, up to {before.max():.4f} chip before the coast began")
     print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}")
     for index in np.flatnonzero(~final_peak):
         modes_seen = [MODE_NAMES[value] for value in dict.fromkeys(mode[back:, index])]
