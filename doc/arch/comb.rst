@@ -129,4 +129,4 @@ Throughput
 Records leave at one beat per cycle, so the combiner passes one dump per
 eight cycles. The loop unit, which answers one dump per 20 cycles, sets the
 sustained rate. In ``combloop_burst`` a burst of eight dumps, one per lane,
-was answered within 223 cycles against the bound of 227 cycles.
+was answered within 224 cycles against the bound of 227 cycles.
