@@ -782,7 +782,6 @@ package rb_pkg;
   localparam int unsigned WINDOW_ADDR_W = 12;
   localparam int unsigned WINDOW_WORDS = 8;
   localparam int unsigned WINDOW_WORD_W = 3;
-  localparam int unsigned SEC_WORD_W = 3;
   localparam int unsigned SHADOW_ROW_W = 256;
   localparam int unsigned CHIP_BEATS_W = 4;
   localparam int unsigned SEC_NEIGHBOURS = 3;
