@@ -170,16 +170,25 @@ def run_channel(case, channel, settings, interference):
     closing_checks(case)
 
 
-def reference_cn0(channel, dumps):
-    """C/N0 readings of the same channel with no interferer and the chain at rest."""
-    reference = IntakeCase("reference")
-    clone = tracked_channel(reference, signals.l1_stream(seed=311), dumps)
+# the C/N0 figure averages 24 closed 16-dump estimate blocks in the model alone, because the
+# simulated 40 dumps hold a single block, too noisy at this signal level for a 1 dB comparison
+FIGURE_BLOCKS = 24
+BLOCK_DUMPS = 16
+
+
+def model_cn0(name, settings, interference=None):
+    """Mean ratio of the C/N0 readings of closed blocks, in dB-Hz, from the model alone."""
+    reference = IntakeCase(name)
+    clone = tracked_channel(reference, signals.l1_stream(seed=311), FIGURE_BLOCKS * BLOCK_DUMPS + 1)
     reference.add_conditioned_stream(STREAM_L1, signals.l1_stream(seed=311), [clone.signal],
-                                     clone.last_chunk() + 3, intake.Settings())
+                                     clone.last_chunk() + 3, settings, interference)
     reference.gen[clone.ch] = 1
     reference.track(clone.ch, clone.cfg, clone.loop_cfg, clone.start_chunk, clone.state,
                     clone.chunks, clone.dumps)
-    return record_cn0(reference.records)
+    readings = np.array(record_cn0(reference.records))[BLOCK_DUMPS::BLOCK_DUMPS][:FIGURE_BLOCKS]
+    if len(readings) < FIGURE_BLOCKS:
+        raise SystemExit("%s: %d closed C/N0 blocks, %d wanted" % (name, len(readings), FIGURE_BLOCKS))
+    return 10 * np.log10(np.mean(10 ** (readings / 10)))
 
 
 def cw_case(name, tones, settings, limit_db):
@@ -193,10 +202,10 @@ def cw_case(name, tones, settings, limit_db):
         figures.append(suppression)
         print("%s: tone %d at %.3f MHz suppressed by %.1f dB, limit %.1f dB"
               % (name, index, frequency / 1e6, suppression, limit_db))
-    held = np.mean(record_cn0(case.records)[-8:])
-    clear = np.mean(reference_cn0(channel, 40)[-8:])
-    print("%s: C/N0 %.2f dB-Hz with the tones, %.2f dB-Hz without, limit 1.0 dB"
-          % (name, held, clear))
+    held = model_cn0(name + "_figure", settings, Interference(tones=tones))
+    clear = model_cn0("reference", intake.Settings())
+    print("%s: C/N0 %.2f dB-Hz with the tones, %.2f dB-Hz without (model, mean ratio of %d blocks of "
+          "%d dumps), limit 1.0 dB" % (name, held, clear, FIGURE_BLOCKS, BLOCK_DUMPS))
     if min(figures) < limit_db or abs(held - clear) > 1.0:
         raise SystemExit("%s: conditioning misses its figure" % name)
     return case
