@@ -22,6 +22,8 @@ bind rb_host rb_host_chk u_host_chk (
     .m_axi_wvalid   (m_axi_wvalid),
     .m_axi_wready   (m_axi_wready),
     .m_axi_bready   (m_axi_bready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_bvalid   (m_axi_bvalid),
     .ctl_req_valid  (ctl.req_valid),
     .ctl_req_ready  (ctl.req_ready),
     .ctl_req_op     (ctl.req_op),
@@ -70,5 +72,11 @@ bind rb_host_ring rb_host_ring_chk #(
     .resp_valid  (resp_valid),
     .pend_beats_q(pend_beats_q),
     .issue_q     (issue_q),
-    .burst_ready (burst_ready)
+    .burst_ready (burst_ready),
+    .wr_index_q  (wr_index_q),
+    .mask_q      (mask_q),
+    .free_q      (free_q),
+    .stopped_q   (stopped_q),
+    .cfg_reset   (cfg_reset),
+    .head_beats  (head_beats)
 );

@@ -26,6 +26,8 @@ module rb_host_chk
     input logic                  m_axi_wvalid,
     input logic                  m_axi_wready,
     input logic                  m_axi_bready,
+    input logic [  AXI_ID_W-1:0] m_axi_bid,
+    input logic                  m_axi_bvalid,
 
     input logic                 ctl_req_valid,
     input logic                 ctl_req_ready,
@@ -123,6 +125,172 @@ module rb_host_chk
   a_burst_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awid < AXI_ID_W'(N_HOST_RINGS));
+
+  // write data in AW order; a burst holds whole records
+  localparam int unsigned AwSlots = 16;
+  localparam int unsigned AwPtrW = $clog2(AwSlots) + 1;
+
+  logic [AXI_ID_W-1:0] aw_id_q[AwSlots];
+  logic [AwPtrW-1:0] aw_head_q;
+  logic [AwPtrW-1:0] aw_tail_q;
+  logic aw_waiting_q;
+  logic aw_new;
+  logic w_fire;
+  logic [3:0] record_left_q;
+  logic record_start;
+  // verilator lint_off UNUSEDSIGNAL
+  // the checks read the length, type, channel, generation and sequence fields
+  rec_header_t w_header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [AXI_ID_W-1:0] w_ring;
+
+  assign aw_new = m_axi_awvalid && !aw_waiting_q;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign record_start = record_left_q == '0;
+  assign w_header = rec_header_t'(m_axi_wdata[63:0]);
+  assign w_ring = aw_id_q[aw_head_q[AwPtrW-2:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head_q <= '0;
+      aw_tail_q <= '0;
+      aw_waiting_q <= 1'b0;
+      record_left_q <= '0;
+    end else begin
+      aw_waiting_q <= m_axi_awvalid && !m_axi_awready;
+      if (aw_new) begin
+        aw_id_q[aw_tail_q[AwPtrW-2:0]] <= m_axi_awid;
+        aw_tail_q <= aw_tail_q + AwPtrW'(1);
+      end
+      if (w_fire && m_axi_wlast) aw_head_q <= aw_head_q + AwPtrW'(1);
+      if (w_fire)
+        record_left_q <= record_start ? w_header.length_beats - 4'd1 : record_left_q - 4'd1;
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_head_q != aw_tail_q);
+
+  a_w_record_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && record_start |-> w_header.length_beats != '0);
+
+  a_w_whole_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && m_axi_wlast |->
+      (record_start ? w_header.length_beats == 4'd1 : record_left_q == 4'd1));
+
+  // dump records of one channel and generation leave in sequence order
+  logic [CH_W-1:0] w_ch;
+  logic [(1<<CH_W)-1:0] seq_seen_q;
+  logic [SEQ_W-1:0] last_seq_q[1<<CH_W];
+  logic [GEN_W-1:0] last_gen_q[1<<CH_W];
+  logic dump_header;
+  logic [SEQ_W-1:0] seq_step;
+
+  assign w_ch = w_header.ch;
+  assign dump_header = w_fire && record_start && w_ring == AXI_ID_W'(RING_DUMP) &&
+      w_header.rec_type == REC_DUMP;
+  assign seq_step = w_header.seq - last_seq_q[w_ch];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_seen_q <= '0;
+    end else if (dump_header) begin
+      seq_seen_q[w_ch] <= 1'b1;
+      last_seq_q[w_ch] <= w_header.seq;
+      last_gen_q[w_ch] <= w_header.gen[GEN_W-1:0];
+    end
+  end
+
+  a_dump_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_header && seq_seen_q[w_ch] && last_gen_q[w_ch] == w_header.gen[GEN_W-1:0] |->
+      seq_step != '0 && !seq_step[SEQ_W-1])
+  else
+    $error(
+        "dump of channel %0d left out of order: seq %0d after %0d",
+        w_ch,
+        w_header.seq,
+        last_seq_q[w_ch]
+    );
+
+  // progress: while one ring alone has bursts out and the bus keeps every wait within
+  // BusStall cycles, each burst is answered by a deadline set at its AW from the beats
+  // still to be written ahead of it and its own
+  localparam int unsigned BurstFixed = 12;
+  localparam int unsigned BeatCycles = 3;
+  localparam int unsigned BusStall = 2;
+  localparam int unsigned DeadlineW = 16;
+
+  logic [DeadlineW-1:0] now_q;
+  logic [DeadlineW-1:0] deadline_q[AwSlots];
+  logic [AwPtrW-1:0] due_head_q;
+  logic [DeadlineW-1:0] beats_ahead_q;
+  logic [7:0] burst_beats_q[AwSlots];
+  logic [AXI_ID_W-1:0] flight_ring_q;
+  logic mixed_q;
+  logic unfair_q;
+  logic [1:0] aw_stall_q;
+  logic [1:0] w_stall_q;
+  logic [1:0] b_stall_q;
+  logic [3:0] aw_done_q;
+  logic [3:0] wlast_done_q;
+  logic b_fire;
+  logic b_due;
+  logic in_flight;
+  logic [DeadlineW-1:0] time_left;
+
+  assign b_fire = m_axi_bvalid && m_axi_bready && in_flight;
+  assign b_due = aw_done_q != '0 && wlast_done_q != '0;
+  assign in_flight = due_head_q != aw_tail_q;
+  assign time_left = deadline_q[due_head_q[AwPtrW-2:0]] - now_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      due_head_q <= '0;
+      beats_ahead_q <= '0;
+      flight_ring_q <= '0;
+      mixed_q <= 1'b0;
+      unfair_q <= 1'b0;
+      aw_stall_q <= '0;
+      w_stall_q <= '0;
+      b_stall_q <= '0;
+      aw_done_q <= '0;
+      wlast_done_q <= '0;
+    end else begin
+      now_q <= now_q + DeadlineW'(1);
+      aw_done_q <= aw_done_q + 4'(m_axi_awvalid && m_axi_awready) - 4'(b_fire);
+      wlast_done_q <= wlast_done_q + 4'(w_fire && m_axi_wlast) - 4'(b_fire);
+      aw_stall_q <= m_axi_awvalid && !m_axi_awready ? aw_stall_q + 2'd1 : '0;
+      w_stall_q <= m_axi_wvalid && !m_axi_wready ? w_stall_q + 2'd1 : '0;
+      b_stall_q <= b_due && !m_axi_bvalid ? b_stall_q + 2'd1 : '0;
+      beats_ahead_q <= beats_ahead_q + (aw_new ? DeadlineW'(m_axi_awlen) + DeadlineW'(1) : '0) -
+          (b_fire ? DeadlineW'(burst_beats_q[due_head_q[AwPtrW-2:0]]) : '0);
+      if (aw_new) begin
+        deadline_q[aw_tail_q[AwPtrW-2:0]] <= now_q + DeadlineW'(BurstFixed) +
+            DeadlineW'(BeatCycles) * (beats_ahead_q + DeadlineW'(m_axi_awlen) + DeadlineW'(1));
+        burst_beats_q[aw_tail_q[AwPtrW-2:0]] <= m_axi_awlen + 8'd1;
+        flight_ring_q <= m_axi_awid;
+        if (in_flight && m_axi_awid != flight_ring_q) mixed_q <= 1'b1;
+      end
+      if (b_fire) due_head_q <= due_head_q + AwPtrW'(1);
+      if (b_fire && m_axi_bid != flight_ring_q) mixed_q <= 1'b1;
+      if (!in_flight && !aw_new) begin
+        mixed_q  <= 1'b0;
+        unfair_q <= 1'b0;
+      end else if (aw_stall_q == 2'(BusStall) || w_stall_q == 2'(BusStall) ||
+                   b_stall_q == 2'(BusStall)) begin
+        unfair_q <= 1'b1;
+      end
+    end
+  end
+
+  a_burst_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight && !mixed_q && !unfair_q |-> time_left != '0 && !time_left[DeadlineW-1])
+  else $error("burst of ring %0d not answered by its deadline", flight_ring_q);
 
   // channel commands
   a_ctl_held :

@@ -30,7 +30,13 @@ module rb_host_ring_chk
     input logic [           4:0] pend_beats_q,
     input logic [          27:0] issue_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                  burst_ready
+    input logic                  burst_ready,
+    input logic [          27:0] wr_index_q,
+    input logic [          27:0] mask_q,
+    input logic [          27:0] free_q,
+    input logic                  stopped_q,
+    input logic                  cfg_reset,
+    input logic [           4:0] head_beats
 );
 
   localparam int unsigned RecordSlots = FIFO_BEATS / 4;
@@ -77,6 +83,33 @@ module rb_host_ring_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_ready |-> pend_beats_q != '0 && pend_beats_q <= 5'd16 &&
       {1'b0, issue_q[7:0]} + {4'b0, pend_beats_q} <= 9'd256);
+
+  // ring accounting: the write index trails the issue pointer by exactly the beats of the
+  // bursts in flight, and no burst is issued past the space the host has freed
+  logic [27:0] flight_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_reset) begin
+      flight_beats_q <= '0;
+    end else begin
+      flight_beats_q <= flight_beats_q + (take_burst ? 28'(pend_beats_q) : '0) -
+          (resp_valid ? 28'(head_beats) : '0);
+    end
+  end
+
+  a_ring_write_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stopped_q |-> ((issue_q - wr_index_q) & mask_q) == (flight_beats_q & mask_q))
+  else
+    $error(
+        "write index %0d trails issue pointer %0d by other than the %0d beats in flight",
+        wr_index_q,
+        issue_q,
+        flight_beats_q
+    );
+
+  a_ring_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) take_burst |-> 28'(pend_beats_q) <= free_q);
 
   // producer keeps to its header length
   logic [3:0] expected_q;

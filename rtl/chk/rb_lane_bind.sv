@@ -41,5 +41,24 @@ bind rb_lane rb_lane_chk #(
     .out_valid       (out_valid),
     .out_ready       (out_ready),
     .result_full     (result_full),
-    .finish          (finish)
+    .finish          (finish),
+    .result_0        (result[0]),
+    .result_1        (result[1]),
+    .finish_boundary (finish_boundary),
+    .finish_sums_in  (finish_job.dyn.sums),
+    .finish_wb_sums  (finish_wb.dyn.sums),
+    .finish_dump_sums(finish_dump.sums)
+);
+
+bind rb_lane_dp rb_lane_dp_chk u_dp_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stall        (stall),
+    .group_valid  (stage_valid[6]),
+    .group_first  (stage_first[6]),
+    .group_bank   (stage_bank[6]),
+    .bank_boundary({bank[1].boundary, bank[0].boundary}),
+    .post         (post_6),
+    .wrap_any     (wrap_any_6),
+    .wrap_sample  (wrap_sample_6)
 );

@@ -1,49 +1,56 @@
 module rb_lane_chk
   import rb_pkg::*;
+  import rb_lane_pkg::*;
 #(
     parameter int unsigned LANE = 0,
     parameter int unsigned RING_CREDITS = 4
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    job_valid,
-    input logic                                    job_ready,
-    input job_t                                    job_payload,
-    input logic                                    wb_valid,
-    input logic                                    wb_ready,
-    input writeback_t                              wb_payload,
-    input logic                                    dump_valid,
-    input logic                                    dump_ready,
-    input dump_t                                   dump_payload,
-    input logic                                    ring_req_valid,
-    input logic                                    ring_req_ready,
-    input stream_t                                 ring_req_stream,
-    input logic       [                WPOS_W-1:0] ring_req_wpos,
-    input logic                                    ring_resp_valid,
-    input logic                                    chip_req_valid,
-    input logic                                    chip_req_ready,
-    input logic       [            CHIP_IDX_W-1:0] chip_req_start,
-    input logic       [            CHIP_IDX_W-1:0] chip_req_capture,
-    input logic       [                  CH_W-1:0] chip_req_ch,
-    input logic                                    chip_beat_valid,
-    input logic                                    chip_beat_last,
-    input logic       [                       1:0] slot_held,
-    input logic       [                  CH_W-1:0] slot_ch_0,
-    input logic       [                  CH_W-1:0] slot_ch_1,
-    input logic       [                       1:0] bank_held,
-    input logic       [                       1:0] bank_ready,
-    input logic                                    chip_load,
-    input logic                                    chip_bank,
-    input logic                                    dp_issue,
-    input logic                                    dp_bank,
-    input logic                                    dp_pop,
-    input logic       [                       7:0] dp_group,
-    input logic       [$clog2(RING_CREDITS+1)-1:0] fifo_count,
-    input logic       [$clog2(RING_CREDITS+1)-1:0] ring_reserved,
-    input logic                                    out_valid,
-    input logic                                    out_ready,
-    input logic                                    result_full,
-    input logic                                    finish
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      job_valid,
+    input logic                                      job_ready,
+    input job_t                                      job_payload,
+    input logic                                      wb_valid,
+    input logic                                      wb_ready,
+    input writeback_t                                wb_payload,
+    input logic                                      dump_valid,
+    input logic                                      dump_ready,
+    input dump_t                                     dump_payload,
+    input logic                                      ring_req_valid,
+    input logic                                      ring_req_ready,
+    input stream_t                                   ring_req_stream,
+    input logic         [                WPOS_W-1:0] ring_req_wpos,
+    input logic                                      ring_resp_valid,
+    input logic                                      chip_req_valid,
+    input logic                                      chip_req_ready,
+    input logic         [            CHIP_IDX_W-1:0] chip_req_start,
+    input logic         [            CHIP_IDX_W-1:0] chip_req_capture,
+    input logic         [                  CH_W-1:0] chip_req_ch,
+    input logic                                      chip_beat_valid,
+    input logic                                      chip_beat_last,
+    input logic         [                       1:0] slot_held,
+    input logic         [                  CH_W-1:0] slot_ch_0,
+    input logic         [                  CH_W-1:0] slot_ch_1,
+    input logic         [                       1:0] bank_held,
+    input logic         [                       1:0] bank_ready,
+    input logic                                      chip_load,
+    input logic                                      chip_bank,
+    input logic                                      dp_issue,
+    input logic                                      dp_bank,
+    input logic                                      dp_pop,
+    input logic         [                       7:0] dp_group,
+    input logic         [$clog2(RING_CREDITS+1)-1:0] fifo_count,
+    input logic         [$clog2(RING_CREDITS+1)-1:0] ring_reserved,
+    input logic                                      out_valid,
+    input logic                                      out_ready,
+    input logic                                      result_full,
+    input logic                                      finish,
+    input pass_result_t                              result_0,
+    input pass_result_t                              result_1,
+    input logic                                      finish_boundary,
+    input lobe_sums_t                                finish_sums_in,
+    input lobe_sums_t                                finish_wb_sums,
+    input lobe_sums_t                                finish_dump_sums
 );
 
   // job port
@@ -256,6 +263,59 @@ module rb_lane_chk
   a_accept_other_channel :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !accept_conflict)
   else $error("lane %0d took a second job of channel %0d", LANE, job_payload.ch);
+
+  // integration split at finish: the closed integration takes its running sums plus the
+  // samples before the boundary, the opened one the rest, and a chunk without a boundary
+  // keeps every sample in its running sums
+  function automatic logic [SUM_W-1:0] add_clamped(input logic [SUM_W-1:0] sum,
+                                                   input logic [CHUNK_SUM_W-1:0] part);
+    logic signed [SUM_W:0] total;
+    total = $signed({sum[SUM_W-1], sum}) + (SUM_W + 1)'($signed(part));
+    if (total > $signed({2'b00, {(SUM_W - 1) {1'b1}}})) return {1'b0, {(SUM_W - 1) {1'b1}}};
+    if (total < $signed({2'b11, {(SUM_W - 1) {1'b0}}})) return {1'b1, {(SUM_W - 1) {1'b0}}};
+    return total[SUM_W-1:0];
+  endfunction
+
+  pass_result_t lobe_result[N_LOBES];
+  logic [N_LOBES-1:0][N_TAPS-1:0][1:0] closed_ok;
+  logic [N_LOBES-1:0][N_TAPS-1:0][1:0] opened_ok;
+
+  assign lobe_result[0] = result_0;
+  assign lobe_result[1] = result_1;
+
+  always_comb begin
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      for (int tap = 0; tap < N_TAPS; tap++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic [SUM_W-1:0] running;
+          logic [SUM_W-1:0] closed;
+          logic [SUM_W-1:0] kept;
+          logic [SUM_W-1:0] post;
+          running = part == 0 ? finish_sums_in[lobe][tap].i : finish_sums_in[lobe][tap].q;
+          closed = part == 0 ? finish_dump_sums[lobe][tap].i : finish_dump_sums[lobe][tap].q;
+          kept = part == 0 ? finish_wb_sums[lobe][tap].i : finish_wb_sums[lobe][tap].q;
+          post = SUM_W'($signed(lobe_result[lobe].post[tap][part]));
+          if (finish_boundary) begin
+            closed_ok[lobe][tap][part] = closed ==
+                add_clamped(running, lobe_result[lobe].pre[tap][part]);
+            opened_ok[lobe][tap][part] = kept == post;
+          end else begin
+            closed_ok[lobe][tap][part] = kept ==
+                add_clamped(running, lobe_result[lobe].pre[tap][part]);
+            opened_ok[lobe][tap][part] = post == '0;
+          end
+        end
+      end
+    end
+  end
+
+  a_split_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> &closed_ok)
+  else $error("lane %0d closed an integration without exactly its samples", LANE);
+
+  a_split_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> &opened_ok)
+  else $error("lane %0d opened an integration without exactly the samples past the boundary", LANE);
 
   // corner cases reached
   c_two_jobs_held :

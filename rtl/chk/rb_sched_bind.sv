@@ -38,5 +38,10 @@ bind rb_sched rb_sched_chk #(
     .written       (written),
     .job_lo        (job_lo_q),
     .job_hi        (job_hi_q),
-    .gen           (gen_q)
+    .gen           (gen_q),
+    .eligible      (eligible),
+    .key           (key_q),
+    .win_valid     (win_valid),
+    .win_ch        (win_ch),
+    .win_key       (u_pick.node_key[1])
 );

@@ -43,7 +43,12 @@ module rb_sched_chk
     input logic [N_STREAMS-1:0][SCOUNT_W-1:0] written,
     input stream_t job_lo,
     input stream_t job_hi,
-    input logic [GEN_W-1:0] gen[L1_CHANNELS+E5_CHANNELS]
+    input logic [GEN_W-1:0] gen[L1_CHANNELS+E5_CHANNELS],
+    input logic [L1_CHANNELS+E5_CHANNELS-1:0] eligible,
+    input logic [TICK_LO_W-1:0] key[L1_CHANNELS+E5_CHANNELS],
+    input logic win_valid,
+    input logic [CH_W-1:0] win_ch,
+    input logic [TICK_LO_W-1:0] win_key
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
@@ -220,5 +225,52 @@ module rb_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) (update_early & update_pending) == '0)
   else $error("early update and pending update together");
+
+  // selection tree: the winner is a channel that was eligible when the leaves were loaded,
+  // PickDelay cycles earlier, with its key of then, and no channel eligible then is earlier
+  localparam int unsigned PickDelay = (Channels > 1 ? $clog2(Channels) : 1) + 1;
+  localparam logic [TICK_LO_W-1:0] KeyWindow = TICK_LO_W'(1) << (TICK_LO_W - 2);
+
+  logic [        Channels-1:0] eligible_then_q[PickDelay];
+  logic [       TICK_LO_W-1:0] key_then_q     [PickDelay] [Channels];
+  logic [       PickDelay-1:0] live_q;
+  logic [        Channels-1:0] eligible_then;
+  logic [       TICK_LO_W-1:0] key_then       [ Channels];
+  logic [$clog2(Channels)-1:0] win_index;
+  logic                        tree_full;
+
+  always_ff @(posedge clk) begin
+    eligible_then_q[0] <= eligible;
+    key_then_q[0] <= key;
+    live_q[0] <= rst_n;
+    for (int stage = 1; stage < PickDelay; stage++) begin
+      eligible_then_q[stage] <= eligible_then_q[stage-1];
+      key_then_q[stage] <= key_then_q[stage-1];
+      live_q[stage] <= live_q[stage-1] && rst_n;
+    end
+  end
+
+  assign eligible_then = eligible_then_q[PickDelay-1];
+  assign key_then = key_then_q[PickDelay-1];
+  assign win_index = win_ch[$clog2(Channels)-1:0];
+  assign tree_full = &live_q;
+
+  assert property (@(posedge clk) disable iff (!rst_n) tree_full |-> win_valid == |eligible_then)
+  else $error("selection tree lost or invented a candidate");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_full && win_valid |-> int'(win_ch) < Channels && eligible_then[win_index] &&
+      win_key == key_then[win_index])
+  else $error("selection tree picked channel %0d, not eligible with that key", win_ch);
+
+  for (genvar ch = 0; ch < Channels; ch++) begin : g_pick_order
+    logic [TICK_LO_W-1:0] lead;
+
+    assign lead = win_key - key_then[ch];
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tree_full && win_valid && eligible_then[ch] |-> lead == '0 || lead >= KeyWindow)
+    else $error("selection tree passed over channel %0d with an earlier key", ch);
+  end
 
 endmodule
