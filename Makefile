@@ -66,18 +66,27 @@ SYNTH_SDC ?= syn/rb_top.sdc
 synth:
 	$(SYNTH_RECIPE)
 
-# formal: bounded proofs at small sizes; a task that does not pass fails the target
-FORMAL_TASKS := sched:bmc sched:cover afifo:bmc afifo:cover
+# formal: proofs at small sizes, up to FORMAL_JOBS at once, each under a wall-time limit; a task
+# that does not pass, including one left undecided or cut off, fails the target
+FORMAL_TASKS := dma:bmc sched:free sched:free_cover lane:bmc split:bmc afifo:bmc dma:progress \
+                pick:prove sched:cover dma:cover split:cover afifo:cover sched:bmc pick:cover \
+                split:finish
+FORMAL_JOBS ?= 3
+FORMAL_TIMEOUT ?= 600
 
 formal:
 	@mkdir -p $(BUILD)/formal
-	@status=0; for job in $(FORMAL_TASKS); do \
-	  proof=$${job%%:*}; task=$${job##*:}; \
-	  ( cd dv/formal/$$proof && sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task ) \
-	    > $(BUILD)/formal/$${proof}_$$task.log 2>&1; result=$$?; \
-	  tail -n 1 $(BUILD)/formal/$${proof}_$$task.log; \
-	  if [ $$result -ne 0 ]; then echo "formal: $$proof $$task did not pass"; status=1; fi; \
-	done; exit $$status
+	@status=0; $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) \
+	  $(addprefix formal-,$(subst :,.,$(FORMAL_TASKS))) || status=1; \
+	for job in $(subst :,_,$(FORMAL_TASKS)); do tail -n 1 $(BUILD)/formal/$$job.log; done; \
+	exit $$status
+
+formal-%:
+	@proof=$(basename $*); task=$(subst .,,$(suffix $*)); \
+	( cd dv/formal/$$proof && timeout $(FORMAL_TIMEOUT) \
+	  sby -f -d $(CURDIR)/$(BUILD)/formal/$${proof}_$$task $$proof.sby $$task ) \
+	  > $(BUILD)/formal/$${proof}_$$task.log 2>&1; result=$$?; \
+	if [ $$result -ne 0 ]; then echo "formal: $$proof $$task did not pass (exit $$result)"; exit 1; fi
 
 # intake: the top-level conditioning tests, then their figures
 intake:

@@ -94,9 +94,11 @@ module rb_sched_formal
   assign ring_status.restart = restart;
   assign ring_status.e5_mode = E5_FULL_BAND;
 
-  // lanes: each holds one job from its handshake until its writeback lands
+  // lanes: each holds one job from its handshake until its writeback lands, and holds a
+  // writeback it has offered until it is taken
   logic [LANES-1:0] held;
-  logic [ CH_W-1:0] held_ch[LANES];
+  logic [ CH_W-1:0] held_ch [LANES];
+  logic [LANES-1:0] offered;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     writeback_t state;
@@ -107,10 +109,13 @@ module rb_sched_formal
     end
 
     assign job[lane].ready = lane_accept[lane] && !held[lane];
-    assign writeback[lane].valid = held[lane] && lane_finish[lane];
+    assign writeback[lane].valid = held[lane] && (lane_finish[lane] || offered[lane]);
     assign writeback[lane].wb = state;
 
     always_ff @(posedge clk) begin
+      if (!rst_n) offered[lane] <= 1'b0;
+      else offered[lane] <= writeback[lane].valid && !writeback[lane].ready;
+
       if (!rst_n) begin
         held[lane] <= 1'b0;
         held_ch[lane] <= '0;
@@ -145,8 +150,19 @@ module rb_sched_formal
   // a dispatch is reachable, so the proof is not empty
   always_ff @(posedge clk) begin
     if (rst_n) cover (fire[0]);
-    if (rst_n) cover (fire[1] && held[0]);
   end
+
+`ifdef FREE_PICK
+  // with the selection tree cut, the pick is any channel at any time, which the tree's own
+  // proof narrows to a real channel; a pick may then name a channel that a lane holds, as a
+  // stale pick from a deep tree does, while a lane is free to take it
+  always_comb assume (dut.win_ch < CH_W'(Channels));
+
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (fire[1] && held[0]);
+    if (rst_n) cover (dut.pick_valid_q && dut.busy_pad[dut.pick_ch_q[1:0]] && |dut.job_ready);
+  end
+`endif
 
   // the ring only moves forward
   logic [N_STREAMS-1:0][SCOUNT_W-1:0] written_q;

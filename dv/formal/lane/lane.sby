@@ -1,0 +1,29 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 140
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+hierarchy -top rb_lane_progress_formal
+cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
+prep -top rb_lane_progress_formal
+
+[files]
+../../../rtl/pkg/rb_pkg.sv
+../../../rtl/lane/rb_lane_pkg.sv
+../../../rtl/if/rb_job_if.sv
+../../../rtl/if/rb_writeback_if.sv
+../../../rtl/if/rb_dump_if.sv
+../../../rtl/if/rb_ring_rd_if.sv
+../../../rtl/if/rb_chip_if.sv
+../../../rtl/lane/rb_lane_setup.sv
+../../../rtl/lane/rb_lane_dp.sv
+../../../rtl/lane/rb_lane_finish.sv
+../../../rtl/lane/rb_lane.sv
+rb_lane_progress_formal.sv
