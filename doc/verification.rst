@@ -679,17 +679,245 @@ cannot reach. ``make fullload`` prints the figures.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on ``dv/formal``. The scheduler proof takes
-two lanes and four channels, free host commands, loop answers and ring
-counts that only grow, and lanes that hold one job from its handshake to
-its writeback. It proves to a depth of 28 cycles from reset that no job goes
-to a lane while another lane holds its channel, and its cover task reaches a
-first dispatch at cycle 16 and a second lane's job while the first is held
-at cycle 25. The same property is a concurrent assertion in
-``rb_sched_chk``, so every simulation checks it. The bound is short of the
-staleness window that a full-size comparison tree has, because at four
-channels the tree is too shallow for a stale pick to reach a free lane
-before the job register frees.
+``make formal`` runs the SymbiYosys tasks of ``dv/formal``, three at a time
+and each under a wall-time limit of ten minutes (``FORMAL_JOBS`` and
+``FORMAL_TIMEOUT``). A task passes only when SymbiYosys reports PASS, so a
+failed, undecided or cut-off proof fails the target. Every harness resets
+the design in its first cycle and states its environment as assumptions. A
+bounded proof holds for every input sequence up to its depth from reset, and
+each harness has cover points or an assertion of its own that show the
+depth reaches the case that matters. Every property but the lane's bound,
+which holds only for the cut chunk, is also a concurrent assertion in a bound
+checker, so each simulation checks it at full size.
+
+The table gives each task as measured in one ``make formal`` run, which took
+5 min 32 s of wall time with three tasks at a time. Depth counts cycles from
+reset (steps of the two clocks for the sample FIFO).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design and size
+     - Property
+     - Engine
+     - Depth
+     - Time
+   * - ``sched:bmc``
+     - ``rb_sched``, 2 lanes, 4 channels
+     - exclusive channel ownership
+     - smtbmc, bitwuzla
+     - 28
+     - 81 s
+   * - ``sched:free``
+     - the same, selection tree cut
+     - exclusive channel ownership for any pick
+     - smtbmc, bitwuzla
+     - 28
+     - 50 s
+   * - ``sched:cover``
+     - ``rb_sched``, 2 lanes, 4 channels
+     - a dispatch is reached
+     - smtbmc, bitwuzla
+     - 17
+     - 55 s
+   * - ``sched:free_cover``
+     - the same, selection tree cut
+     - a stale pick meets a ready lane
+     - smtbmc, bitwuzla
+     - 26
+     - 71 s
+   * - ``pick:prove``
+     - ``rb_sched_pick``, 16 channels
+     - node invariants of every stage
+     - smtbmc, bitwuzla, k-induction
+     - unbounded
+     - 100 s
+   * - ``pick:cover``
+     - ``rb_sched_pick``, 16 channels
+     - the last channel wins
+     - smtbmc, bitwuzla
+     - 12
+     - 7 s
+   * - ``dma:bmc``
+     - ``rb_host_dma``, ring of 4 beats, 2 bursts outstanding
+     - ring accounting, record order, whole records
+     - abc bmc3
+     - 27
+     - 180 s
+   * - ``dma:progress``
+     - the same
+     - every burst answered by its deadline
+     - abc bmc3
+     - 30
+     - 10 s
+   * - ``dma:cover``
+     - the same
+     - drops, a full ring, a record after a drop
+     - smtbmc, yices
+     - 30
+     - 53 s
+   * - ``split:bmc``
+     - ``rb_lane_dp``, chunk of 2 groups
+     - split point and wrap offset
+     - abc bmc3
+     - 12
+     - 59 s
+   * - ``split:cover``
+     - the same
+     - boundaries in the first and last group
+     - smtbmc, bitwuzla
+     - 12
+     - 9 s
+   * - ``split:finish``
+     - ``rb_lane_finish``
+     - closed and opened integration sums
+     - smtbmc, bitwuzla
+     - complete
+     - 10 s
+   * - ``lane:bmc``
+     - ``rb_lane``, chunk of 16 groups
+     - job written back within 120 cycles
+     - abc bmc3
+     - 140
+     - 43 s
+   * - ``afifo:bmc``
+     - ``rb_afifo``, 4 words, two clocks
+     - every word once and in order
+     - smtbmc, bitwuzla
+     - 48
+     - 143 s
+   * - ``afifo:cover``
+     - the same
+     - the fifth word is reached
+     - smtbmc, bitwuzla
+     - 48
+     - 74 s
+
+Scheduler ownership
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler harness takes two lanes and four channels, free host commands,
+loop answers and ring counts that only grow, and lanes that hold one job
+from its handshake to its writeback. It proves that no job goes to a lane
+while another lane holds its channel (``rb_sched_chk``). With the real
+selection tree a pick is at most three cycles old at this size, which is too
+short for a stale pick to meet a free lane. The ``free`` task therefore cuts
+the tree's two outputs (``cutpoint``), so that the pick may name any channel
+in any cycle, which covers the eight-cycle window of the 80-channel tree and
+any other. The tree's own proof below limits the pick to a real channel,
+which the harness assumes. The ``free_cover`` task reaches a pick of a
+channel that a lane holds while a lane is ready for a job at cycle 7, a
+first dispatch at cycle 15 and a second lane's job while the first is held
+at cycle 22. The ``cover`` task reaches a first dispatch through the real
+tree at cycle 16. A writeback
+that a lane offers is held until the scheduler takes it, as the lane
+checker requires; the scheduler lands a writeback one cycle after offering
+ready, so a harness lane that withdrew its offer would be a false failure.
+
+Selection tree
+~~~~~~~~~~~~~~
+
+The selection tree is proved stage by stage. For every node the harness
+asserts one invariant: a valid node holds a channel of its subtree that was
+eligible when the leaves were loaded, Levels - level + 1 cycles earlier,
+with its key of then, and a tagged channel (any fixed channel) that was
+eligible then in the subtree makes the node valid with a key no later than
+the node's. The keys in flight are assumed to lie within a quarter of the
+key range of a window origin, which the two's-complement comparison needs.
+k-induction of depth 2 assumes every invariant in one cycle and proves it in
+the next, so each node's invariant is proved from those of its two children
+and the leaves' from the inputs. The proof runs at 16 channels (four
+levels). A node's invariant depends only on its two children and has the
+same form at every level, so the 80-channel tree follows level by level:
+its pick is a channel that was eligible eight cycles earlier, with the
+earliest key among those eligible then. The same harness at 80 channels did
+not finish within the target's time limit and is not part of ``make
+formal``. ``rb_sched_chk`` checks the root's form of the invariant in every
+simulation of the full tree.
+
+Host ring and DMA
+~~~~~~~~~~~~~~~~~
+
+The DMA harness takes ``rb_host_dma`` with one ring of four beats, an
+eight-beat FIFO, two bursts outstanding and one-beat records from two
+channels, each numbered per channel and tagged in every beat. A ring of four
+beats holds three beats of records, so the first burst can fill it. The bus
+holds back AWREADY, WREADY and each write response for at most two cycles,
+and the host frees everything written or nothing. One tagged record (any
+channel and sequence number) is followed from its first beat. The ``bmc``
+and ``progress`` tasks prove that
+
+* every burst is written where the previous one ended, the write index
+  shows exactly the acknowledged beats, and the beats issued but not read
+  never exceed the ring's size less one;
+* the write data carries whole records, with the beats of a record in order
+  and never mixed with another;
+* the tagged record leaves at most once, only if it was admitted, and
+  before any later record of its channel unless it was dropped and counted;
+* the records sent less those delivered and dropped never fall below zero
+  or exceed what the FIFO, the burst in forming and the bursts outstanding
+  can hold;
+* every burst is answered by a deadline set at its AW of 12 cycles plus 3
+  cycles for each beat still to be written ahead of it and its own.
+
+The ``bmc`` task runs to a depth of 27 cycles, which takes in the issue
+pointer's first wrap, and ``progress`` to 30. The cover task reaches a
+dropped record at cycle 6, a full ring holding the tagged record at 16, a
+record of the tagged channel written after the tagged one was dropped at 17
+and the issue pointer's wrap at 26. At this size a burst may run past the
+ring's end, which a ring of 4 KB or more never allows, and the properties
+proved do not depend on where a burst lands. The combiner's numbering of a channel's records is not part of the
+proof. ``rb_host_ring_chk`` checks the accounting in simulation, and
+``rb_host_chk`` checks whole records, the order of each channel's dump
+records within a generation, and the deadline while one ring alone has
+bursts out on a bus that keeps every wait within two cycles.
+
+Lane split
+~~~~~~~~~~
+
+The split harness takes ``rb_lane_dp`` with one pass of zero sample codes,
+zero carrier phase and all-zero chips. A chunk is cut to two groups at the
+group counter: group 0, then group 255, the last group of a full chunk. The
+code rate (up to the loop's limit of 2^30 + 2^16), the fractional code
+phase, the wrap limit and the boundary flag are free, the phase and rate in
+steps of 2^-10 chip, the resolution of the tap offsets. A wide accumulator
+of the prompt's chip position gives the side of each sample. The harness
+proves that every group leaves stage 6 with the samples from the first one
+past the epoch on marked for the opened integration when the pass has a
+boundary and every other sample marked for the closed one, and that the
+pass result comes after the chunk's last group and reports the first sample
+past the epoch as the wrap offset. Stage 7 adds each sample's term to
+exactly one of the two group sums, the two arms of one selection, which the
+proof takes as read. The cover task reaches a boundary inside the last
+group and one inside group 0, both at cycle 11, within the depth of 12.
+
+The ``finish`` task proves ``rb_lane_finish`` for any sums and results: with
+a boundary the dump takes the running sums plus the closed part and the
+writeback the opened part, and without one the writeback takes the running
+sums plus the chunk. Together the two tasks give the rule that every sample
+of an active stream is accumulated exactly once per integration at the
+chunk's split. ``rb_lane_dp_chk`` and ``rb_lane_chk`` check both in
+simulation.
+
+Progress bounds
+~~~~~~~~~~~~~~~
+
+The lane harness takes ``rb_lane`` with one job offered from reset and
+every server around the lane (ring words, code windows, writeback and dump)
+holding back for at most two cycles at a time. The set-up results are cut
+to free values, so the bound holds whatever the integration boundary is. A
+pass is cut to 16 groups at the lane's counters (groups 0 to 7 on ring word
+0 and groups 248 to 255 on word 31). The proof shows that the job is taken
+within 8 cycles and offered back as a writeback within 120 cycles of its
+acceptance, split or not, to a depth of 140 cycles, which covers the job
+from reset to its writeback. A full pass adds 240 groups, one issue cycle
+each when the ring keeps up, which the proof does not cover. The DMA bound
+is the last item of the host ring proof above. The bound for a committed
+shadow to apply is not proved.
+
+Sample FIFO
+~~~~~~~~~~~
 
 The sample FIFO proof takes ``rb_afifo`` at a depth of four words with two
 free-running clocks, a writer that sends its own count and a reader that

@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 27
 progress: mode bmc
 progress: depth 30
 cover: mode cover
-cover: depth 24
+cover: depth 30
 cover: vcd off
 
 [engines]

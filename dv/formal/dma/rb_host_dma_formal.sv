@@ -382,6 +382,7 @@ module rb_host_dma_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (tag_written_q && issued_q - read_q == CountW'(RingBeats - 1));
+      cover (issued_q >= CountW'(RingBeats));
       cover (tag_dropped_q);
       cover (w_tag_ch && w_seq > tag_seq && tag_dropped_q);
     end

@@ -18,7 +18,6 @@ module rb_lane_split_formal
   localparam int unsigned GroupW = $clog2(MAX_GROUPS + 1);
   localparam int unsigned RateLimit = (1 << 30) + (1 << 16);
   localparam int unsigned PosW = CHIP_FRAC_W + REL_W;
-  localparam int unsigned CountW = CHUNK_LOG2 + 1;
 
   // reset in the first cycle only
   logic rst_n = 1'b0;
@@ -29,26 +28,12 @@ module rb_lane_split_formal
   always_ff @(posedge clk) groups <= groups;
   always_comb assume (groups >= GroupW'(2) && groups <= GroupW'(MAX_GROUPS));
 
-  // one pass with a unit sample, zero carrier phase and all-zero chips, so that the prompt
-  // adds the same constant per sample and its sums count samples
+  // one pass of zero samples, zero carrier phase and all-zero chips; only the code position
+  // decides the split
   lane_pass_t pass;
   logic [RATE_W+1:0] rate4;
-  logic [2*TRIG_W-1:0] unit_trig;
-  logic signed [CHUNK_SUM_W-1:0] unit_i;
-  logic signed [CHUNK_SUM_W-1:0] unit_q;
 
   assign rate4 = {code_rate, 2'b00};
-  assign unit_trig = trig('0);
-  assign unit_i = CHUNK_SUM_W'($signed(
-      unit_trig[2*TRIG_W-1:TRIG_W]
-  )) + CHUNK_SUM_W'($signed(
-      unit_trig[TRIG_W-1:0]
-  ));
-  assign unit_q = CHUNK_SUM_W'($signed(
-      unit_trig[2*TRIG_W-1:TRIG_W]
-  )) - CHUNK_SUM_W'($signed(
-      unit_trig[TRIG_W-1:0]
-  ));
 
   always_comb begin
     pass = pass_in;
@@ -122,8 +107,6 @@ module rb_lane_split_formal
   logic [PosW-1:0] position[SAMPLES_PER_CYCLE];
   logic [REL_W-1:0] rel[SAMPLES_PER_CYCLE];
   logic [SAMPLES_PER_CYCLE-1:0] past_limit;
-  logic [CountW-1:0] pre_count_q;
-  logic [CountW-1:0] post_count_q;
   logic wrap_q;
   logic [CHUNK_LOG2-1:0] wrap_offset_q;
   logic fire;
@@ -144,24 +127,16 @@ module rb_lane_split_formal
     if (!rst_n) begin
       issued_q <= '0;
       group_position_q <= PosW'(pass.frac0) + (PosW'(TAP_OFF_MAX) << (CHIP_FRAC_W - OFF_LO_W));
-      pre_count_q <= '0;
-      post_count_q <= '0;
       wrap_q <= 1'b0;
       wrap_offset_q <= '0;
       done_q <= 1'b0;
     end else begin
       if (fire) begin
-        logic [CountW-1:0] pre_count;
-        logic [CountW-1:0] post_count;
         logic wrap;
         logic [CHUNK_LOG2-1:0] wrap_offset;
-        pre_count = pre_count_q;
-        post_count = post_count_q;
         wrap = wrap_q;
         wrap_offset = wrap_offset_q;
         for (int s = 0; s < SAMPLES_PER_CYCLE; s++) begin
-          if (pass.boundary && past_limit[s]) post_count = post_count + CountW'(1);
-          else pre_count = pre_count + CountW'(1);
           if (past_limit[s] && !wrap) begin
             wrap = 1'b1;
             wrap_offset = {issue_group, 2'(s)};
@@ -169,8 +144,6 @@ module rb_lane_split_formal
         end
         issued_q <= issued_q + GroupW'(1);
         group_position_q <= group_position_q + PosW'(code_rate) * PosW'(SAMPLES_PER_CYCLE);
-        pre_count_q <= pre_count;
-        post_count_q <= post_count;
         wrap_q <= wrap;
         wrap_offset_q <= wrap_offset;
       end
@@ -218,8 +191,8 @@ module rb_lane_split_formal
     end
   end
 
-  // the pass result: integration k takes the samples before the boundary and k + 1 the rest,
-  // every sample exactly once
+  // the pass result comes after the chunk's last group and names the first sample past the
+  // epoch
   logic check;
 
   assign check = rst_n && out_valid && !done_q;
@@ -227,16 +200,8 @@ module rb_lane_split_formal
   always_comb begin
     if (check) begin
       assert (issued_q == groups);
-      assert (pre_count_q + post_count_q == CountW'(SAMPLES_PER_CYCLE) * CountW'(groups));
       assert (out_result.wrap_seen == wrap_q);
       if (wrap_q) assert (out_result.wrap_offset == wrap_offset_q);
-`ifdef SUMS
-      assert (out_result.pre[TAP_P][0] == unit_i * CHUNK_SUM_W'(pre_count_q));
-      assert (out_result.pre[TAP_P][1] == unit_q * CHUNK_SUM_W'(pre_count_q));
-      assert (out_result.post[TAP_P][0] == unit_i * CHUNK_SUM_W'(post_count_q));
-      assert (out_result.post[TAP_P][1] == unit_q * CHUNK_SUM_W'(post_count_q));
-`endif
-      if (!pass.boundary) assert (post_count_q == '0);
     end
   end
 
