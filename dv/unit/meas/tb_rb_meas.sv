@@ -56,9 +56,10 @@ module tb_rb_meas;
 
   // receiver time as the intake counts it
   logic [TICK_W-1:0] fe_tick;
+  logic [TICK_W-1:0] tick_start = '0;
 
   always @(posedge fe_clk) begin
-    if (!fe_rst_n) fe_tick <= '0;
+    if (!fe_rst_n) fe_tick <= tick_start;
     else fe_tick <= fe_tick + 1'b1;
   end
 
@@ -567,6 +568,44 @@ module tb_rb_meas;
     end
   endtask
 
+  // a configuration in every tick of a running pulse, the last included
+  task automatic test_pps_reconfig();
+    logic [63:0] now;
+    logic [63:0] edge_tick;
+    int last_tick_arrivals;
+    pps_check = 1'b0;
+    read_time(now);
+    pps_offset = now + 400;
+    pps_period = 256;
+    pps_width  = 40;
+    program_pps(1'b1, pps_offset, pps_period, pps_width);
+    @(negedge fe_clk);
+    pps_check = 1'b1;
+
+    // the offset sent is the edge of the pulse in progress, so the output must not change
+    last_tick_arrivals = 0;
+    for (int delay = 0; delay < 40; delay++) begin
+      @(posedge pps_out);
+      edge_tick = pps_offset + (fe_tick - pps_offset) / pps_period * pps_period;
+      repeat (delay) @(negedge fe_clk);
+      write_reg(RegPpsOffsetLo, edge_tick[31:0]);
+      write_reg(RegPpsOffsetHi, edge_tick[63:32]);
+      fork
+        write_reg(RegPpsCtrl, 32'h1);
+        begin
+          repeat (60) begin
+            @(posedge fe_clk);
+            if (dut.u_fe.cfg_valid && dut.u_fe.remain_q == 1) last_tick_arrivals++;
+          end
+        end
+      join
+    end
+    $display("%0d configurations arrived in the last tick of a pulse", last_tick_arrivals);
+    if (last_tick_arrivals == 0) fail("no configuration arrived in the last tick of a pulse");
+    pps_check = 1'b0;
+    program_pps(1'b0, pps_offset, pps_period, pps_width);
+  endtask
+
   // time marks: stamps, counts, lost marks, records and interrupts
   logic [63:0] mark_ticks[$];
 
@@ -639,6 +678,36 @@ module tb_rb_meas;
               2, 127, 0, 1, 1'b1, 1'b0
           ) || rec[0][127:64] !== mark_ticks[5] || rec[1] !== {64'h0, 32'd4, 32'd1}) begin
         fail($sformatf("mark record after lost marks: %0128h, stamp %0d", rec, mark_ticks[5]));
+      end
+    end
+  endtask
+
+  // MARK_HI across the 32-bit wrap of the stamp, with the tick count started just below it
+  task automatic test_mark_wrap();
+    received.delete();
+    mark_ticks.delete();
+    pulse_mark(3, 40);
+    wait_cycles(100);
+    if (mark_ticks[0][63:32] != tick_start[63:32]) fail("first mark not ahead of the wrap");
+    expect_reg(RegMarkCount, 32'd1, '1, "MARK_COUNT");
+    expect_reg(RegMarkLo, mark_ticks[0][31:0], '1, "MARK_LO of the first mark");
+
+    // a later mark leaves the high word that the MARK_LO read latched
+    wait_tick({tick_start[63:32] + 32'd1, 32'd20});
+    pulse_mark(3, 40);
+    wait_cycles(100);
+    expect_reg(RegMarkCount, 32'd2, '1, "MARK_COUNT");
+    expect_reg(RegMarkHi, mark_ticks[0][63:32], '1, "MARK_HI latched before the second mark");
+    expect_reg(RegMarkLo, mark_ticks[1][31:0], '1, "MARK_LO of the second mark");
+    expect_reg(RegMarkHi, mark_ticks[1][63:32], '1, "MARK_HI of the second mark");
+
+    wait_records(2, 1000);
+    for (int mark = 0; mark < 2; mark++) begin
+      logic [MEAS_BEATS-1:0][BEAT_W-1:0] rec;
+      rec = received.pop_front();
+      if (rec[0][127:64] !== mark_ticks[mark]) begin
+        fail($sformatf(
+             "mark record %0d: stamp %0h, expected %0h", mark, rec[0][127:64], mark_ticks[mark]));
       end
     end
   endtask
@@ -794,6 +863,7 @@ module tb_rb_meas;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("TEST=%s", test)) test = "script";
+    if (!$value$plusargs("TICK_START=%h", tick_start)) tick_start = '0;
     fork
       reset_fe(6);
       reset_core(20);
@@ -806,9 +876,11 @@ module tb_rb_meas;
         if (!$value$plusargs("SCRIPT=%s", script)) script = "script.txt";
         run_script(script);
       end
-      "regs":  test_regs();
-      "pps":   test_pps();
-      "mark":  test_mark();
+      "regs": test_regs();
+      "pps": test_pps();
+      "mark": test_mark();
+      "pps_reconfig": test_pps_reconfig();
+      "mark_wrap": test_mark_wrap();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
