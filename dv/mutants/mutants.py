@@ -258,11 +258,36 @@ def code_of(raw):
     return raw.split("//")[0].strip()
 
 
+def followed_line(file, number, since):
+    """Where line number of file at revision since lies now, or None if that line was changed."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", since, "--", file], cwd=ROOT, capture_output=True, text=True, check=True
+    )
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", result.stdout, re.M):
+        start, old_count = int(match.group(1)), int(match.group(2) or "1")
+        new_count = int(match.group(3) or "1")
+        if old_count == 0:
+            if number <= start:
+                break
+        else:
+            if number < start:
+                break
+            if number < start + old_count:
+                return None
+        shift += new_count - old_count
+    return number + shift
+
+
 def relocate(arguments):
     """Follow each row's line when edits above it have moved it. A row whose old text is
     nowhere in its file any more has lost its line and leaves the table."""
     rows = read_table()
     kept = []
+    table_rev = subprocess.run(
+        ["git", "log", "-1", "--format=%H", "--", str(TABLE.relative_to(ROOT))],
+        cwd=ROOT, capture_output=True, text=True, check=True,
+    ).stdout.strip()
     for row in rows:
         path = ROOT / row["file"]
         lines = path.read_text().splitlines() if path.exists() else []
@@ -271,6 +296,13 @@ def relocate(arguments):
             kept.append(row)
             continue
         matches = [index + 1 for index, raw in enumerate(lines) if code_of(raw) == row["old"]]
+        # where the text occurs more than once, the diff since the table's last commit decides
+        followed = followed_line(row["file"], number, table_rev) if table_rev and path.exists() else None
+        if followed in matches:
+            print(f"{row['id']} moved     {row['file']}:{number} -> {followed}")
+            row["line"] = followed
+            kept.append(row)
+            continue
         if matches:
             moved = min(matches, key=lambda candidate: abs(candidate - number))
             print(f"{row['id']} moved     {row['file']}:{number} -> {moved}")
