@@ -617,14 +617,114 @@ Corner cases
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds one-line faults drawn by
-``dv/mutants/mutants.py`` with ``shuf`` from a fixed random source, half of
-them in control logic, each with the test that must kill it. These are
-deliberate test bugs, applied only to a copy of the repository. A unit's rows
-run in CI (``make mutants-ci``) once the unit is listed in
-``dv/mutants/enabled.txt``. ``mutants.py relocate`` follows a row whose line
-has moved, also into another module of its unit, and drops a row whose line
-is gone. Every row of the table is killed by its test, and none is waived.
+``dv/mutants/table.csv`` holds one-line faults in the RTL, each with its old
+and new text and the test that must kill it. These are deliberate test bugs,
+applied only to a copy of the repository. ``dv/mutants/mutants.py run``
+applies each row to its own copy and runs the row's test there. A failing test
+kills the row, while a build error or a wall-clock time-out does not (the
+testbench's cycle watchdog does). A unit's rows run in CI (``make
+mutants-ci``) once the unit is listed in ``dv/mutants/enabled.txt``, which
+lists every unit.
+
+Rows are drawn by ``mutants.py draw`` with ``shuf`` from a fixed random
+source, half of them in control logic and half in the datapath, and each
+line's fault is chosen from a fixed list of operators. The candidate lines of
+a unit are those that can take a fault. Generated tables are left out. Each
+unit's row count follows its share of the candidate lines, for about 80 rows
+in all, and a later draw takes only the lines added since that unit's last
+draw (``--since``). The table is committed before any run, and rows are
+only added. A row leaves only when its mutant does not build or its line is
+gone. ``mutants.py relocate`` follows a moved line, also into another module
+of its unit, and where the old text occurs more than once in a file the RTL
+diff since the table's last commit decides which copy is the row's line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Candidate lines
+     - Share of 80 rows
+     - Rows
+   * - intake
+     - 155
+     - 5.4
+     - 6
+   * - ring
+     - 61
+     - 2.1
+     - 4
+   * - sched
+     - 228
+     - 8.0
+     - 6
+   * - lane
+     - 291
+     - 10.2
+     - 9
+   * - code
+     - 211
+     - 7.4
+     - 5
+   * - comb
+     - 210
+     - 7.3
+     - 10
+   * - loop
+     - 167
+     - 5.8
+     - 6
+   * - host
+     - 319
+     - 11.1
+     - 11
+   * - acq
+     - 326
+     - 11.4
+     - 11
+   * - meas
+     - 214
+     - 7.5
+     - 8
+   * - sync
+     - 107
+     - 3.7
+     - 2
+   * - total
+     - 2,289
+     - 80
+     - 78
+
+The table holds 78 rows (43 control, 35 datapath). The scheduler, lane, code
+and synchronization units are below their share. Rows above a share are never
+removed, so the next draw evens the shares out by adding rows to those units. The code unit's lines
+added since its first draw are all control lines, so its last draw gave one
+row of the two asked for. The combiner row M022 (``if
+(ctx_q[StageWrite].split) begin``) left the table when the split-lobe
+combination was rewritten, and no file of ``rtl/comb`` holds that line any
+more. The synchronization row M040 and the loop row M044 left for the same
+reason.
+
+Every row is killed by its test except the two waived in
+``dv/mutants/waived.txt``. Both are equal to the unchanged RTL, which
+``tools/mutant_equiv.sh`` proves by comparing the synthesized mutant with the
+reference of its unchanged module. ``make mutants-ci`` ran all 78 rows in
+3 min 22 s of wall time, four rows at a time, on a shared eight-core machine
+under load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Reason
+   * - M063
+     - ``rb_loop_calc.sv``, rounding addend, ``>`` made ``>=``
+     - The only added case, a shift equal to ``GainUnity``, writes bit -1,
+       which lies outside the addend and is dropped.
+   * - M082
+     - ``rb_meas_latch.sv``, carry cast to ``CHIP_IDX_W - 1`` bits
+     - The cast carry bit keeps its value, and the sum takes its width from
+       ``s6_idx_q``.
 
 Intake conditioning at the top level
 ------------------------------------
