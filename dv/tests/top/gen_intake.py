@@ -520,10 +520,13 @@ def case_blank_duty():
     script.add("acq_final")
     closing_checks(case)
 
-    held = np.mean(record_cn0(case.records)[-8:])
-    reference = np.mean(reference_cn0(channel, dumps)[-8:])
-    print("intake_blank_duty: C/N0 %.2f dB-Hz blanked, %.2f dB-Hz without pulses, loss %.2f dB, "
-          "expected near 3 dB" % (held, reference, reference - held))
+    # the figure comes from the model over closed estimate blocks, as in the tone cases
+    long_pulses = tuple((start, length, 8.0 + 6j) for start in range(CHUNK, 4096 * CHUNK, period))
+    held = model_cn0("intake_blank_duty_figure", settings, Interference(pulses=long_pulses))
+    reference = model_cn0("reference", intake.Settings())
+    print("intake_blank_duty: C/N0 %.2f dB-Hz blanked, %.2f dB-Hz without pulses (model, mean ratio "
+          "of %d blocks of %d dumps), loss %.2f dB, expected near 3 dB"
+          % (held, reference, FIGURE_BLOCKS, BLOCK_DUMPS, reference - held))
     if not 2.0 <= reference - held <= 5.0:
         raise SystemExit("intake_blank_duty: the C/N0 loss is not that of half the samples")
     return case
