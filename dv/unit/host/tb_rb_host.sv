@@ -525,6 +525,7 @@ module tb_rb_host;
   int b_timer;
   int burst_count;
   int error_burst[$];
+  int decode_error_burst[$];
   logic hold_b;
   int b_credit;
   int max_beats_seen;
@@ -615,6 +616,9 @@ module tb_rb_host;
         resp = AXI_OKAY;
         foreach (error_burst[index]) begin
           if (error_burst[index] == burst_count) resp = AXI_SLVERR;
+        end
+        foreach (decode_error_burst[index]) begin
+          if (decode_error_burst[index] == burst_count) resp = AXI_DECERR;
         end
         burst_count++;
         b_queue.push_back(burst);
@@ -1618,6 +1622,41 @@ module tb_rb_host;
     error_burst.delete();
   endtask
 
+  // a decode error stops the ring as a slave error does
+  task automatic test_dma_decerr();
+    logic [31:0] data;
+
+    setup_ring(0, 40'h00_7200_0000, 12);
+    write_reg(RegIrqEnable, 32'hfff);
+    send_record(0, 6, 8, 0);
+    wait_quiet(50);
+    expect_reg(ring_reg(0, RingRecords), 32'd1, "first record");
+
+    decode_error_burst.push_back(burst_count);
+    send_record(0, 6, 8, 0);
+    wait_quiet(60);
+    expect_reg(ring_reg(0, RingStatus), 32'h7, "ring stopped on DECERR");
+    read_reg(RegIrqRaw, data);
+    if (!data[IRQ_AXI_ERROR]) fail("no AXI error interrupt");
+    expect_reg(ring_reg(0, RingRecords), 32'd1, "no record delivered after the error");
+    expect_reg(ring_reg(0, RingDrops), 32'd1, "failed record dropped");
+    expect_reg(ring_reg(0, RingWrIndex), 32'd128, "WR_INDEX at the failed burst");
+
+    // re-arm resumes at the failed burst
+    write_reg(ring_reg(0, RingCtrl), 32'h3);
+    expect_reg(ring_reg(0, RingStatus), 32'h0, "ring running after re-arm");
+    send_record(0, 6, 8, 0);
+    wait_quiet(60);
+    expect_reg(ring_reg(0, RingRecords), 32'd2, "record after re-arm");
+    expect_reg(ring_reg(0, RingWrIndex), 32'd256, "WR_INDEX after re-arm");
+    drain_ring(0, 8, 1'b1);
+    if (delivered_ids[0].size() != 2 || delivered_ids[0][0] != sent_ids[0][0] ||
+        delivered_ids[0][1] != sent_ids[0][2]) begin
+      fail("re-armed ring holds the wrong records");
+    end
+    decode_error_burst.delete();
+  endtask
+
   // whole records waiting in the FIFO when an error response stops the ring
   task automatic test_dma_error_held();
     logic [31:0] data;
@@ -1775,6 +1814,7 @@ module tb_rb_host;
       "dma": test_dma();
       "ring_full": test_ring_full();
       "dma_error": test_dma_error();
+      "dma_decerr": test_dma_decerr();
       "dma_error_held": test_dma_error_held();
       "reset": test_reset();
       "forward": test_forward();
