@@ -1,0 +1,86 @@
+bind rb_top rb_cover_top u_cover_top (
+    .core_clk       (core_clk),
+    .fe_clk         (fe_clk),
+    .core_rst_n     (core_rst_n),
+    .fe_rst_n       (fe_rst_n),
+    .core_rst_sync_n(core_rst_sync_n),
+    .fe_rst_sync_n  (fe_rst_sync_n),
+    .channels_live  (|chan_live),
+    .samples_valid  (l1_valid || e5_valid),
+    .host_request   (s_axil_awvalid || s_axil_wvalid || s_axil_arvalid),
+    .dma_active     (m_axi_awvalid || m_axi_wvalid)
+);
+
+bind rb_lane rb_cover_lane u_cover_lane (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .dump_fire  (dump.valid && dump.ready),
+    .dump_offset(dump.dump.offset)
+);
+
+bind rb_sched rb_cover_sched u_cover_sched (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .commit_in_flight(commit_accept && busy_pad[event_ch[ChIdxW-1:0]]),
+    .start_in_flight (start_accept && busy_pad[event_ch[ChIdxW-1:0]]),
+    .stop_in_flight  (stop_fire && busy_pad[event_ch[ChIdxW-1:0]])
+);
+
+bind rb_loop rb_cover_loop u_cover_loop (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_write   (init_write),
+    .init_ch      (init_ch_q),
+    .closed_write (closed_write),
+    .ch           (job_q.ch),
+    .split        (job_q.split),
+    .code_disc    (job_q.code_disc),
+    .mode_in      (state_q.mode),
+    .mode_out     (state_new.mode),
+    .aid_valid    (aid_valid_q),
+    .aid_on       (state_q.aid_on),
+    .sp_event     (sp_event),
+    .coast_timeout(coast_timeout),
+    .open_update  (update.valid && update.ready && update.update.ctl.mode == MODE_OPEN)
+);
+
+bind rb_loop_regs rb_cover_loop_regs u_cover_loop_regs (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .loop_take (loop_take),
+    .loop_ch   (loop_ch),
+    .rate_write(regs.req_valid && regs.req_write && name == REG_AID_RATE),
+    .ctl_write (regs.req_valid && regs.req_write && name == REG_AID_CTL),
+    .write_ch  (req_ch)
+);
+
+bind rb_meas_latch rb_cover_meas u_cover_meas (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .out_fire       (out_valid && out_ready),
+    .out_wrap       (out_wrap),
+    .out_epoch_count(out_epoch_count),
+    .out_code_idx   (out_code_idx),
+    .out_code_frac  (out_code_frac),
+    .out_code_rate  (out_code_rate)
+);
+
+bind rb_host_ring rb_cover_host_ring u_cover_host_ring (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .admit     (admit),
+    .input_drop(input_drop),
+    .rec_type  (header.rec_type),
+    .resp_valid(resp_valid),
+    .resp      (resp),
+    .stopped   (stopped_q)
+);
+
+bind rb_host_regs rb_cover_host_regs u_cover_host_regs (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write_done(s_axil_bvalid && s_axil_bready),
+    .write_resp(axi_resp_t'(s_axil_bresp)),
+    .read_done (s_axil_rvalid && s_axil_rready),
+    .read_resp (axi_resp_t'(s_axil_rresp))
+);
