@@ -290,6 +290,24 @@ module tb_acq;
     $fclose(file);
   endtask
 
+  // data lines of a hex file, so that the cell count does not rest on
+  // unloaded words reading as unknown, which a two-state simulator lacks
+  function automatic int hex_lines(string path);
+    int file;
+    int count;
+    string line;
+    count = 0;
+    file  = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      if (line.len() > 1 && line.substr(0, 1) != "//") count++;
+    end
+    $fclose(file);
+    return count;
+  endfunction
+
   initial begin
     logic [31:0] status;
     int start_cycle;
@@ -386,8 +404,8 @@ module tb_acq;
     if (irqs != 1) fail($sformatf("%0d done interrupts", irqs));
     if (expected_flags == 8'h01) begin
       if (snap_checked != 32 * snapshot_words) fail("snapshot not stored whole");
-      if (power_mem[cells] !== 'x && cells < MaxCells)
-        fail($sformatf("only %0d cells offered", cells));
+      if (cells != hex_lines({case_dir, "/powers.hex"}))
+        fail($sformatf("%0d cells offered of %0d", cells, hex_lines({case_dir, "/powers.hex"})));
     end else if (overrun_at != 0) begin
       // a lost snapshot is not valid, so a search of it is refused
       if (status[3]) fail("snapshot valid after a loss");
