@@ -53,12 +53,16 @@ versions: tool-versions
 	@yosys -V
 	@python3 --version
 
-# coverage: the same tests in a Verilator build with line and branch coverage
+# coverage: every test in Verilator builds with line and branch coverage, then
+# the figures and cover points of the passing tests; COVERAGE_JOBS defaults to
+# the cores this process may use
+COVERAGE_JOBS ?= $(shell nproc)
+
 coverage:
-	RB_SIM_WRAPPER=dv/coverage_sim.sh python3 dv/run_tests.py $(if $(K),-k '$(K)'); status=$$?; \
-	verilator_coverage --write-info $(BUILD)/coverage.info $(BUILD)/test/*/coverage.dat && \
-	verilator_coverage --annotate $(BUILD)/coverage $(BUILD)/test/*/coverage.dat && \
-	python3 dv/coverage_summary.py $(BUILD)/coverage.info && exit $$status
+	@status=0; \
+	python3 dv/coverage_run.py -j $(COVERAGE_JOBS) $(if $(K),-k '$(K)') || status=1; \
+	python3 dv/coverage_summary.py $(BUILD)/coverage || status=1; \
+	exit $$status
 
 # synth: the full build at the slow corner, recipe in tools/tools.mk
 SYNTH_SDC ?= syn/rb_top.sdc
