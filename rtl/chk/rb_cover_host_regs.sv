@@ -12,7 +12,10 @@ module rb_cover_host_regs
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); c_axil_write_slverr :
+  default disable iff (!rst_n);
+
+  // error answers of the register port
+  c_axil_write_slverr :
   cover property (write_done && write_resp == AXI_SLVERR);
   c_axil_read_slverr :
   cover property (read_done && read_resp == AXI_SLVERR);

@@ -12,7 +12,10 @@ module rb_cover_lane
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); c_boundary_last_group :
+  default disable iff (!rst_n);
+
+  // boundary position in the chunk
+  c_boundary_last_group :
   cover property (dump_fire && dump_offset >= LastGroup);
   c_boundary_last_sample :
   cover property (dump_fire && dump_offset == '1);
