@@ -25,11 +25,8 @@ RUN_DIR = ROOT / "build" / "coverage"
 TIME_SCALE = 2
 WRAPPER = ROOT / "dv" / "coverage_sim.sh"
 
-# Builds replaced in the coverage run. The top-level tests of the one-lane
-# testbench run on the two-lane one, so that one top-level model is compiled.
-BUILD_SUBSTITUTES = {
-    "dv/tb/tb_top.f": "dv/tb/tb_top_2lane.f",
-}
+# Builds replaced in the coverage run, by file list
+BUILD_SUBSTITUTES = {}
 
 # Builds left out, with the reason printed in the run.
 BUILDS_LEFT_OUT = {
