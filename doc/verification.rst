@@ -614,6 +614,184 @@ Corner cases
      - ``top_track_side_peak``, ``loop_trials_sidepeak`` and
        ``dumplevel_altboc_pullin``
 
+Coverage
+--------
+
+``make coverage`` runs the tests of the ``tests.yaml`` lists in Verilator
+builds with line and branch coverage and judges what the passing tests
+reached. ``dv/coverage_run.py`` first removes every result of an earlier
+run, so each counted line comes from a test of the same run. It compiles
+each testbench top with its file lists once (``dv/coverage_sim.sh
+--build``), runs the test generators beside the builds, and starts each
+simulation as soon as its model and its generator are done. Each
+generator and each simulation has twice the test's time limit, because an
+instrumented model runs slower than the simulator.
+``dv/coverage_summary.py`` then merges the coverage files of the passing
+tests, prints the figures per unit and in total and the hit count of every
+cover point, and lists the lines and branches that no test reached in
+``build/coverage/missed.txt``. ``COVERAGE_JOBS`` sets the number of tests
+and builds run at once (all cores by default). Each build compiles with two
+jobs, except the one with the most tests, which takes half of
+``COVERAGE_JOBS`` because the longest path of the run passes through it. A
+compiled model is kept in ``build/coverage_models`` and reused while its
+sources are unchanged.
+
+The target fails when a test fails, when a figure is below 90% or when a
+cover point is not hit. A failing test is named with its reason, and its
+coverage is not counted. Because a failed assertion would stop a Verilator
+run before its coverage file is written, the coverage build lets the run go
+on to its end and fails the test on the error it printed. Every variable
+starts at zero in the coverage build, because Verilator has no unknown
+value and a random start would also change testbench state that the
+simulator leaves unknown. Starting from a random state is the simulator's
+part in ``make test``.
+
+Two kinds of test are not run in the coverage build:
+
+* ``top_full_load``, because the full-size build compiles for over ten
+  minutes with coverage. Its units are the same modules as in the one-lane
+  and two-lane builds at other sizes, and the scheduler runs at full size in
+  its own testbench;
+* the dump-level runs and the model's self-test, which have no testbench
+  top.
+
+The top-level tests of the one-lane and the two-lane testbench need a model
+each, because every case checks the lane count in the BUILD register.
+
+Figures
+~~~~~~~
+
+Verilator counts a line for each statement block and a branch for each of
+several coverage points on one line, such as the arms of an ``if`` or the
+items of a ``case``. The figures cover every file under ``rtl/`` except
+these, which ``dv/coverage.vlt`` also keeps out of the instrumentation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Reason
+   * - ``rtl/chk/``
+     - checkers and cover points, bound in simulation only
+   * - ``rtl/models/``
+     - simulation models of the PDK's SRAM macros
+   * - ``rtl/acq/rb_acq_twiddle_rom.sv``
+     - constant table written by ``rb_acq_twiddle_rom.py``. It is placed in
+       every transform stage, and its 2,049 case items in each instance
+       made the instrumented model several times larger. The transform
+       tests compare every stage's output with the model
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent cover properties in modules of their own
+(``rtl/chk/rb_cover_*.sv``), bound into the units by
+``rtl/chk/rb_cover_bind.sv`` on signals of the units. ``dv/coverage_sim.sh``
+adds ``rtl/chk/cover.f`` to every coverage build that holds the shared
+package, and a bind whose unit is not in a build is ignored. The summary
+reads the labels from the cover modules, so a new cover property is
+required as soon as it is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound in
+     - Hit when
+   * - ``c_boundary_last_group``, ``c_boundary_last_sample``,
+       ``c_boundary_first_sample``
+     - ``rb_lane``
+     - a dump leaves with its boundary at samples 1,020 to 1,023, at sample
+       1,023, or at sample 0
+   * - ``c_commit_in_flight``, ``c_restart_in_flight``,
+       ``c_stop_in_flight``
+     - ``rb_sched``
+     - a COMMIT, START or STOP is accepted for a channel whose chunk is in a
+       lane
+   * - ``c_aid_rate_meets_update``, ``c_aid_ctl_meets_update``
+     - ``rb_loop_regs``
+     - an AID_RATE or AID_CTL write of a channel is offered in the cycle in
+       which the loop takes that channel's discriminator set
+   * - ``c_epoch_on_dump``
+     - ``rb_meas_latch``
+     - a channel record whose code wrapped into epoch 0 less than one
+       sample's code advance before the instant, that is an epoch on the
+       member's integration boundary
+   * - ``c_epoch_after_wrap``
+     - ``rb_meas_latch``
+     - a channel record with a code wrap before the instant, off the
+       boundary
+   * - ``c_side_peak_start_settled``
+     - ``rb_loop``
+     - a split-lobe channel settles into subcarrier mode after a start whose
+       first code-only update saw the envelope discriminator at a quarter of
+       full scale or more, about a third of a chip for AltBOC, where the
+       split correlator has its first side peak
+   * - ``c_settle_pll``, ``c_settle_subcarrier``
+     - ``rb_loop``
+     - a closed update moves a channel from code-only mode to its tracking
+       mode
+   * - ``c_code_only_held``, ``c_pll_tracking``,
+       ``c_subcarrier_tracking``, ``c_fll_held``, ``c_coast_held``
+     - ``rb_loop``
+     - a closed update keeps the mode
+   * - ``c_lock_lost_to_fll``, ``c_lock_lost_to_coast``
+     - ``rb_loop``
+     - a closed update leaves the tracking mode for frequency lock or coast
+   * - ``c_frequency_lock``
+     - ``rb_loop``
+     - a closed update returns from frequency lock to the tracking mode
+   * - ``c_fll_to_coast``, ``c_coast_to_fll``
+     - ``rb_loop``
+     - a closed update moves between frequency lock and coast
+   * - ``c_coast_timeout``
+     - ``rb_loop``
+     - a coast times out to code-only mode
+   * - ``c_side_peak_step``, ``c_side_peak_limit``
+     - ``rb_loop``
+     - a side-peak event steps the subcarrier offset, or brings
+       ``sp_events`` to ``sp_limit`` and returns the channel to code-only
+       mode
+   * - ``c_open_update``
+     - ``rb_loop``
+     - an update of a channel with its loop open leaves in ``MODE_OPEN``
+   * - ``c_aiding_on``, ``c_aiding_off``
+     - ``rb_loop``
+     - aiding switches on or off at a closed update
+   * - ``c_record_dump``, ``c_record_meas``, ``c_record_symbol``,
+       ``c_record_acq``
+     - ``rb_host_ring``
+     - a record of each kind is admitted into its host ring
+   * - ``c_record_dropped``
+     - ``rb_host_ring``
+     - a record is dropped at admission
+   * - ``c_axil_write_slverr``, ``c_axil_read_slverr``
+     - ``rb_host_regs``
+     - a register write or read is answered SLVERR (the register port
+       answers no DECERR)
+   * - ``c_dma_slverr``, ``c_dma_decerr``
+     - ``rb_host_ring``
+     - a DMA write response SLVERR or DECERR stops a running ring
+   * - ``c_core_reset_in_traffic``
+     - ``rb_top``
+     - the core reset is asserted alone while channels run
+   * - ``c_core_reset_in_dma``
+     - ``rb_top``
+     - the core reset is asserted while a DMA address or data beat is
+       offered
+   * - ``c_fe_reset_in_traffic``
+     - ``rb_top``
+     - the front-end reset is asserted alone while samples arrive
+   * - ``c_host_access_after_core_reset``,
+       ``c_host_access_core_released``
+     - ``rb_top``
+     - an AXI4-Lite request is offered in the first cycle after the core
+       reset pin, or the synchronized core reset, is released
+   * - ``c_samples_after_fe_reset``, ``c_samples_fe_released``
+     - ``rb_top``
+     - a sample is offered in the first cycle after the front-end reset
+       pin, or the synchronized front-end reset, is released
+
 Mutants
 -------
 
