@@ -25,9 +25,6 @@ RUN_DIR = ROOT / "build" / "coverage"
 TIME_SCALE = 2
 WRAPPER = ROOT / "dv" / "coverage_sim.sh"
 
-# Builds replaced in the coverage run, by file list
-BUILD_SUBSTITUTES = {}
-
 # Builds left out, with the reason printed in the run.
 BUILDS_LEFT_OUT = {
     "dv/tb/tb_top_load.f": "the full-size build compiles for over ten minutes; each of its "
@@ -46,8 +43,6 @@ def plan(tests):
         if reason:
             left_out.append((test["name"], reason))
             continue
-        test = dict(test)
-        test["files"] = [BUILD_SUBSTITUTES.get(name, name) for name in test["files"]]
         selected.append(test)
     return selected, left_out
 
