@@ -681,6 +681,27 @@ these, which ``dv/coverage.vlt`` also keeps out of the instrumentation:
        made the instrumented model several times larger. The transform
        tests compare every stage's output with the model
 
+Results of ``make coverage`` with ``COVERAGE_JOBS=3``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - tests passed
+     - 150 of 186. The combiner and loop, synchronization, transform and
+       code generator unit tests, six lane tests, and the two outage
+       tests (over their time limit) fail in the Verilator build
+   * - RTL lines
+     - 5,726 of 5,786 (99.0%)
+   * - RTL branches
+     - 6,472 of 6,624 (97.7%)
+   * - cover points
+     - every point hit except ``c_core_reset_in_dma``
+   * - wall time
+     - 71 minutes with three jobs beside other work, 7,419 s of processor
+       time
+
 Cover points
 ~~~~~~~~~~~~
 
