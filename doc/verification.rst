@@ -689,9 +689,14 @@ Results of ``make coverage`` with ``COVERAGE_JOBS=3``:
    * - Figure
      - Result
    * - tests passed
-     - 150 of 186. The combiner and loop, synchronization, transform and
-       code generator unit tests, six lane tests, and the two outage
-       tests (over their time limit) fail in the Verilator build
+     - 150 of 186. Eleven combiner and loop unit tests, ten of the twelve
+       synchronization unit tests, three transform and four code
+       generator unit tests, six lane tests, and the two outage tests
+       (over their time limit) fail in the Verilator build. The combiner
+       and loop failures were measured before their testbench stopped
+       reading case words wider than 64 bits through ``$fscanf``, which
+       the coverage build does not write, and that run has not been
+       repeated
    * - RTL lines
      - 5,726 of 5,786 (99.0%)
    * - RTL branches
