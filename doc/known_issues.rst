@@ -132,3 +132,36 @@ Weaknesses
      - the model's package reader (``dv/model/packing.py``) evaluates every
        integer ``localparam`` of ``rb_pkg.sv`` as an expression, so those
        constants must be plain arithmetic, with no system function
+   * - formal progress bounds
+     - the lane's completion bound is proved only for a pass cut to 16
+       groups (``make formal``, ``lane:bmc``), and no proof bounds the time
+       from a commit to its applied shadow
+   * - selection tree proof size
+     - the stage-by-stage proof of the scheduler's selection tree runs at 16
+       channels; the same harness at 80 channels did not finish within the
+       formal time limit and is not in ``make formal``
+   * - mutant shares
+     - after the latest draw the table holds fewer rows than the units'
+       shares of the RTL lines for the scheduler, lane, code generator and
+       synchronization units, and more for the combiner and the ring; rows
+       are only ever added, so the next draw adds rows to the first four
+
+Checks not yet run
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reason
+   * - coverage in CI
+     - ``make coverage`` measures 99.0% of the RTL's lines and 97.7% of its
+       branches over the tests that pass in its Verilator builds, but it is
+       not in CI and fails as it stands. One run took 71 minutes with three
+       jobs on a shared machine, far past the CI aim; 36 of 186 tests fail
+       in the Verilator build while they pass in the simulator (combiner
+       and loop, synchronization, transform, code generator and six lane
+       unit tests, and the two outage tests over their time limit), with
+       the causes not yet found beyond the combiner's testbench; and the
+       cover point ``c_core_reset_in_dma`` (a core reset while a DMA beat is
+       offered) is hit by no test
