@@ -32,7 +32,10 @@ First review
        consecutive cycles) with the ownership assertions of
        ``rb_sched_chk``, and the bounded ownership proof of ``make formal``
        (two lanes and four channels, 28 cycles), which at that size cannot
-       reach the stale pick itself
+       reach the stale pick itself; the stale pick is reached by
+       ``sched:free`` (the tree's outputs cut, so any channel can be
+       picked at any time, 28 cycles) and the selection tree is proved
+       stage by stage at 16 channels (``pick:prove``, unbounded)
    * - DR2
      - A channel is stopped and restarted with a new satellite while its
        dump is queued. The old dump's update writes the old rates into the
@@ -44,7 +47,8 @@ First review
        state through the loop.
      - ``combloop_restart`` (state cleared at start initialization),
        ``top_restart`` and ``top_restart_busy`` (stop and start while the
-       channel's chunk is in a lane and its records are held back)
+       channel's chunk is in a lane and its records are held back);
+       cover points ``c_restart_in_flight`` and ``c_stop_in_flight``
    * - DR3
      - A measurement epoch whose channel starts far ahead, is stopped in
        the window, or loses its stream to a front-end reset never
@@ -80,7 +84,10 @@ First review
        combiner and loop together at dump level, ``dumplevel_outage``
        (monitored AltBOC channels, 12 a group, through one-second outages
        with and without valid aiding, a coast past a 400-dump limit and its
-       recovery, aiding switched on and off while locked)
+       recovery, aiding switched on and off while locked); cover points
+       ``c_lock_lost_to_coast``, ``c_coast_held``, ``c_coast_timeout``,
+       ``c_coast_to_fll``, ``c_aiding_on``, ``c_aiding_off``,
+       ``c_aid_rate_meets_update`` and ``c_aid_ctl_meets_update``
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
        pointers behind, which shift every later transfer.
@@ -91,7 +98,12 @@ First review
      - ``lib_afifo_reset_in_flush``, ``lib_hs_cross_reset_in_flush``,
        ``ring_resets``, ``code_reset_mid_traffic``, ``lane_reset_mid_pass``,
        ``combloop_reset``, ``host_reset``, ``top_core_reset`` and
-       ``top_fe_reset``
+       ``top_fe_reset``, and ``top_core_reset_held`` and
+       ``top_fe_reset_held`` (a core reset meeting a stalled DMA burst and a
+       held AXI4-Lite response, a front-end reset with a burst held across
+       it, each with an access in the first cycle after it); cover points
+       ``c_core_reset_in_traffic``, ``c_fe_reset_in_traffic``,
+       ``c_host_access_after_core_reset`` and ``c_samples_after_fe_reset``
    * - DR6
      - One lobe-combination rule gives the wrong sign for either sine-phased
        BOC or AltBOC, and sideband paths add their own phase.
@@ -185,7 +197,7 @@ First review
        commit, and shadow writes are refused while a commit is pending.
      - ``sched_commit_inflight_full``, ``sched_commit_inflight_small``,
        ``host_shadow``, ``top_shadow_pending`` and ``top_commit_inflight_1``
-       to ``_3``
+       to ``_3``; cover point ``c_commit_in_flight``
    * - DR14
      - With three bursts outstanding, the first answered SLVERR and the
        others OKAY, two bursts' records are neither delivered nor counted.
@@ -193,7 +205,11 @@ First review
      - The write index advances only over OKAY responses in order; the
        failed and later bursts count as dropped, and re-arming resumes at
        the failed burst.
-     - ``host_dma_error``, ``host_dma_error_held`` and ``top_dma_error``
+     - ``host_dma_error``, ``host_dma_error_held`` and ``top_dma_error``,
+       ``host_dma_decerr``, and the DMA proof of ``make formal``
+       (``dma:bmc``: ring accounting, whole records and the order of a
+       tagged channel's records over 27 cycles); cover points
+       ``c_dma_slverr`` and ``c_dma_decerr``
    * - DR15
      - Full-load codes do not all fit the code RAM, so a test would share
        codes and miss a lane reading another channel's code.
@@ -242,7 +258,10 @@ Second review
        synchronization unit find a running channel's bit edge and move its
        epoch count after a commit of four-epoch integrations, and
        ``top_track_secondary`` move a pilot's secondary index onto its code,
-       every record checked bit for bit
+       every record checked bit for bit; ``top_track_secondary_altboc``,
+       ``top_track_secondary_sideband``, ``top_track_secondary_data``,
+       ``top_track_secondary_costas`` and ``top_track_secondary_bits``
+       move every code of E5, data-only and Costas-tracked channels
    * - R3
      - An AltBOC channel starts half a chip off. The coherent split prompt
        is then zero, so a C/N0 formed from it shows no signal, the monitor
@@ -253,7 +272,8 @@ Second review
      - ``top_track_side_peak``: one AltBOC channel started half a chip off
        and one on the side peak two thirds of a chip off; the code-only
        C/N0 shows the signal from the third dump on, and both pull in to
-       the main peak
+       the main peak; cover points ``c_code_only_held`` and
+       ``c_side_peak_start_settled``
    * - R4
      - A sideband IF rate rounded to 32 bits drifts between the lobes and
        reads as a false range rate, and an offset phase started with the
