@@ -33,7 +33,7 @@ done
 
 mkdir -p "$out_dir"
 rm -f "$out_dir/$top".*
-GATESYN_THREADS=$(nproc) gatesyn "$script_dir/synth.tcl" "$top" "$file_list" "$sdc" "$out_dir" \
+GATESYN_THREADS=${NUM_CORES:-4} gatesyn "$script_dir/synth.tcl" "$top" "$file_list" "$sdc" "$out_dir" \
   "${libraries[@]}" 2>&1 | tee "$out_dir/$top.log"
 
 # a run counts only with its netlist and every report

@@ -34,16 +34,32 @@ set_design_rules -same_polarity
 foreach library $libraries {
   read_liberty $library
 }
-read_rtl -top $top {*}[list_files $file_list]
+if {[info exists env(SYNTH_DONT_USE)] && $env(SYNTH_DONT_USE) ne ""} {
+  set_dont_use $env(SYNTH_DONT_USE)
+}
+
+# top parameters as NAME=VALUE words, for a unit at the sizes of a smaller build
+set parameters {}
+if {[info exists env(SYNTH_PARAMETERS)]} {
+  foreach word $env(SYNTH_PARAMETERS) {
+    lappend parameters -parameter $word
+  }
+}
+read_rtl -top $top {*}$parameters {*}[list_files $file_list]
 link_design $top
 read_sdc $sdc
 
 # a trade-off frees the period, to show how far a block is from its limit
+set options {}
 if {[info exists env(SYNTH_TRADEOFF)] && $env(SYNTH_TRADEOFF) ne ""} {
-  synthesize -tradeoff $env(SYNTH_TRADEOFF)
-} else {
-  synthesize
+  lappend options -tradeoff $env(SYNTH_TRADEOFF)
 }
+
+# the stages of synthesis guide the equivalence check of the netlist
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  lappend options -stages $env(SYNTH_STAGES)
+}
+synthesize {*}$options
 
 write_netlist $out_dir/$top.v
 

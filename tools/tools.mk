@@ -32,3 +32,66 @@ tool-versions:
 	@$(POPPY) --version
 	@$(LAYPNR) --version
 	@$(EQCHECK) --version
+
+# layout-<unit>: the unit alone from the full build's sources at the layout
+# build's sizes, with the stages kept for the equivalence check, then the flow
+# with the place-and-route tool in place of openroad
+define PNR_SYNTH_RECIPE
+	@rm -rf $(BUILD)/pnr/$(1) && mkdir -p $(BUILD)/pnr/$(1)
+	SYNTH_PARAMETERS='$(PNR_PARAMETERS_$(1))' SYNTH_DONT_USE='$(PNR_DONT_USE)' \
+	  SYNTH_STAGES=$(CURDIR)/$(BUILD)/pnr/$(1)/synth/stages NUM_CORES=$(PNR_THREADS) \
+	  tools/synth.sh $(PNR_TOP_$(1)) $(LIST_full) syn/layout.sdc $(BUILD)/pnr/$(1)/synth \
+	  > $(BUILD)/pnr/$(1)/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/$(1)/synth.log; echo "pnr: $(1): synthesis failed"; exit 1; }
+	@grep -h "FLOW-040" $(BUILD)/pnr/$(1)/synth.log
+endef
+
+# The flow's own make runs alone, without the jobs and -k of the calling make,
+# because its steps' side files have no rules of their own.
+define PNR_FLOW_RECIPE
+	@mkdir -p $(BUILD)/pnr/$(1)/flow
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C $(BUILD)/pnr/$(1)/flow \
+	  -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1)/flow \
+	  LAYOUT_UNIT=$(PNR_TOP_$(1)) \
+	  LAYOUT_NETLIST=$(CURDIR)/$(BUILD)/pnr/$(1)/synth/$(PNR_TOP_$(1)).v \
+	  NUM_CORES=$(PNR_THREADS) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  > $(BUILD)/pnr/$(1)/flow.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/pnr/$(1)/flow.log; echo "pnr: $(1): the flow stopped"; exit 1; }
+endef
+
+# equivalence-<unit>: the routed netlist of the flow against the RTL
+define EQUIVALENCE_RECIPE
+	@test -f $(BUILD)/pnr/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base/6_final.v \
+	  || { echo "equivalence: $(1): no routed netlist, run make layout-$(1)"; exit 1; }
+	NUM_CORES=$(PNR_THREADS) tools/equivalence.sh $(PNR_TOP_$(1)) \
+	  $(BUILD)/pnr/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base/6_final.v \
+	  $(BUILD)/pnr/$(1)/synth/stages $(BUILD)/pnr/$(1)/equivalence $(LIST_full) \
+	  $(PNR_PARAMETERS_$(1))
+endef
+
+# gate-synth: the layout build's netlist for the gate-level runs
+define GATE_SYNTH_RECIPE
+	NUM_CORES=$(PNR_THREADS) SYNTH_DONT_USE='$(PNR_DONT_USE)' \
+	  tools/synth.sh $(TOP_layout) $(LIST_layout) $(SYNTH_SDC) $(BUILD)/gate/synth
+endef
+
+GATE_NETLIST := $(BUILD)/gate/synth/$(TOP_layout).v
+
+# gate-test: the case of the top-level test made by the model, then the
+# testbench against the netlist
+define GATE_TEST_RECIPE
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist, run make gate-synth"; exit 1; }
+	@rm -rf $(BUILD)/gate/$(GATE_TEST) && mkdir -p $(BUILD)/gate/$(GATE_TEST)
+	cd $(BUILD)/gate/$(GATE_TEST) && RB_ROOT=$(CURDIR) \
+	  python3 $(CURDIR)/dv/tests/top/gen_top.py --case $(GATE_CASE) --out case > gen.log 2>&1
+	NUM_CORES=$(PNR_THREADS) tools/gate_sim.sh $(BUILD)/gate/$(GATE_TEST) dv/gate/gate_test.f tb_top \
+	  $(GATE_NETLIST) 2 +case=case +max_cycles=$(GATE_MAX_CYCLES)
+endef
+
+# gate-xreset: the netlist from unknown state through reset
+define GATE_XRESET_RECIPE
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist, run make gate-synth"; exit 1; }
+	NUM_CORES=$(PNR_THREADS) tools/gate_sim.sh $(BUILD)/gate/xreset dv/gate/gate_xreset.f \
+	  tb_gate_xreset $(GATE_NETLIST) 1
+endef
