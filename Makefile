@@ -11,7 +11,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint format-check elab test coverage formal synth intake fullload mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint format-check elab test coverage formal synth pnr equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
         dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -65,6 +65,77 @@ SYNTH_SDC ?= syn/rb_top.sdc
 
 synth:
 	$(SYNTH_RECIPE)
+
+# pnr: every unit of the layout build synthesized alone at that build's sizes,
+# placed and routed by the flow from syn/config.mk and syn/layout.sdc, checked
+# against its reports, and proved equal to its RTL. rb_lane stands for both
+# lanes, which differ in no logic.
+PNR_UNITS := loop sync ring intake meas host sched comb lane code acq
+PNR_THREADS ?= 4
+PNR_JOBS ?= 1
+
+PNR_TOP_intake := rb_intake
+PNR_TOP_ring   := rb_ring
+PNR_TOP_sched  := rb_sched
+PNR_TOP_lane   := rb_lane
+PNR_TOP_code   := rb_code
+PNR_TOP_comb   := rb_comb
+PNR_TOP_loop   := rb_loop
+PNR_TOP_sync   := rb_sync
+PNR_TOP_acq    := rb_acq
+PNR_TOP_meas   := rb_meas
+PNR_TOP_host   := rb_host
+
+PNR_PARAMETERS_ring  := LANES=2
+PNR_PARAMETERS_sched := LANES=2 L1_CHANNELS=4 E5_CHANNELS=4
+PNR_PARAMETERS_code  := LANES=2 CHANNELS=8
+PNR_PARAMETERS_comb  := LANES=2 L1_CHANNELS=4
+PNR_PARAMETERS_meas  := LANES=2 CHANNELS=8
+PNR_PARAMETERS_host  := L1_CHANNELS=4 E5_CHANNELS=4 LANES=2 RECORD_INPUTS=4
+
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix layout-,$(PNR_UNITS)) \
+        $(addprefix equivalence-,$(PNR_UNITS))
+
+pnr:
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	python3 syn/check_layout.py --table $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/flow) || status=1; \
+	echo "pnr: $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then echo "pnr: a unit failed, see above"; fi; exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@status=0; \
+	$(MAKE) --no-print-directory layout-$* || status=1; \
+	$(MAKE) --no-print-directory equivalence-$* || status=1; \
+	exit $$status
+
+$(addprefix layout-,$(PNR_UNITS)): layout-%:
+	$(call PNR_SYNTH_RECIPE,$*)
+	$(call PNR_FLOW_RECIPE,$*)
+	python3 syn/check_layout.py $(BUILD)/pnr/$*/flow
+
+# equivalence: each routed unit against its RTL, after make pnr
+equivalence: $(addprefix equivalence-,$(PNR_UNITS))
+
+$(addprefix equivalence-,$(PNR_UNITS)): equivalence-%:
+	$(call EQUIVALENCE_RECIPE,$*)
+
+# gate-test: the layout build's netlist in one top-level test; gate-xreset: the
+# same netlist started from unknown state through reset
+GATE_TEST := top_two_lane
+GATE_CASE := two_lane
+GATE_MAX_CYCLES := 1500000
+
+gate-synth:
+	$(GATE_SYNTH_RECIPE)
+
+gate-test:
+	$(GATE_TEST_RECIPE)
+
+gate-xreset:
+	$(GATE_XRESET_RECIPE)
 
 # formal: bounded proofs at small sizes; a task that does not pass fails the target
 FORMAL_TASKS := sched:bmc sched:cover afifo:bmc afifo:cover

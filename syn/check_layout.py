@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Read the reports of one or more layout runs and fail on any miss."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNER_LINE = re.compile(
+    r"^(\w+) (setup|hold) worst (-?[\d.]+) tns (-?[\d.]+) failing (\d+)$"
+)
+
+
+class Miss(Exception):
+    pass
+
+
+def design_dirs(work):
+    """Report and log folders of the single design laid out under work."""
+    reports = sorted((work / "reports" / PLATFORM).glob(f"*/{VARIANT}"))
+    if len(reports) != 1:
+        raise Miss(f"{work}: expected one design's reports, found {len(reports)}")
+    name = reports[0].parent.name
+    return name, reports[0], work / "logs" / PLATFORM / name / VARIANT, work / "results" / PLATFORM / name / VARIANT
+
+
+def read_metrics(path):
+    if not path.is_file():
+        raise Miss(f"missing report {path}")
+    return json.loads(path.read_text())
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise Miss(f"{path} has no {key}")
+    return metrics[key]
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise Miss(f"missing report {path}")
+    corners = {}
+    for line in path.read_text().splitlines():
+        found = CORNER_LINE.match(line.strip())
+        if not found:
+            raise Miss(f"{path}: line not understood: {line!r}")
+        corner, check, worst, tns, failing = found.groups()
+        corners[(corner, check)] = (float(worst), float(tns), int(failing))
+    for key in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
+        if key not in corners:
+            raise Miss(f"{path} has no {key[0]} {key[1]} line")
+    return corners
+
+
+def unrouted_nets(path):
+    """Signal nets of two or more pins that carry no wiring in the final DEF."""
+    if not path.is_file():
+        raise Miss(f"missing layout {path}")
+    text = path.read_text()
+    section = re.search(r"^NETS \d+ ;$(.*?)^END NETS$", text, re.MULTILINE | re.DOTALL)
+    if not section:
+        raise Miss(f"{path} has no NETS section")
+    unrouted = 0
+    for net in section.group(1).split(";"):
+        if not net.strip():
+            continue
+        pins = net.count("(") - net.count("( *")
+        wired = re.search(r"\+ (ROUTED|FIXED|COVER)\b", net)
+        if pins >= 2 and not wired:
+            unrouted += 1
+    return unrouted
+
+
+def check(work):
+    name, reports, logs, results = design_dirs(work)
+    misses = []
+
+    route_path = logs / "5_2_route.json"
+    route = read_metrics(route_path)
+    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    drc_report = reports / "5_route_drc.rpt"
+    if drc_report.is_file():
+        listed = drc_report.read_text().count("violation type:")
+        drc = max(drc, listed)
+
+    finish_path = logs / "6_report.json"
+    finish = read_metrics(finish_path)
+    cells = int(metric(finish, "finish__design__instance__count__stdcell", finish_path))
+    macros = int(metric(finish, "finish__design__instance__count__macros", finish_path))
+    area = float(metric(finish, "finish__design__instance__area", finish_path))
+    utilization = float(metric(finish, "finish__design__instance__utilization", finish_path))
+
+    unrouted = unrouted_nets(results / "6_final.def")
+
+    corners = read_corners(reports / "6_corners.rpt")
+    for output in ("6_final.v", "6_final.def", "6_final.gds"):
+        if not (results / output).is_file():
+            misses.append(f"no {output}")
+
+    if unrouted:
+        misses.append(f"{unrouted} nets not routed")
+    if drc:
+        misses.append(f"{drc} router DRC violations")
+    for (corner, kind), (worst, tns, failing) in sorted(corners.items()):
+        if failing or worst < 0:
+            misses.append(f"{kind} slack {worst:.1f} ps at {corner} ({failing} ends, TNS {tns:.1f} ps)")
+
+    figures = {
+        "unit": name,
+        "cells": cells,
+        "macros": macros,
+        "area": area,
+        "utilization": utilization,
+        "wns": min(0.0, corners[("WC", "setup")][0]),
+        "setup": corners[("WC", "setup")][0],
+        "tns": corners[("WC", "setup")][1],
+        "hold": corners[("BC", "hold")][0],
+        "drc": drc,
+        "routed": unrouted == 0 and not any(m.startswith("no 6_final") for m in misses),
+    }
+    return figures, misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", nargs="+", type=Path, help="WORK_HOME of a layout run")
+    parser.add_argument("--table", action="store_true", help="print one row a run")
+    arguments = parser.parse_args()
+
+    failed = False
+    for work in arguments.work:
+        try:
+            figures, misses = check(work)
+        except (Miss, OSError, ValueError) as problem:
+            print(f"layout: {work}: {problem}")
+            failed = True
+            continue
+        print(
+            "layout: {unit}: cells {cells}, macros {macros}, area {area:.0f} um2, "
+            "utilization {utilization:.0%}, WC setup worst {setup:.1f} ps TNS {tns:.1f} ps, "
+            "BC hold worst {hold:.1f} ps, DRC {drc}, {state}".format(
+                state="routed" if figures["routed"] else "not routed", **figures
+            )
+        )
+        for miss in misses:
+            print(f"layout: {figures['unit']}: miss: {miss}")
+        failed = failed or bool(misses)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
