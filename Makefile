@@ -70,9 +70,9 @@ synth:
 # placed and routed by the flow from syn/config.mk and syn/layout.sdc, checked
 # against its reports, and proved equal to its RTL. rb_lane stands for both
 # lanes, which differ in no logic.
-PNR_UNITS := loop sync ring intake meas host sched comb lane code acq
-PNR_THREADS ?= 4
-PNR_JOBS ?= 1
+PNR_UNITS := acq lane code sched intake comb host meas ring loop sync
+PNR_THREADS ?= 2
+PNR_JOBS ?= 2
 
 PNR_TOP_intake := rb_intake
 PNR_TOP_ring   := rb_ring

@@ -28,5 +28,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# The units' interface ports run to thousands of pins, more than every second
+# track of a die sized by its cells can take, so pins may use every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # slack of each corner, for the layout check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)corner_report.tcl
