@@ -57,6 +57,11 @@ if [ -n "${SYNTH_TRADEOFF:-}" ]; then
   grep -q "the period comes to" <<<"$summary" ||
     { echo "synth: no free period in the timing summary" >&2; exit 1; }
 elif ! grep -q "is met with" <<<"$summary"; then
-  echo "synth: $top misses its clock, worst paths in $out_dir/$top.estimate.txt" >&2
-  exit 1
+  # a unit for layout goes on, because the routed timing decides there
+  if [ -n "${SYNTH_LAYOUT_DECIDES:-}" ]; then
+    echo "synth: $top misses its clock by the estimate, the layout decides" >&2
+  else
+    echo "synth: $top misses its clock, worst paths in $out_dir/$top.estimate.txt" >&2
+    exit 1
+  fi
 fi

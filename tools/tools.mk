@@ -39,7 +39,8 @@ tool-versions:
 define PNR_SYNTH_RECIPE
 	@rm -rf $(BUILD)/pnr/$(1) && mkdir -p $(BUILD)/pnr/$(1)
 	SYNTH_PARAMETERS='$(PNR_PARAMETERS_$(1))' SYNTH_DONT_USE='$(PNR_DONT_USE)' \
-	  SYNTH_STAGES=$(CURDIR)/$(BUILD)/pnr/$(1)/synth/stages NUM_CORES=$(PNR_THREADS) \
+	  SYNTH_STAGES=$(CURDIR)/$(BUILD)/pnr/$(1)/synth/stages SYNTH_LAYOUT_DECIDES=1 \
+	  NUM_CORES=$(PNR_THREADS) \
 	  tools/synth.sh $(PNR_TOP_$(1)) $(LIST_full) syn/layout.sdc $(BUILD)/pnr/$(1)/synth \
 	  > $(BUILD)/pnr/$(1)/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/pnr/$(1)/synth.log; echo "pnr: $(1): synthesis failed"; exit 1; }
