@@ -101,7 +101,7 @@ PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 pnr:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
-	python3 syn/check_layout.py --table $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/flow) || status=1; \
+	python3 syn/check_layout.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/flow) || status=1; \
 	echo "pnr: $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "pnr: a unit failed, see above"; fi; exit $$status
 

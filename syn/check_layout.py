@@ -127,7 +127,6 @@ def check(work):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", nargs="+", type=Path, help="WORK_HOME of a layout run")
-    parser.add_argument("--table", action="store_true", help="print one row a run")
     arguments = parser.parse_args()
 
     failed = False
