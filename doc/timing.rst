@@ -29,6 +29,10 @@ AXI4-Lite and AXI4 outputs, ``irq``               core_clk    733 ps (30%)      
 ``fe_rst_n``, ``time_mark``                       fe_clk      3,666 ps          611 ps
 ================================================  ==========  ================  ================
 
+``syn/rb_top.sdc`` also sets a setup uncertainty of 150 ps on ``core_clk``,
+which synthesis holds back for what the layout adds (see the section on the
+layout below). The layout of each unit is timed without it.
+
 The reset pins and ``time_mark`` change with no relation to either clock.
 Each reset passes through its reset synchronizer, and the measurement unit
 takes the time mark through a two-stage bit synchronizer. Their delays therefore describe the driver only, and all paths from
@@ -322,3 +326,50 @@ estimate. The latest path with 150 ps held back is a single 32-bit add of
 the lane set-up (three times the code rate), so any further gain would come
 from splitting plain adds. Hold was not timed,
 because synthesis does not time it, and no layout was run for these figures.
+
+Layout against the estimate
+---------------------------
+
+Each unit of the layout build was synthesized alone against
+``syn/layout.sdc`` and then placed and routed (see the layout document). The
+table compares the synthesis estimate of the worst core-clock slack with the
+setup slack at the slow corner after routing, timed on extracted wires, and
+gives the setup skew of the routed clock tree.
+
+=========  =============  ===============  ===============
+Unit       Estimate (ps)  Routed, WC (ps)  Setup skew (ps)
+=========  =============  ===============  ===============
+rb_intake  +156           +858.6           16
+rb_ring    +222           +693.2           23
+rb_sched   +26            +228.1           194
+rb_lane    +6             +336.2           25
+rb_code    +26            +566.7           47
+rb_comb    +11            +322.7           31
+rb_loop    +18            +455.1           101
+rb_sync    +30            +303.1           98
+rb_acq     +12            +30.8            312
+rb_meas    -18            +105.3           21
+rb_host    +12            +602.5           172
+=========  =============  ===============  ===============
+
+In every unit the routed slack is larger than the estimate, by 19 to 702 ps,
+so the layout adds no delay beyond what synthesis foresees at unit size. The
+estimate is pessimistic, and repair after placement and routing recovers
+more than the wires and clock tree cost. The routed clock trees show setup
+skews of 172 to 312 ps where a tree reaches many macros (``rb_host``,
+``rb_sched``, ``rb_acq``) and about 100 ps or less elsewhere. A die of the whole block will have longer clock
+trees than any unit, so ``syn/rb_top.sdc`` holds back 150 ps of setup
+uncertainty on ``core_clk``, and ``make synth`` must meet the clock with it.
+
+``make synth`` was run on the full build with the 150 ps held back (the
+figures of the results table above come from earlier runs). Synthesis
+reports 1,023,734 cells, 255,126 of them registers, and an area of 299,242
+square microns. It misses the core clock by 2 ps, so the target fails. The
+late path runs from ``u_loop.step_q`` to ``u_loop.u_calc.cross_q``, the step
+select and the aiding cross sum of the loop unit, which synthesis builds as a
+34-bit ripple of full adders behind the select. As with the adds listed under
+worst paths, it is to be fixed in the RTL by moving the operand select to
+the stage before the add. The loop unit laid out alone meets the clock with
+455 ps to spare at the slow corner, so the miss is one of the estimate of
+the whole block, not of a routed layout. The run took 17 minutes on one
+thread.

@@ -5,6 +5,11 @@ set fe_period 12219
 create_clock -name core_clk -period $core_period [get_ports core_clk]
 create_clock -name fe_clk -period $fe_period [get_ports fe_clk]
 
+# Synthesis holds back 150 ps of the core period for what the layout adds
+# (clock skew of the routed tree and wires over a die of the whole block).
+# The layout of each unit is timed without it.
+set_clock_uncertainty -setup 150 [get_clocks core_clk]
+
 # The two clocks come from unrelated sources. Every path between them passes
 # through the asynchronous FIFOs, handshake crossings or bit synchronizers,
 # which are built not to depend on the timing of that path.
