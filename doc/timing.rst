@@ -357,9 +357,10 @@ so the layout adds no delay beyond what synthesis foresees at unit size. The
 estimate is pessimistic, and repair after placement and routing recovers
 more than the wires and clock tree cost. The routed clock trees show setup
 skews of 172 to 312 ps where a tree reaches many macros (``rb_host``,
-``rb_sched``, ``rb_acq``) and about 100 ps or less elsewhere. A die of the whole block will have longer clock
-trees than any unit, so ``syn/rb_top.sdc`` holds back 150 ps of setup
-uncertainty on ``core_clk``, and ``make synth`` must meet the clock with it.
+``rb_sched``, ``rb_acq``) and about 100 ps or less elsewhere. A die of the
+whole block will have longer clock trees than any unit, so ``syn/rb_top.sdc``
+holds back 150 ps of setup uncertainty on ``core_clk``, and ``make synth``
+must meet the clock with it.
 
 ``make synth`` was run on the full build with the 150 ps held back (the
 figures of the results table above come from earlier runs). Synthesis
