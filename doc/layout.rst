@@ -114,8 +114,8 @@ because its clock tree reaches 27 macros and shows 312 ps of setup skew.
 ``rb_loop``, ``rb_sync`` and ``rb_ring`` were laid out before pins were
 allowed on every track, which changes only their pin placement.
 
-Where the equivalence column reads "not ended", the check was still running when
-these figures were taken. ``rb_meas`` misses the clock by 18 ps in its
+Where the equivalence column reads "not ended", the check was still running
+when these figures were taken. ``rb_meas`` misses the clock by 18 ps in its
 synthesis estimate (from the ``ring_status.origin`` port into the epoch
 register) and meets it with 105 ps to spare once routed. Unit synthesis for
 layout therefore goes on past a missed estimate, and the routed timing
