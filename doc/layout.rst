@@ -103,7 +103,7 @@ rb_code    82,110   18      57,028      46%    +566.7               0.0         
 rb_comb    119,261  2       17,411      49%    +322.7               0.0          +9.1                0    yes     proved       ``make layout-comb``
 rb_loop    19,684   3       5,857       48%    +455.1               0.0          +29.3               0    yes     proved       ``make layout-loop``
 rb_sync    9,261    5       2,855       48%    +303.1               0.0          +22.1               0    yes     proved       ``make layout-sync``
-rb_acq     134,691  27      81,211      46%    +30.8                0.0          +14.5               0    yes     not ended    ``make layout-acq``
+rb_acq     134,691  27      81,211      46%    +30.8                0.0          +14.5               0    yes     proved       ``make layout-acq``
 rb_meas    33,768   0       5,183       49%    +105.3               0.0          +20.1               0    yes     proved       ``make layout-meas``
 rb_host    35,469   17      11,388      48%    +602.5               0.0          +20.7               0    yes     proved       ``make layout-host``
 =========  =======  ======  ==========  =====  ===================  ===========  ==================  ===  ======  ===========  ======================
@@ -114,13 +114,12 @@ because its clock tree reaches 27 macros and shows 312 ps of setup skew.
 ``rb_loop``, ``rb_sync`` and ``rb_ring`` were laid out before pins were
 allowed on every track, which changes only their pin placement.
 
-Where the equivalence column reads "not ended", the check was still running
-when these figures were taken. ``rb_meas`` misses the clock by 18 ps in its
-synthesis estimate (from the ``ring_status.origin`` port into the epoch
-register) and meets it with 105 ps to spare once routed. Unit synthesis for
-layout therefore goes on past a missed estimate, and the routed timing
-decides. ``rb_sched`` first stopped at pin placement, with 8,525 pins for a
-die sized by its cells, which led to pins on every track.
+``rb_meas`` misses the clock by 18 ps in its synthesis estimate (from the
+``ring_status.origin`` port into the epoch register) and meets it with
+105 ps to spare once routed. Unit synthesis for layout therefore goes on
+past a missed estimate, and the routed timing decides. ``rb_sched`` first
+stopped at pin placement, with 8,525 pins for a die sized by its cells,
+which led to pins on every track.
 
 Gate level
 ----------
