@@ -33,7 +33,7 @@ done
 
 mkdir -p "$out_dir"
 rm -f "$out_dir/$top".*
-GATESYN_THREADS=$(nproc) gatesyn "$script_dir/synth.tcl" "$top" "$file_list" "$sdc" "$out_dir" \
+GATESYN_THREADS=${NUM_CORES:-4} gatesyn "$script_dir/synth.tcl" "$top" "$file_list" "$sdc" "$out_dir" \
   "${libraries[@]}" 2>&1 | tee "$out_dir/$top.log"
 
 # a run counts only with its netlist and every report
@@ -57,6 +57,11 @@ if [ -n "${SYNTH_TRADEOFF:-}" ]; then
   grep -q "the period comes to" <<<"$summary" ||
     { echo "synth: no free period in the timing summary" >&2; exit 1; }
 elif ! grep -q "is met with" <<<"$summary"; then
-  echo "synth: $top misses its clock, worst paths in $out_dir/$top.estimate.txt" >&2
-  exit 1
+  # a unit for layout goes on, because the routed timing decides there
+  if [ -n "${SYNTH_LAYOUT_DECIDES:-}" ]; then
+    echo "synth: $top misses its clock by the estimate, the layout decides" >&2
+  else
+    echo "synth: $top misses its clock, worst paths in $out_dir/$top.estimate.txt" >&2
+    exit 1
+  fi
 fi
