@@ -165,3 +165,14 @@ Checks not yet run
        the causes not yet found beyond the combiner's testbench; and the
        cover point ``c_core_reset_in_dma`` (a core reset while a DMA beat is
        offered) is hit by no test
+   * - layout, equivalence and gate level on the present RTL
+     - every unit of the two-lane build was laid out and proved equal to
+       its RTL (``doc/layout.rst``), but from the RTL as it stood before
+       this release's changes to the synchronization, combiner, loop and
+       intake units; those runs have not been repeated. ``make pnr`` has
+       not been run as one command from end to end (about an hour on four
+       idle threads by the measured processor times)
+   * - gate-level top-level test
+     - ``make gate-test`` (``top_two_lane`` on the layout build's netlist)
+       has not passed: its one run was stopped unfinished after 41 minutes
+       on a shared machine. ``make gate-xreset`` passes
