@@ -591,6 +591,52 @@ records from the model's measurement part (``dv/model/meas.py``).
      - the unit's registers through the AXI4-Lite port, a commanded epoch
        with a running member and a time mark, records counted at the host
 
+Secondary-code synchronization
+------------------------------
+
+The top-level cases of ``dv/tests/top/gen_track.py`` start every code of a
+channel off its secondary phase and compare every dump and symbol record
+with the model bit for bit. ``top_track_secondary_altboc`` is a full-band
+E5 channel with a secondary code of its own on each of its four codes,
+codes 1 to 3 following code 0 at offsets 3, 4 and 1, and the lane's four
+indices checked against the signal after the move;
+``top_track_secondary_sideband`` is the same channel on the two sideband
+streams. ``top_track_secondary_data`` is an L5 data-only channel on a
+Costas PLL, with data bits that change inside the search window,
+``top_track_secondary_costas`` an L1 pilot held half a cycle off by its
+Costas PLL, and ``top_track_secondary_bits`` a magnitude search followed by
+bit synchronization and a commit to ten-epoch integrations, whose epoch
+move must not repeat the secondary move. The codes are shortened to fit the
+testbench's streams (``doc/known_issues.rst``).
+
+Resets at the top level
+-----------------------
+
+Beside ``top_core_reset`` and ``top_fe_reset``, ``top_core_reset_held``
+resets the core twice while records flow, once with a DMA burst stalled with
+AWVALID high and RVALID held, once with BVALID held. The testbench checks
+the valids at the edge before the reset and at its first edge, makes a
+write the first access after each reset, and checks what the core reset
+leaves: the stream restarts no earlier than the end of the reset, the drop
+count holds whole groups and every register is back at its reset value.
+``top_fe_reset_held`` holds a DMA burst across a front-end reset, answers
+an AXI4-Lite read during it and checks that the receiver time restarts and
+that a sample is taken in the first cycle after it.
+
+C/N0 estimate and code lock
+---------------------------
+
+``make dumplevel-cn0`` runs the compiled combiner and loop on dumps of the
+dump-level generator at 1 ms. It measures the estimate's bias on the mean
+ratio of the readings and their spread at 30, 35, 40, 45 and 50 dB-Hz for a
+single-lobe and a split-lobe channel (12 channels of 12 blocks of 128 dumps
+a level, every sixteenth channel compared with the model field by field),
+the false code locks of 16 channels on noise alone over 384 block
+decisions, and the code lock losses of 64 AltBOC channels at 45 dB-Hz over
+102.4 s of dumps. It fails when a bias exceeds 1 dB. ``combloop_cn0_blocks``
+runs 64-dump blocks with 4 dB of hysteresis through an outage in the
+combiner and loop testbench.
+
 Corner cases
 ------------
 
@@ -949,6 +995,17 @@ prints them. The AGC cases run open loop, because the testbench feeds no
 gain back to the RF path, so they check the control law window by window
 rather than a settled level.
 
+``top_intake_blank_duty`` blanks pulses at a 50% duty cycle on the L1 port
+(the generator checks that every pulse sample is blanked). The tracking
+channel's records, C/N0 included, match the model bit for bit, and the
+ring's samples, read back through an acquisition snapshot, are summed by
+the testbench and compared with the model. Their mean must lie within
+``(1 + 5 sigma sqrt(N)) / N`` of zero on I and on Q, where ``N`` counts the
+samples and ``sigma`` is the level spread of the unblanked ones, because
+blanked samples alternate between the two smallest levels. The C/N0 loss
+against the same channel without pulses, from closed estimate blocks of the
+model, must lie between 2 and 5 dB.
+
 Measurement at the top level
 ----------------------------
 
@@ -979,6 +1036,14 @@ Two channels are compared with the model bit for bit, and every other record
 must keep its channel's sequence and show a prompt above a quarter of the
 model's weakest, which a lane reading another channel's code or phase
 cannot reach. ``make fullload`` prints the figures.
+
+``top_full_load_closed`` runs the same load with every loop closed. The
+split channels settle at their first dump and track in subcarrier mode with
+the PLL on, the odd L1 pilots run a secondary-code search and the other
+channels bit synchronization, the first boundary bursts of both bands fall
+in one chunk at the same time, and every channel's loop mode is read back
+at the end. The results table of the README takes its full-load figures
+from this run.
 
 Formal proofs
 -------------
