@@ -364,13 +364,10 @@ must meet the clock with it.
 
 ``make synth`` was run on the full build with the 150 ps held back (the
 figures of the results table above come from earlier runs). Synthesis
-reports 1,023,734 cells, 255,126 of them registers, and an area of 299,242
-square microns. It misses the core clock by 2 ps, so the target fails. The
-late path runs from ``u_loop.step_q`` to ``u_loop.u_calc.cross_q``, the step
-select and the aiding cross sum of the loop unit, which synthesis builds as a
-34-bit ripple of full adders behind the select. As with the adds listed under
-worst paths, it is to be fixed in the RTL by moving the operand select to
-the stage before the add. The loop unit laid out alone meets the clock with
-455 ps to spare at the slow corner, so the miss is one of the estimate of
-the whole block, not of a routed layout. The run took 17 minutes on one
-thread.
+reports 1,056,262 cells, 259,270 of them registers, and an area of 303,276
+square microns, and meets the core clock with 32 ps to spare by its
+estimate of the layout. The late path now runs through the combiner's
+code-discriminator divider (``u_comb.u_calc.u_ratio.u_code_div``, one
+restoring step a stage). An earlier run on the RTL before the present loop
+unit missed by 2 ps at the loop's aiding cross sum (``u_loop.step_q`` to
+``u_loop.u_calc.cross_q``), which the present loop RTL no longer shows.
