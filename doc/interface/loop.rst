@@ -261,7 +261,9 @@ The carrier rate ``res`` and the code aiding term ``aid`` below are rounded
 the same way. Every term of the carrier, code and subcarrier rates is
 therefore rounded to nearest and none is truncated, because the bias of a
 truncation leaves a first-order loop with a standing error that cancels it.
-The lock filter ``cf`` is not a rate and keeps its truncation.
+The lock filter ``cf`` is not a rate and keeps its truncation. So does the
+average ``w_avg``, whose truncation moves it by less than 2^-10 of a carrier
+rate unit.
 
 Loop state
 ~~~~~~~~~~
@@ -279,6 +281,10 @@ Loop state
      - 48 signed
      - frequency integrator, unit 2^-48 cycle per sample, which holds only
        the residual while aiding is applied
+   * - ``w_avg``
+     - 48 signed
+     - average of ``w`` over about 64 dumps, in the unit of ``w``, from
+       which a coast starts
    * - ``gen``
      - 2
      - generation of the last start initialization
@@ -389,7 +395,8 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    integrators entering the update are ``a0 = 0`` and ``w0 = 0`` on a
    jump, ``a0 = a`` and ``w0 = sat48(w - A * 2^16)`` when aiding switches
    on, ``a0 = a`` and ``w0 = sat48(w + aid_prev * 2^16)`` when it switches
-   off, and ``a0 = a``, ``w0 = w`` otherwise.
+   off, and ``a0 = a``, ``w0 = w`` otherwise. The average entering the
+   update, ``v0``, is formed from ``w_avg`` in the same way (0 on a jump).
 
 2. Mode decision. The mode ``C`` that the update runs in is, with the
    monitor off, ``MODE_CODE_ONLY`` if the set is split-lobe and
@@ -434,6 +441,14 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    or ``MODE_COAST``, or when ``M = MODE_FLL`` and ``C = MODE_COAST``. The
    counter entering the update is ``n0 = count`` if ``C = M`` and 0
    otherwise.
+
+   When a coast begins (``C = MODE_COAST`` and ``M`` is not
+   ``MODE_COAST``), ``w0`` is replaced by ``v0``. Code lock is lost only
+   when a short C/N0 block closes, up to 32 dumps after the signal, and
+   the carrier discriminators of those dumps are noise that moves ``w`` by
+   several hertz. The average holds little of them, so the coast starts
+   near the frequency tracked before the loss. Under a constant Doppler
+   rate the average lags ``w`` by the change over 63 dumps.
 
 3. Carrier loop. ``P(G)`` is ``g(G, e_p)`` when ``C = T`` and there is no
    jump, else 0. ``F(G)`` is ``g(G, e_f)`` when ``C`` is not
@@ -510,8 +525,10 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
 
    Fields not named keep their values.
 
-7. The state becomes ``a = a'``, ``w = w'``, ``mode = N``, ``aid_on = V``
-   and, when ``V`` = 1, ``aid_prev = A``. The update carries
+7. The state becomes ``a = a'``, ``w = w'``,
+   ``w_avg = v0 + ((w' - v0) >> 6)``, ``mode = N``, ``aid_on = V`` and,
+   when ``V`` = 1, ``aid_prev = A``. In a coast ``w_avg`` therefore equals
+   ``w``. The update carries
    ``carr_rate = f``, ``code_rate = r``, ``sc_offset = s`` (or 0 at
    settling), mode ``N``, and the dump's ``sync_toggle``, ``epoch_delta``
    and ``sec_delta`` unchanged.
@@ -534,7 +551,7 @@ Start initialization
 ~~~~~~~~~~~~~~~~~~~~
 
 A start initialization for channel ``ch`` with generation ``gen``, carrier
-rate ``f0`` and code rate ``r0`` sets ``a = 0``, ``w = f0 * 2^16``, the
+rate ``f0`` and code rate ``r0`` sets ``a = 0``, ``w = w_avg = f0 * 2^16``, the
 state's ``gen``, ``mode = MODE_CODE_ONLY``, and ``aid_on``, ``aid_prev``,
 ``cf``, ``cf_valid``, ``count``, ``sp_events`` and ``sp_steps`` to 0. It
 clears the combiner's state of the channel (previous prompt invalid, filters
