@@ -283,8 +283,8 @@ Loop state
        the residual while aiding is applied
    * - ``w_avg``
      - 48 signed
-     - average of ``w`` over about 64 dumps, in the unit of ``w``, from
-       which a coast starts
+     - average of ``w`` over the last 64 or so dumps of tracking, in the
+       unit of ``w``, from which a coast starts
    * - ``gen``
      - 2
      - generation of the last start initialization
@@ -526,9 +526,12 @@ state ``M = mode``. Every sum is formed exactly before it is clamped, and
    Fields not named keep their values.
 
 7. The state becomes ``a = a'``, ``w = w'``,
-   ``w_avg = v0 + ((w' - v0) >> 6)``, ``mode = N``, ``aid_on = V`` and,
-   when ``V`` = 1, ``aid_prev = A``. In a coast ``w_avg`` therefore equals
-   ``w``. The update carries
+   ``w_avg = v0 + ((w' - v0) >> k)``, ``mode = N``, ``aid_on = V`` and,
+   when ``V`` = 1, ``aid_prev = A``. The weight ``k`` is 0 when
+   ``C = MODE_CODE_ONLY``, ``min(6, floor(log2(min(65535, n0 + 1))))``
+   when ``C = T``, and 6 otherwise, so a channel that entered its tracking
+   mode a few dumps ago averages over those dumps alone. In a coast
+   ``w_avg`` equals ``w``. The update carries
    ``carr_rate = f``, ``code_rate = r``, ``sc_offset = s`` (or 0 at
    settling), mode ``N``, and the dump's ``sync_toggle``, ``epoch_delta``
    and ``sec_delta`` unchanged.
