@@ -18,6 +18,7 @@ from dataclasses import dataclass
 MODE_OPEN, MODE_CODE_ONLY, MODE_FLL, MODE_PLL, MODE_SUBCARRIER, MODE_COAST = range(6)
 
 MASK32 = (1 << 32) - 1
+AVERAGE_SHIFT = 6
 
 
 def saturate(value, width):
@@ -81,6 +82,7 @@ class AidRegs:
 class LoopState:
     w: int = 0
     a: int = 0
+    w_avg: int = 0
     gen: int = 0
     started: bool = False
     mode: int = MODE_CODE_ONLY
@@ -143,7 +145,8 @@ class Loop:
 
     def start(self, channel, gen, carr_rate, code_rate):
         carr_rate = to_signed(carr_rate, 32)
-        self.state[channel] = LoopState(w=carr_rate << 16, a=0, gen=gen, started=True)
+        self.state[channel] = LoopState(w=carr_rate << 16, a=0, w_avg=carr_rate << 16, gen=gen,
+                                        started=True)
         if self.combiner is not None:
             self.combiner.clear(channel)
         ctl = {"carr_rate": carr_rate & MASK32, "code_rate": code_rate & MASK32,
@@ -189,18 +192,22 @@ class Loop:
         switch_on = valid and not state.aid_on
         switch_off = state.aid_on and not valid
         jump = valid and state.aid_on and abs(rate - state.aid_prev) > (regs.aid_limit & MASK32)
-        a0, w0 = state.a, state.w
+        a0, w0, v0 = state.a, state.w, state.w_avg
         if jump:
-            a0, w0 = 0, 0
+            a0, w0, v0 = 0, 0, 0
         elif switch_on:
             w0 = saturate(state.w - rate * (1 << 16), 48)
+            v0 = saturate(state.w_avg - rate * (1 << 16), 48)
         elif switch_off:
             w0 = saturate(state.w + state.aid_prev * (1 << 16), 48)
+            v0 = saturate(state.w_avg + state.aid_prev * (1 << 16), 48)
 
         # mode decision
         chosen, lost = decide_mode(state, split, aid.monitor & 1, disc["code_lock"],
                                    disc["phase_lock"], regs.pll_grace)
         count0 = state.count if chosen == state.mode else 0
+        if chosen == MODE_COAST and state.mode != MODE_COAST:
+            w0 = v0
 
         # carrier loop
         def pll(field_name):
@@ -270,6 +277,13 @@ class Loop:
                 next_mode, state.count = MODE_COAST, count1
 
         state.a, state.w = a1, w1
+        if chosen == MODE_CODE_ONLY:
+            shift = 0
+        elif chosen == target:
+            shift = min(AVERAGE_SHIFT, min(65535, count0 + 1).bit_length() - 1)
+        else:
+            shift = AVERAGE_SHIFT
+        state.w_avg = v0 + ((w1 - v0) >> shift)
         state.mode = next_mode
         state.aid_on = int(bool(valid))
         if valid:

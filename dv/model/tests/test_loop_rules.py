@@ -179,15 +179,25 @@ class Monitor(unittest.TestCase):
         self.assertEqual(self.loop.state[3].count, 1)
 
     def test_cn0_loss_coasts(self):
-        self.loop.state[3].w = 77 << 16
+        self.loop.state[3].w = 80 << 16
+        self.loop.state[3].w_avg = 77 << 16
         self.loop.state[3].a = 5
         update = self.loop.update(disc(split=0, pll=10, fll=3, code=2, code_lock=0,
                                        cfg=self.cfg))
         self.assertEqual(update["ctl"]["mode"], MODE_COAST)
         self.assertEqual(update["irq_lock"], 1)
-        self.assertEqual((self.loop.state[3].a, self.loop.state[3].w), (5, 77 << 16))
+        state = self.loop.state[3]
+        self.assertEqual((state.a, state.w, state.w_avg), (5, 77 << 16, 77 << 16))
         self.assertEqual(update["ctl"]["carr_rate"], 77)
         self.assertEqual(update["ctl"]["code_rate"], 1000)
+
+    def test_average_follows_w(self):
+        for count, average in ((63, (1 << 16) - 1), (2, (1 << 21) - 1)):
+            state = self.loop.state[3]
+            state.w, state.w_avg, state.count = (64 << 16) - 1, 0, count
+            self.loop.update(disc(split=0, cfg=self.cfg))
+            self.assertEqual(state.w, (64 << 16) - 1)
+            self.assertEqual(state.w_avg, average)
 
     def test_coast_on_aiding_and_timeout(self):
         self.loop.regs.coast_timeout = 3

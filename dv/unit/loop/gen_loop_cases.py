@@ -45,13 +45,15 @@ class SpecLoop(Loop):
 
         # 1. aiding monitor
         jump = valid and state.aid_on and abs(rate - state.aid_prev) > regs.aid_limit
-        a0, w0 = state.a, state.w
+        a0, w0, mean0 = state.a, state.w, state.w_avg
         if jump:
-            a0, w0 = 0, 0
+            a0, w0, mean0 = 0, 0, 0
         elif valid and not state.aid_on:
             w0 = saturate(state.w - rate * 2 ** 16, 48)
+            mean0 = saturate(state.w_avg - rate * 2 ** 16, 48)
         elif state.aid_on and not valid:
             w0 = saturate(state.w + state.aid_prev * 2 ** 16, 48)
+            mean0 = saturate(state.w_avg + state.aid_prev * 2 ** 16, 48)
 
         # 2. mode decision
         mode = state.mode
@@ -74,6 +76,8 @@ class SpecLoop(Loop):
             (mode == MODE_FLL and run == MODE_COAST)
         n0 = state.count if run == mode else 0
         n1 = min(65535, n0 + 1)
+        if run == MODE_COAST and mode != MODE_COAST:
+            w0 = mean0
 
         # 3. carrier loop
         pll_on = run == track and not jump
@@ -143,6 +147,12 @@ class SpecLoop(Loop):
 
         # 7. state and update
         state.a, state.w, state.mode = a1, w1, next_mode
+        weight = 6
+        if run == MODE_CODE_ONLY:
+            weight = 0
+        elif run == track:
+            weight = next(k for k in range(7) if k == 6 or n1 < 2 << k)
+        state.w_avg = mean0 + (w1 - mean0) // 2 ** weight
         state.aid_on = int(bool(valid))
         if valid:
             state.aid_prev = rate
