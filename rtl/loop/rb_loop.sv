@@ -13,6 +13,7 @@ module rb_loop
 
   localparam int StateDepth = 128;
   localparam int StateWidth = 256;
+  localparam int StateBits = $bits(loop_state_t);
   localparam loop_step_t StepState = loop_step_t'(1);
   localparam loop_step_t StepNull = loop_step_t'(2);
   localparam loop_step_t StepDone = loop_step_t'(18);
@@ -81,6 +82,8 @@ module rb_loop
   loop_state_t state_q;
   loop_state_t state_new;
   loop_state_t init_state;
+  logic signed [LOOP_ACC_W-1:0] w_avg_q;
+  logic signed [LOOP_ACC_W-1:0] w_avg_new;
   logic stale_q;
   logic state_free;
   logic status_read;
@@ -115,10 +118,10 @@ module rb_loop
   always_comb begin
     ram_wdata = '0;
     if (init_write) begin
-      ram_wdata = StateWidth'(init_state);
+      ram_wdata = StateWidth'({init_state.w, init_state});
       ram_addr  = init_ch_q;
     end else if (closed_write) begin
-      ram_wdata = StateWidth'(state_new);
+      ram_wdata = StateWidth'({w_avg_new, state_new});
       ram_addr  = job_q.ch;
     end else if (take_disc) begin
       ram_addr = disc.disc.ch;
@@ -143,7 +146,8 @@ module rb_loop
   // step 1 captures the state
   always_ff @(posedge clk) begin
     if (phase_q == RUN && step_q == StepState) begin
-      state_q <= loop_state_t'(ram_rdata[$bits(loop_state_t)-1:0]);
+      state_q <= loop_state_t'(ram_rdata[StateBits-1:0]);
+      w_avg_q <= ram_rdata[StateBits+:LOOP_ACC_W];
       stale_q <= !initialized_q[job_q.ch];
     end
   end
@@ -172,7 +176,7 @@ module rb_loop
       .status_read   (status_read),
       .status_ch     (status_ch),
       .status_started(initialized_q[status_ch]),
-      .status_data   (loop_state_t'(ram_rdata[$bits(loop_state_t)-1:0])),
+      .status_data   (loop_state_t'(ram_rdata[StateBits-1:0])),
       .sp_step       (closed_write && sp_event),
       .coast_timeout (closed_write && coast_timeout)
   );
@@ -188,11 +192,13 @@ module rb_loop
       .step         (step_q),
       .job          (job_q),
       .state        (state_q),
+      .w_avg        (w_avg_q),
       .aid_rate     (aid_rate_q),
       .aid_valid    (aid_valid_q),
       .monitor      (monitor_q),
       .limits       (limits_q),
       .state_new    (state_new),
+      .w_avg_new    (w_avg_new),
       .carr_rate    (carr_new),
       .code_rate    (code_new),
       .sc_offset    (sc_new),

@@ -9,11 +9,13 @@ module rb_loop_calc
     input  disc_t                          job,
     input  loop_state_t                    state,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic signed  [ LOOP_ACC_W-1:0] w_avg,
     input  logic signed  [     RATE_W-1:0] aid_rate,
     input  logic                           aid_valid,
     input  logic                           monitor,
     input  loop_limits_t                   limits,
     output loop_state_t                    state_new,
+    output logic signed  [ LOOP_ACC_W-1:0] w_avg_new,
     output logic signed  [     RATE_W-1:0] carr_rate,
     output logic         [     RATE_W-1:0] code_rate,
     output logic signed  [SC_OFFSET_W-1:0] sc_offset,
@@ -33,6 +35,8 @@ module rb_loop_calc
   localparam int CrossW = 2 * HalfRateW + 2;
   localparam int RateLsb = LOOP_ACC_W - RATE_W;
   localparam int FilterShift = 4;
+  localparam int AverageShiftW = 3;
+  localparam logic [AverageShiftW-1:0] AverageShift = AverageShiftW'(6);
   localparam int DiscWideW = DISC_W + 1;
   localparam int PeriodW = RATE_W + 2;
   // 2^15 at the scale of w, half a unit of the carrier rate
@@ -119,6 +123,7 @@ module rb_loop_calc
   logic                          run_coast_q;
   logic                          run_fll_q;
   logic                          run_code_only_q;
+  logic                          coast_entry_q;
   logic                          lost_q;
   logic       [LOOP_COUNT_W-1:0] count_in_q;
 
@@ -187,6 +192,7 @@ module rb_loop_calc
         run_coast_q <= run_mode == MODE_COAST;
         run_fll_q <= run_mode == MODE_FLL;
         run_code_only_q <= run_mode == MODE_CODE_ONLY;
+        coast_entry_q <= run_mode == MODE_COAST && state.mode != MODE_COAST;
         lost_q <= lost_now;
         count_in_q <= run_mode == state.mode ? state.count : '0;
         aid_rise_q <= (RATE_W + 1)'(aid_rate) - (RATE_W + 1)'(state.aid_prev);
@@ -328,6 +334,23 @@ module rb_loop_calc
   logic base_vel_carry_q;
   logic signed [Wide-1:0] base_vel_sum;
   logic signed [Wide-1:0] base_vel_q;
+  logic [Low-1:0] base_avg_low_q;
+  logic base_avg_carry_q;
+  logic signed [Wide-1:0] base_avg_sum;
+  logic signed [Wide-1:0] base_avg_q;
+  logic signed [Wide-1:0] avg_state;
+  logic signed [Wide-1:0] avg_inverse;
+  logic [High-1:0] vel_high;
+  logic [Low:0] avg_diff_low;
+  logic [Low-1:0] avg_diff_low_q;
+  logic avg_diff_carry_q;
+  logic signed [Wide-1:0] avg_diff_q;
+  logic signed [Wide-1:0] avg_step;
+  logic [AverageShiftW-1:0] avg_shift_q;
+  logic [AverageShiftW-1:0] track_shift;
+  logic [Low-1:0] avg_new_low_q;
+  logic avg_new_carry_q;
+  logic signed [LOOP_ACC_W-1:0] avg_new_q;
   logic [High-1:0] hold_q;
   logic signed [Wide-1:0] pll_term_q;
   logic signed [Wide-1:0] dll_term_q;
@@ -367,6 +390,7 @@ module rb_loop_calc
   // an aiding jump restarts both integrators from zero
   assign acc_state = jump_q ? '0 : Wide'(state.a);
   assign vel_state = Wide'(state.w);
+  assign avg_state = Wide'(w_avg);
   assign acc_feed = run_coast_q ? '0 : acc_new_q;
   assign nominal = $signed(Wide'({1'b0, job.cfg.code_rate_nominal}));
   assign product_wide = Wide'(product_q);
@@ -375,6 +399,23 @@ module rb_loop_calc
   assign base_vel_sum = {
     high_sum(vel_state[Wide-1:Low], shift_q[Wide-1:Low], base_vel_carry_q), base_vel_low_q
   };
+  assign base_avg_sum = {
+    high_sum(avg_state[Wide-1:Low], shift_q[Wide-1:Low], base_avg_carry_q), base_avg_low_q
+  };
+
+  // average of w', its step a 2^-k part of w' less the average
+  assign avg_inverse = ~base_avg_q;
+  assign vel_high = High'($signed(vel_new_q[LOOP_ACC_W-1:Low]));
+  assign avg_diff_low = {1'b0, vel_new_q[Low-1:0]} + {1'b0, avg_inverse[Low-1:0]} + (Low + 1)'(1);
+  assign avg_step = avg_diff_q >>> avg_shift_q;
+
+  // a fresh track averages over its own dumps, at most the last 64 or so
+  always_comb begin
+    track_shift = AverageShift;
+    for (int k = 5; k >= 0; k--) begin
+      if (count_next_q < (LOOP_COUNT_W'(2) << k)) track_shift = AverageShiftW'(k);
+    end
+  end
 
   // the carrier sum is formed for each saturation outcome of w', which is settled a step too late
   always_comb begin
@@ -408,11 +449,15 @@ module rb_loop_calc
     unique case (step)
       loop_step_t'(3): begin
         {base_vel_carry_q, base_vel_low_q} <= low_sum(vel_state[Low-1:0], shift_q[Low-1:0]);
+        {base_avg_carry_q, base_avg_low_q} <= low_sum(avg_state[Low-1:0], shift_q[Low-1:0]);
       end
       loop_step_t'(4): begin
         {acc_carry_q, acc_low_q} <= low_sum(acc_state[Low-1:0], pll_term[Low-1:0]);
         hold_q <= pll_term[Wide-1:Low];
-        base_vel_q <= jump_q ? '0 : sat48(base_vel_sum);
+        base_avg_q <= jump_q ? '0 : sat48(base_avg_sum);
+        if (jump_q) base_vel_q <= '0;
+        else if (coast_entry_q) base_vel_q <= sat48(base_avg_sum);
+        else base_vel_q <= sat48(base_vel_sum);
       end
       loop_step_t'(5): begin
         acc_high_q <= high_sum(acc_state[Wide-1:Low], hold_q, acc_carry_q);
@@ -468,6 +513,31 @@ module rb_loop_calc
       loop_step_t'(17): begin
         base_high_q <= high_sum(base_high_q, hold_q, base_carry_q);
         {code_carry_q, code_low_q} <= low_sum(base_low_q, upper_shifted[Low-1:0]);
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (step)
+      loop_step_t'(4): begin
+        if (run_code_only_q) avg_shift_q <= '0;
+        else if (run_track_q) avg_shift_q <= track_shift;
+        else avg_shift_q <= AverageShift;
+      end
+      loop_step_t'(10): {avg_diff_carry_q, avg_diff_low_q} <= avg_diff_low;
+      loop_step_t'(11): begin
+        avg_diff_q <= {
+          high_sum(vel_high, avg_inverse[Wide-1:Low], avg_diff_carry_q), avg_diff_low_q
+        };
+      end
+      loop_step_t'(12): begin
+        {avg_new_carry_q, avg_new_low_q} <= low_sum(base_avg_q[Low-1:0], avg_step[Low-1:0]);
+      end
+      loop_step_t'(13): begin
+        avg_new_q <= LOOP_ACC_W'({
+          high_sum(base_avg_q[Wide-1:Low], avg_step[Wide-1:Low], avg_new_carry_q), avg_new_low_q
+        });
       end
       default: ;
     endcase
@@ -620,6 +690,8 @@ module rb_loop_calc
     state_new.sp_events = sp_events_q;
     state_new.sp_steps = sp_steps_q;
   end
+
+  assign w_avg_new = avg_new_q;
 
   assign mode = mode_q;
   assign sc_offset = sc_out_q;
