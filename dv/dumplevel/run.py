@@ -700,6 +700,10 @@ def check_outage(name, history, channels, track, outage, timeout, arguments):
         trials = np.arange(len(channels))
         before = np.abs(fine[track + coast_at, trials] - fine[track - 1])
         print(f"  of that, up to {before.max():.4f} chip before the coast began")
+        offset_hz = history["carr"][:, channels] * history["rate_hz"] - history["doppler"][:, channels]
+        held = np.abs(offset_hz[track + coast_at, trials])
+        print(f"  carrier rate held in the coast off the Doppler by {np.median(held):.2f} Hz (median), "
+              f"up to {held.max():.2f} Hz")
     print(f"  on the main peak at the end: {np.count_nonzero(final_peak)} of {len(final_peak)}")
     for index in np.flatnonzero(~final_peak):
         modes_seen = [MODE_NAMES[value] for value in dict.fromkeys(mode[back:, index])]
