@@ -345,7 +345,7 @@ module rb_loop_calc
   logic [Low-1:0] avg_diff_low_q;
   logic avg_diff_carry_q;
   logic signed [Wide-1:0] avg_diff_q;
-  logic signed [Wide-1:0] avg_step;
+  logic signed [Wide-1:0] avg_step_q;
   logic [AverageShiftW-1:0] avg_shift_q;
   logic [AverageShiftW-1:0] track_shift;
   logic [Low-1:0] avg_new_low_q;
@@ -407,7 +407,6 @@ module rb_loop_calc
   assign avg_inverse = ~base_avg_q;
   assign vel_high = High'($signed(vel_new_q[LOOP_ACC_W-1:Low]));
   assign avg_diff_low = {1'b0, vel_new_q[Low-1:0]} + {1'b0, avg_inverse[Low-1:0]} + (Low + 1)'(1);
-  assign avg_step = avg_diff_q >>> avg_shift_q;
 
   // a fresh track averages over its own dumps, at most the last 64 or so
   always_comb begin
@@ -531,12 +530,13 @@ module rb_loop_calc
           high_sum(vel_high, avg_inverse[Wide-1:Low], avg_diff_carry_q), avg_diff_low_q
         };
       end
-      loop_step_t'(12): begin
-        {avg_new_carry_q, avg_new_low_q} <= low_sum(base_avg_q[Low-1:0], avg_step[Low-1:0]);
-      end
+      loop_step_t'(12): avg_step_q <= avg_diff_q >>> avg_shift_q;
       loop_step_t'(13): begin
+        {avg_new_carry_q, avg_new_low_q} <= low_sum(base_avg_q[Low-1:0], avg_step_q[Low-1:0]);
+      end
+      loop_step_t'(14): begin
         avg_new_q <= LOOP_ACC_W'({
-          high_sum(base_avg_q[Wide-1:Low], avg_step[Wide-1:Low], avg_new_carry_q), avg_new_low_q
+          high_sum(base_avg_q[Wide-1:Low], avg_step_q[Wide-1:Low], avg_new_carry_q), avg_new_low_q
         });
       end
       default: ;
