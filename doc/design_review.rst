@@ -87,7 +87,9 @@ First review
        recovery, aiding switched on and off while locked); cover points
        ``c_lock_lost_to_coast``, ``c_coast_held``, ``c_coast_timeout``,
        ``c_coast_to_fll``, ``c_aiding_on``, ``c_aiding_off``,
-       ``c_aid_rate_meets_update`` and ``c_aid_ctl_meets_update``
+       ``c_aid_rate_meets_update`` and ``c_aid_ctl_meets_update``. A coast
+       starts from the averaged frequency integrator, so the noise dumps
+       before code lock falls do not set the held rates
    * - DR5
      - A reset of one domain in mid-transfer leaves AXI beats or FIFO
        pointers behind, which shift every later transfer.

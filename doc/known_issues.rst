@@ -12,22 +12,9 @@ None listed.
 Failing tests
 -------------
 
-A failing test stays in the suite, marked as an expected failure in its
-``tests.yaml`` entry, so that ``make test`` reports it without failing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``dumplevel_outage`` (``make dumplevel-outage``)
-     - the fine delay of a coasting AltBOC channel moves 0.056 chip (aided)
-       and 0.058 chip (unaided) over a one-second outage, against the run's
-       bound of 0.05 chip; it moved 0.034 and 0.040 chip before the block
-       C/N0 estimate was introduced. At most 0.005 chip of it accrues before
-       the coast begins, which is now 8 dumps into the outage, so the held
-       rates differ. The cause has not been found. Recovery (12 of 12), at
-       most one timeout per outage and no coast at 45 dB-Hz all hold
+None listed. A failing test stays in the suite, marked as an expected
+failure in its ``tests.yaml`` entry, so that ``make test`` reports it
+without failing.
 
 Missed targets
 --------------
@@ -119,10 +106,12 @@ Weaknesses
        ``LOST`` by a stream restart is tested at the top level
        (``top_acq_resets``)
    * - aiding during a coast
-     - with valid aiding the coasting channel's fine delay still moves about
-       as far as without aiding over a one-second outage (0.056 against
-       0.058 chip, ``make dumplevel-outage``), because the held filter
-       residual carries the noise of the dumps before the coast
+     - a coast starts from the averaged frequency integrator, and over a
+       one-second outage the coasting channel's fine delay moves 0.011 chip
+       with valid aiding and 0.031 chip without (``make
+       dumplevel-outage``), most of the latter from the run's 2 Hz/s
+       Doppler ramp; the average lags the integrator by about 63 dumps of
+       change under a constant Doppler rate
    * - dump-level zero-mean check
      - the check that the mean code error lies within two standard errors
        of zero (``make dumplevel-bpsk``, ``make dumplevel-jitter``) would
