@@ -54,7 +54,7 @@ module rb_comb
     logic [CN0_AVG_W-1:0]       avg_log2;
   } cn0_word_t;
 
-  // record beat 1, the dump's discriminators and detectors
+  // record beat 1
   typedef struct packed {
     logic                     prev_valid;
     loop_mode_t               mode;
@@ -287,7 +287,7 @@ module rb_comb
       .out_data_sum   (data_sum)
   );
 
-  // operands at the scale of the sums
+  // scaled operands
   // verilator lint_off UNUSEDSIGNAL
   // the lane's code phase, flags and the loop-owned rates are not needed here
   dump_t calc_dump;
@@ -413,7 +413,7 @@ module rb_comb
     end
   end
 
-  // head slot out as record and discriminator set
+  // head slot out
   logic [SlotW-1:0] head;
   logic head_ready;
   logic [BeatIndexW-1:0] beat_q;

@@ -98,7 +98,7 @@ module rb_comb_calc
   logic [Stages-1:0] valid_q;
   ctx_t ctx_q[Stages];
 
-  // delayed operands of the later stages
+  // delayed operands
   logic [CountW-1:0] count_d_q[24:StageWrite];
   logic restart_d_q[24:StageWrite];
   logic signed [DISC_W-1:0] lock_filter_d_q[27:StageWrite];
@@ -116,7 +116,7 @@ module rb_comb_calc
   // bit index of a scaled operand's top magnitude bit, signed for the compare with -1
   localparam int ScaledTop = int'(COMB_SCALED_W) - 2;
 
-  // index of the highest set bit, -1 for zero
+  // highest set bit
   function automatic int highest_bit(input logic [COMB_OP_W-1:0] value);
     int position = -1;
     for (int index = 0; index < COMB_OP_W; index++) begin
@@ -240,7 +240,7 @@ module rb_comb_calc
   assign sym_data   = sym_data_q;
   assign sym_lobe0  = sym_lobe0_q;
 
-  // code, subcarrier and side-peak discriminators, stages 2 to 24
+  // code, subcarrier and side-peak groups
   logic signed [DISC_W-1:0] code_quotient;
   logic signed [DISC_W-1:0] code_raw;
   logic signed [DISC_W-1:0] sub_quotient;
@@ -264,7 +264,7 @@ module rb_comb_calc
       .side_quotient(side_quotient)
   );
 
-  // stage 2: prompt groups and block shifts
+  // stage 2: prompt groups
   logic signed [COMB_OP_W-1:0] prompt_op2_q[2];
   logic signed [COMB_OP_W-1:0] lobe_op2_q[LobeOps];
   logic [COMB_SHIFT_W-1:0] prompt_shift_q;
@@ -339,7 +339,7 @@ module rb_comb_calc
     lobe_shift5_q <= lobe_shift4_q;
   end
 
-  // stage 6: phase lock numerator and denominator, dump power and its scale
+  // stage 6: phase lock terms
   logic signed [COMB_NUM_W-1:0] pli_num_q;
   logic [COMB_PAIR_W-1:0] pli_den_q;
   logic [COMB_PAIR_W-1:0] power_raw_q;
@@ -358,7 +358,7 @@ module rb_comb_calc
         PowerExpW'(PowerShiftBase);
   end
 
-  // stage 7: dump power at the fixed scale, limited
+  // stage 7: dump power
   localparam int PowerLeftMax = 2 * ((1 << COMB_SHIFT_W) - 1) - PowerShiftBase;
   localparam int PowerWideW = COMB_PAIR_W + PowerLeftMax;
   localparam logic [CN0_POWER_W-1:0] PowerMax = '1;
@@ -470,7 +470,7 @@ module rb_comb_calc
     end
   end
 
-  // stage 22: state, carrier discriminators, C/N0 block
+  // stage 22: carrier discriminators
   // verilator lint_off UNUSEDSIGNAL
   // the generation is compared as the state is read
   state_t state_q;
@@ -537,7 +537,7 @@ module rb_comb_calc
     restart23_q <= restart_q;
   end
 
-  // C/N0 estimate and code lock, stages 22 to 34
+  // C/N0 estimate and code lock
   cn0_block_t cn0_block;
   logic [CN0_W-1:0] cn0;
   logic code_lock;
@@ -626,7 +626,7 @@ module rb_comb_calc
     end
   end
 
-  // stage 34: results and state write
+  // stage 34: state write
   logic [CountW-1:0] count_next;
   logic warm;
 

@@ -15,7 +15,7 @@ module rb_comb_cn0
     output logic                             code_lock
 );
 
-  // cycles from the inputs to the outputs, and to each step
+  // pipeline latencies
   localparam int Latency = 12;
   localparam int StepWide = 3;
   localparam int StepLogSum = 4;
@@ -93,7 +93,7 @@ module rb_comb_cn0
     end
   end
 
-  // new block sums, held until the estimate is ready
+  // new block sums
   carry_t carry_q[1:Latency];
 
   always_ff @(posedge clk) begin
@@ -117,7 +117,7 @@ module rb_comb_cn0
     for (int step = 2; step <= Latency; step++) carry_q[step] <= carry_q[step-1];
   end
 
-  // squared sum in three partial products, scaled square sum
+  // squared sum
   logic [HalfW-1:0] sum_low;
   logic [HalfW-1:0] sum_high;
   logic [2*HalfW-1:0] square_low_q;
@@ -173,7 +173,7 @@ module rb_comb_cn0
     end
   end
 
-  // logarithms of the sum, of D and of R
+  // logarithms of sum, D, R
   logic [LogW-1:0] log_sum;
   logic [LogW-1:0] log_noise;
   logic [LogW-1:0] log_signal;
@@ -213,7 +213,7 @@ module rb_comb_cn0
     end
   end
 
-  // log2(S) and log2(S * sum), distance for the Gaussian logarithm
+  // log2(S) and log2(S * sum)
   logic [LogW-1:0] log_sum_q[StepLogSum:StepLogSignal];
   logic [LogW-1:0] log_noise_q[StepLogNoise:StepGauss];
   logic [LogW-1:0] half_signal;
@@ -236,7 +236,7 @@ module rb_comb_cn0
         log_sum_q[StepLogSignal] - half_signal : '0;
   end
 
-  // Gaussian logarithm, table entry and interpolation product
+  // Gaussian logarithm
   logic [GaussIndexW-1:0] gauss_index;
   logic [CN0_LOG_ENTRY_W-1:0] gauss_entry;
   logic [CN0_LOG_ENTRY_W-1:0] gauss_next;
@@ -302,7 +302,7 @@ module rb_comb_cn0
     else estimate_q <= decibel[CN0_W-1:0];
   end
 
-  // code lock with hysteresis, decided when a block closes
+  // code lock with hysteresis
   // verilator lint_off UNUSEDSIGNAL
   // the estimate's own settings are not needed at the last step
   carry_t last;

@@ -17,7 +17,7 @@ module rb_comb_cordic
   logic signed [ANGLE_W-1:0] z_q[Iterations+1];
   logic signed [ANGLE_W-1:0] angle_q;
 
-  // pre-rotation into the right half plane, two guard bits
+  // pre-rotation
   always_ff @(posedge clk) begin
     if (x_in < 0) begin
       x_q[0] <= -(Width'(x_in) <<< GuardBits);
@@ -30,7 +30,7 @@ module rb_comb_cordic
     end
   end
 
-  // vectoring iterations, the last one needs only the angle
+  // vectoring iterations
   for (genvar index = 0; index < Iterations; index++) begin : g_iteration
     always_ff @(posedge clk) begin
       if (y_q[index] >= 0) z_q[index+1] <= z_q[index] + CORDIC_ATAN[index];

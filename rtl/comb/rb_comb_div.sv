@@ -38,7 +38,7 @@ module rb_comb_div
     bits_q[1]      <= '0;
   end
 
-  // restoring iterations, one quotient bit each
+  // restoring iterations
   for (genvar index = 1; index <= Bits; index++) begin : g_iteration
     logic [Width:0] doubled;
     logic [Width:0] difference;

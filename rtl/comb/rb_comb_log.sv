@@ -14,7 +14,7 @@ module rb_comb_log
   localparam int StepW = CN0_LOG_FRAC_W - IndexW;
   localparam int ProductW = CN0_LOG_ENTRY_W + StepW;
 
-  // leading one and the fraction bits below it
+  // leading one and fraction
   logic [TopW-1:0] top;
   // verilator lint_off UNUSEDSIGNAL
   // only the fraction bits below the leading one are kept

@@ -50,7 +50,7 @@ module rb_comb_ratio
     return value[COMB_SCALED_W-1:0];
   endfunction
 
-  // discriminator type of the later stages
+  // delayed discriminator type
   logic dot_q[2:5];
 
   always_ff @(posedge clk) begin
@@ -58,7 +58,7 @@ module rb_comb_ratio
     for (int stage = 3; stage <= 5; stage++) dot_q[stage] <= dot_q[stage-1];
   end
 
-  // stage 2: operand groups and block shifts
+  // stage 2: operand groups
   logic signed [COMB_OP_W-1:0] code_op[CodeOps];
   logic signed [COMB_OP_W-1:0] code_op2_q[CodeOps];
   logic signed [COMB_OP_W-1:0] sub_op2_q[SubcarrierOps];

@@ -28,7 +28,7 @@ module rb_comb_rotate
   logic signed [ProductW-1:0] y_product_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  // pre-rotation by half a cycle into the right half plane, two guard bits
+  // half-cycle pre-rotation
   always_ff @(posedge clk) begin
     if (angle_in >= Quarter || angle_in < -Quarter) begin
       x_q[0] <= -(Width'(x_in) <<< GuardBits);

@@ -83,7 +83,7 @@ module rb_comb_split
 
   assign read_slot = slot0_q;
 
-  // stage 1: block shift, subcarrier angle partial products
+  // stage 1: angle partial products
   logic valid1_q;
   logic [COMB_SHIFT_W-1:0] shift1_q;
   logic signed [HighProductW-1:0] product_high_q;
@@ -119,7 +119,7 @@ module rb_comb_split
     calibration1_q <= calibration0_q;
   end
 
-  // stage 2: scaled taps, subcarrier angle
+  // stage 2: scaled taps
   logic valid2_q;
   logic [COMB_SHIFT_W-1:0] shift2_q;
   logic signed [COMB_SCALED_W-1:0] scaled2_q[N_LOBES][Feeds][2];
@@ -151,7 +151,7 @@ module rb_comb_split
     calibration2_q <= calibration1_q;
   end
 
-  // stage 3: rotation angles and the taps held for the feed
+  // stage 3: rotation angles
   logic valid3_q;
   logic [COMB_SHIFT_W-1:0] shift3_q;
   logic [SLOT_INDEX_W-1:0] slot3_q;
@@ -173,7 +173,7 @@ module rb_comb_split
     end
   end
 
-  // four feeds per dump into one rotation pipeline per lobe
+  // rotation feeds
   logic feeding_q;
   logic [FeedW-1:0] feed_q;
   tag_t feed_tag;
@@ -220,7 +220,7 @@ module rb_comb_split
     end
   end
 
-  // collect the rotated taps of one dump
+  // rotated tap collection
   tag_t done_tag;
   logic signed [COMB_SCALED_W-1:0] collect_q[N_LOBES][Feeds][2];
 
@@ -246,7 +246,7 @@ module rb_comb_split
     collected_shift_q <= done_tag.shift;
   end
 
-  // lobe sum and difference of the prompt and data prompt
+  // lobe sum and difference
   logic valid_out_q;
 
   always_ff @(posedge clk) begin

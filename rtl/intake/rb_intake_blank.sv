@@ -39,7 +39,7 @@ module rb_intake_blank
   logic exceed;
   logic blank;
 
-  // settings and state of the sample's path
+  // path select
   always_comb begin
     path_enable = 1'b0;
     path_threshold = '0;

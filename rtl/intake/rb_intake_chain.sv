@@ -185,7 +185,7 @@ module rb_intake_chain
     );
   end
 
-  // requantizer back to the ring format
+  // requantizer
   always_comb begin
     requant_shift = '0;
     requant_phase = 1'b0;

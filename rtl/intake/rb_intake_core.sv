@@ -88,7 +88,7 @@ module rb_intake_core
   assign fe_configured = fe_open_q && fe_tag_q == tag_q && fe_mode_q == mode_q;
   assign fe_e5_mode = fe_mode_q;
 
-  // sample path, drained until the first acknowledgement after reset
+  // sample path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       path_open_q <= 1'b0;

@@ -85,7 +85,7 @@ module rb_intake_notch
     return work_t'(value);
   endfunction
 
-  // settings and state of the sample's path
+  // path select
   always_comb begin
     state = '0;
     path_enable = 1'b0;
@@ -134,7 +134,7 @@ module rb_intake_notch
     next.y1_im = filtered_im;
   end
 
-  // per-path state, a disabled filter resting at its preset
+  // per-path state
   for (genvar p = 0; p < PATHS; p++) begin : g_path
     always_ff @(posedge clk) begin
       if (!rst_n) begin

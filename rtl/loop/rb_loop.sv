@@ -43,7 +43,7 @@ module rb_loop
   assign init.ready = take_init;
   assign disc.ready = take_disc;
 
-  // registers and aiding, sampled at the take
+  // registers and aiding
   logic aid_valid;
   logic monitor;
   logic signed [RATE_W-1:0] aid_rate;

@@ -236,7 +236,7 @@ module rb_loop_calc
 
   assign dll_gain = job.split && !run_code_only_q ? job.cfg.dll_k2 : job.cfg.dll_k1;
 
-  // gain and discriminator of each gain step
+  // gain step operands
   loop_gain_t gain;
   logic gain_step;
 

@@ -12,7 +12,7 @@ module rb_loop_regs
     output logic signed   [RATE_W-1:0] loop_aid_rate,
     output loop_limits_t               limits,
     output logic                       rmw_busy,
-    // status reads from the loop state RAM
+    // status reads
     input  logic                       state_free,
     output logic                       status_read,
     output logic          [  CH_W-1:0] status_ch,
@@ -89,7 +89,7 @@ module rb_loop_regs
     REG_NONE
   } reg_name_t;
 
-  // byte merge under the write strobes
+  // byte merge
   function automatic logic [DataW-1:0] merge(
       input logic [DataW-1:0] old, input logic [DataW-1:0] data, input logic [Bytes-1:0] strobe);
     logic [DataW-1:0] result;

@@ -261,7 +261,7 @@ module rb_meas_latch
     end
   end
 
-  // stage 7: epoch wrap before the instant
+  // stage 7: epoch wrap
   entry_t s7_q;
   logic [TICK_W-1:0] s7_carrier_q;
   logic [CHIP_FRAC_W-1:0] s7_frac_q;

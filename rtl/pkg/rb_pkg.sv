@@ -97,7 +97,7 @@ package rb_pkg;
 
   localparam int unsigned DISC_W = 16;
 
-  // loop configuration fields, a gain being a shift and a mantissa
+  // loop configuration fields
   localparam int unsigned LOOP_GAIN_W = 16;
   localparam int unsigned LOOP_GAIN_SHIFT_W = 5;
   localparam int unsigned LOOP_GAIN_MANTISSA_W = LOOP_GAIN_W - LOOP_GAIN_SHIFT_W;
@@ -369,7 +369,7 @@ package rb_pkg;
   localparam int unsigned SP_EVENTS_W = 4;
   localparam int unsigned SP_STEPS_W = 8;
 
-  // step of the loop's update schedule
+  // loop update step
   localparam int unsigned LOOP_STEP_W = 5;
   typedef logic [LOOP_STEP_W-1:0] loop_step_t;
 
@@ -457,7 +457,7 @@ package rb_pkg;
   localparam int unsigned COMB_STAGE_READ = 20;
   localparam int unsigned COMB_STAGE_WRITE = 34;
 
-  // C/N0 block averaging and code lock hysteresis, combiner register COMB_CN0
+  // COMB_CN0 register fields
   localparam int unsigned CN0_AVG_W = 4;
   localparam int unsigned CN0_AVG_MIN = 1;
   localparam int unsigned CN0_AVG_MAX = 10;
@@ -468,7 +468,7 @@ package rb_pkg;
     logic [CN0_AVG_W-1:0]       avg_log2;
   } cn0_ctl_t;
 
-  // C/N0 block sums of one channel
+  // per-channel C/N0 block sums
   localparam int unsigned CN0_POWER_W = 22;
   localparam int unsigned CN0_SQUARE_W = 2 * CN0_POWER_W;
   localparam int unsigned CN0_SUM_W = CN0_POWER_W + CN0_AVG_MAX;
@@ -778,7 +778,7 @@ package rb_pkg;
   localparam int unsigned BIT_WIN_W = 5;
   localparam int unsigned AXI_RESP_ERROR_BIT = 1;
 
-  // memory windows, written a 256-bit word at a time
+  // memory windows
   localparam int unsigned WINDOW_ADDR_W = 12;
   localparam int unsigned WINDOW_WORDS = 8;
   localparam int unsigned WINDOW_WORD_W = 3;
@@ -820,7 +820,7 @@ package rb_pkg;
   localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING = GLOBAL_INDEX_W'(64);
   localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING_LAST = GLOBAL_INDEX_W'(127);
 
-  // host ring register words, by the global index's low bits
+  // host ring register words
   localparam int unsigned RING_REG_W = 4;
   localparam logic [RING_REG_W-1:0] RING_REG_BASE_LO = RING_REG_W'(0);
   localparam logic [RING_REG_W-1:0] RING_REG_BASE_HI = RING_REG_W'(1);

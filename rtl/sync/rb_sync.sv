@@ -340,7 +340,7 @@ module rb_sync
     end
   end
 
-  // two word reads, answered in order
+  // secondary word reads
   always_ff @(posedge clk) begin
     if (!rst_n || phase_q == SYNC_POS) begin
       first_answer_q <= 1'b0;
