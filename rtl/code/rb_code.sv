@@ -33,7 +33,7 @@ module rb_code
   logic        [       ChipPorts-1:0]                    port_req_ready;
   logic        [       ChipPorts-1:0]                    port_beat_valid;
   logic        [       ChipPorts-1:0]                    port_beat_last;
-  logic        [       ChipPorts-1:0][              3:0] port_req_beats;
+  logic        [       ChipPorts-1:0][ CHIP_BEATS_W-1:0] port_req_beats;
   logic        [       ChipPorts-1:0][ RequestWidth-1:0] port_req_payload;
   logic                                                  host_request_valid;
   logic                                                  host_request_ready;
@@ -44,7 +44,7 @@ module rb_code
   logic        [       ChipPorts-1:0]                    slot_grant;
   logic        [       ChipPorts-1:0]                    sec_request;
   logic        [       ChipPorts-1:0][ SecWordWidth-1:0] sec_request_word;
-  logic        [       ChipPorts-1:0][              7:0] sec_request_offset;
+  logic        [       ChipPorts-1:0][   CODE_BIT_W-1:0] sec_request_offset;
   logic        [       ChipPorts-1:0]                    sec_grant;
   logic        [       ChipPorts-1:0]                    code_request;
   logic        [       ChipPorts-1:0][WordAddrWidth-1:0] code_request_word;
@@ -56,7 +56,7 @@ module rb_code
   logic                                                  open_ports;
   logic                                                  host_valid_q;
   mem_target_t                                           host_target_q;
-  logic        [                11:0]                    host_addr_q;
+  logic        [   WINDOW_ADDR_W-1:0]                    host_addr_q;
   logic        [     CODE_WORD_W-1:0]                    host_data_q;
   logic        [     CODE_WORD_W-1:0]                    write_data_q;
   logic                                                  host_code;
@@ -85,8 +85,8 @@ module rb_code
   logic                                                  sec_en_q;
   logic                                                  sec_we_q;
   logic        [    SecAddrWidth-1:0]                    sec_addr_q;
-  logic        [                 7:0]                    sec_offset_d1_q;
-  logic        [                 7:0]                    sec_offset_d2_q;
+  logic        [      CODE_BIT_W-1:0]                    sec_offset_d1_q;
+  logic        [      CODE_BIT_W-1:0]                    sec_offset_d2_q;
   logic        [     CODE_WORD_W-1:0]                    sec_rdata;
   logic                                                  sec_bit;
 
@@ -345,7 +345,7 @@ module rb_code
 
   always_ff @(posedge clk) begin
     logic [SecWordWidth-1:0] word;
-    logic [7:0] offset;
+    logic [  CODE_BIT_W-1:0] offset;
     word   = '0;
     offset = '0;
     for (int port = 0; port < ChipPorts; port++) begin

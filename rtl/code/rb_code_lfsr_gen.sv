@@ -1,25 +1,27 @@
 module rb_code_lfsr_gen
   import rb_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         start,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
     // verilator lint_off UNUSEDSIGNAL
     // RAM fields unused here
-    input  code_slot_t                   slot,
+    input  code_slot_t                     slot,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [CHIP_IDX_W-1:0] first_chip,
-    input  logic        [CHIP_IDX_W-1:0] capture_chip,
-    input  logic        [           3:0] beats,
-    input  lfsr_state_t                  first_state,
-    output logic                         out_valid,
-    input  logic                         out_ready,
-    output logic        [ CHIP_BEAT-1:0] out_bits,
-    output lfsr_state_t                  capture_state
+    input  logic        [  CHIP_IDX_W-1:0] first_chip,
+    input  logic        [  CHIP_IDX_W-1:0] capture_chip,
+    input  logic        [CHIP_BEATS_W-1:0] beats,
+    input  lfsr_state_t                    first_state,
+    output logic                           out_valid,
+    input  logic                           out_ready,
+    output logic        [   CHIP_BEAT-1:0] out_bits,
+    output lfsr_state_t                    capture_state
 );
 
   localparam int Step = 8;
+  localparam int StepWidth = 3;
   localparam int GroupsPerBeat = CHIP_BEAT / Step;
+  localparam int GroupSelectWidth = 2;
   localparam int GroupWidth = 6;
 
   typedef enum logic [1:0] {
@@ -64,8 +66,8 @@ module rb_code_lfsr_gen
   logic        [          Step-1:0] chips;
   logic        [          Step-1:0] wrap;
   logic        [          Step-1:0] restart;
-  logic        [               2:0] wrap_at;
-  logic        [               2:0] restart_last;
+  logic        [     StepWidth-1:0] wrap_at;
+  logic        [     StepWidth-1:0] restart_last;
   logic                             group_end_of_beat;
 
   function automatic logic [LFSR_W-1:0] lfsr_step(
@@ -122,13 +124,13 @@ module rb_code_lfsr_gen
       chain_a[k+1] = restart[k] ? init_a_q : lfsr_step(chain_a[k], taps_a_q, mask_a_q);
       chain_b[k+1] = wrap[k] ? init_b_q : lfsr_step(chain_b[k], taps_b_q, mask_b_q);
 
-      if (wrap[k]) wrap_at = 3'(k);
-      if (restart[k]) restart_last = 3'(k);
+      if (wrap[k]) wrap_at = StepWidth'(k);
+      if (restart[k]) restart_last = StepWidth'(k);
     end
   end
 
   assign run = state_q == GEN_RUN && !(out_valid_q && !out_ready);
-  assign group_end_of_beat = group_q[1:0] == 2'(GroupsPerBeat - 1);
+  assign group_end_of_beat = group_q[GroupSelectWidth-1:0] == GroupSelectWidth'(GroupsPerBeat - 1);
 
   // control
   always_ff @(posedge clk) begin
@@ -204,13 +206,13 @@ module rb_code_lfsr_gen
       if (group_end_of_beat) begin
         out_bits_q <= {chips, partial_q};
       end else begin
-        partial_q[group_q[1:0]*Step+:Step] <= chips;
+        partial_q[group_q[GroupSelectWidth-1:0]*Step+:Step] <= chips;
       end
 
-      if ((CHIP_IDX_W - 3)'(group_q) == capture_pos_q[CHIP_IDX_W-1:3]) begin
+      if ((CHIP_IDX_W - StepWidth)'(group_q) == capture_pos_q[CHIP_IDX_W-1:StepWidth]) begin
         capture_q <= '{
-            b: chain_b[{1'b0, capture_pos_q[2:0]}],
-            a: chain_a[{1'b0, capture_pos_q[2:0]}]
+            b: chain_b[{1'b0, capture_pos_q[StepWidth-1:0]}],
+            a: chain_a[{1'b0, capture_pos_q[StepWidth-1:0]}]
         };
       end
     end

@@ -11,7 +11,7 @@ module rb_code_port
     input  logic        [                         SLOT_W-1:0] req_data_slot,
     input  logic                                              req_data_en,
     input  logic        [                     CHIP_IDX_W-1:0] req_start,
-    input  logic        [                                3:0] req_beats,
+    input  logic        [                   CHIP_BEATS_W-1:0] req_beats,
     input  lfsr_state_t                                       req_pilot_lfsr,
     input  lfsr_state_t                                       req_data_lfsr,
     input  logic        [                     CHIP_IDX_W-1:0] req_capture,
@@ -25,8 +25,8 @@ module rb_code_port
     output logic                                              beat_last,
     output logic        [                      CHIP_BEAT-1:0] beat_pilot,
     output logic        [                      CHIP_BEAT-1:0] beat_data,
-    output logic        [                                2:0] sec_pilot,
-    output logic        [                                2:0] sec_data,
+    output logic        [                 SEC_NEIGHBOURS-1:0] sec_pilot,
+    output logic        [                 SEC_NEIGHBOURS-1:0] sec_data,
     output lfsr_state_t                                       next_pilot_lfsr,
     output lfsr_state_t                                       next_data_lfsr,
     output logic                                              slot_req,
@@ -35,7 +35,7 @@ module rb_code_port
     input  code_slot_t                                        slot_rdata,
     output logic                                              sec_req,
     output logic        [                           CH_W+2:0] sec_word,
-    output logic        [                                7:0] sec_offset,
+    output logic        [                     CODE_BIT_W-1:0] sec_offset,
     input  logic                                              sec_grant,
     input  logic                                              sec_rdata,
     output logic                                              code_req,
@@ -45,92 +45,93 @@ module rb_code_port
 );
 
   localparam int WordAddrWidth = CODE_ADDR_W - $clog2(CODE_WORD_W);
-  localparam int SecChips = 6;
+  localparam int SecChips = 2 * SEC_NEIGHBOURS;
+  localparam int SecChipWidth = 3;
 
   typedef enum logic [1:0] {
     PORT_IDLE,
     PORT_RUN
   } port_state_t;
 
-  port_state_t                     state_q;
-  logic        [         CH_W-1:0] ch_q;
-  logic        [       SLOT_W-1:0] pilot_slot_q;
-  logic        [       SLOT_W-1:0] data_slot_q;
-  logic                            data_en_q;
-  logic        [   CHIP_IDX_W-1:0] start_q;
-  logic        [              3:0] beats_q;
-  lfsr_state_t                     pilot_lfsr_q;
-  lfsr_state_t                     data_lfsr_q;
-  logic        [   CHIP_IDX_W-1:0] capture_q;
-  logic        [              3:0] sent_q;
+  port_state_t                      state_q;
+  logic        [          CH_W-1:0] ch_q;
+  logic        [        SLOT_W-1:0] pilot_slot_q;
+  logic        [        SLOT_W-1:0] data_slot_q;
+  logic                             data_en_q;
+  logic        [    CHIP_IDX_W-1:0] start_q;
+  logic        [  CHIP_BEATS_W-1:0] beats_q;
+  lfsr_state_t                      pilot_lfsr_q;
+  lfsr_state_t                      data_lfsr_q;
+  logic        [    CHIP_IDX_W-1:0] capture_q;
+  logic        [  CHIP_BEATS_W-1:0] sent_q;
 
   // slot lookups
-  logic                            pilot_lookup_q;
-  logic                            data_lookup_q;
-  logic        [              1:0] slot_valid_d1_q;
-  logic        [              1:0] slot_valid_d2_q;
-  logic                            pilot_ready_q;
-  logic                            data_ready_q;
-  logic                            pilot_lfsr_code_q;
-  logic                            data_lfsr_code_q;
+  logic                             pilot_lookup_q;
+  logic                             data_lookup_q;
+  logic        [               1:0] slot_valid_d1_q;
+  logic        [               1:0] slot_valid_d2_q;
+  logic                             pilot_ready_q;
+  logic                             data_ready_q;
+  logic                             pilot_lfsr_code_q;
+  logic                             data_lfsr_code_q;
 
   // secondary chips
-  logic        [              1:0] sec_stage_q;
-  logic        [    SEC_IDX_W-1:0] sec_base_q        [       2];
-  logic        [    SEC_LEN_W-1:0] sec_len_q         [       2];
-  logic        [    SEC_IDX_W-1:0] sec_idx_q         [       2];
-  logic        [    SEC_IDX_W-1:0] sec_pos_q         [SecChips];
-  logic        [    SEC_IDX_W-1:0] sec_bit_addr_q    [SecChips];
-  logic        [     SecChips-1:0] sec_needed_q;
-  logic        [              2:0] sec_next_q;
-  logic                            sec_issuing_q;
-  logic        [              2:0] sec_chip_d1_q;
-  logic        [              2:0] sec_chip_d2_q;
-  logic                            sec_valid_d1_q;
-  logic                            sec_valid_d2_q;
-  logic        [     SecChips-1:0] sec_bits_q;
-  logic                            sec_done;
+  logic        [               1:0] sec_stage_q;
+  logic        [     SEC_IDX_W-1:0] sec_base_q        [       2];
+  logic        [     SEC_LEN_W-1:0] sec_len_q         [       2];
+  logic        [     SEC_IDX_W-1:0] sec_idx_q         [       2];
+  logic        [     SEC_IDX_W-1:0] sec_pos_q         [SecChips];
+  logic        [     SEC_IDX_W-1:0] sec_bit_addr_q    [SecChips];
+  logic        [      SecChips-1:0] sec_needed_q;
+  logic        [  SecChipWidth-1:0] sec_next_q;
+  logic                             sec_issuing_q;
+  logic        [  SecChipWidth-1:0] sec_chip_d1_q;
+  logic        [  SecChipWidth-1:0] sec_chip_d2_q;
+  logic                             sec_valid_d1_q;
+  logic                             sec_valid_d2_q;
+  logic        [      SecChips-1:0] sec_bits_q;
+  logic                             sec_done;
 
   // code fetches
-  logic                            prefer_data_q;
-  logic                            fill_valid_d1_q;
-  logic                            fill_valid_d2_q;
-  logic                            fill_data_d1_q;
-  logic                            fill_data_d2_q;
+  logic                             prefer_data_q;
+  logic                             fill_valid_d1_q;
+  logic                             fill_valid_d2_q;
+  logic                             fill_data_d1_q;
+  logic                             fill_data_d2_q;
 
   // outputs
-  logic                            beat_valid_q;
-  logic                            beat_last_q;
-  logic        [    CHIP_BEAT-1:0] beat_pilot_q;
-  logic        [    CHIP_BEAT-1:0] beat_data_q;
-  logic        [              2:0] sec_pilot_q;
-  logic        [              2:0] sec_data_q;
-  lfsr_state_t                     next_pilot_q;
-  lfsr_state_t                     next_data_q;
+  logic                             beat_valid_q;
+  logic                             beat_last_q;
+  logic        [     CHIP_BEAT-1:0] beat_pilot_q;
+  logic        [     CHIP_BEAT-1:0] beat_data_q;
+  logic        [SEC_NEIGHBOURS-1:0] sec_pilot_q;
+  logic        [SEC_NEIGHBOURS-1:0] sec_data_q;
+  lfsr_state_t                      next_pilot_q;
+  lfsr_state_t                      next_data_q;
 
   // generators
-  logic                            pilot_start;
-  logic                            data_start;
-  code_slot_t                      slot_word;
-  logic                            pilot_ram_fetch;
-  logic                            data_ram_fetch;
-  logic        [WordAddrWidth-1:0] pilot_ram_word;
-  logic        [WordAddrWidth-1:0] data_ram_word;
-  logic                            pick_data;
-  logic                            pilot_ram_valid;
-  logic                            data_ram_valid;
-  logic                            pilot_lfsr_valid;
-  logic                            data_lfsr_valid;
-  logic        [    CHIP_BEAT-1:0] pilot_ram_bits;
-  logic        [    CHIP_BEAT-1:0] data_ram_bits;
-  logic        [    CHIP_BEAT-1:0] pilot_lfsr_bits;
-  logic        [    CHIP_BEAT-1:0] data_lfsr_bits;
-  lfsr_state_t                     pilot_capture;
-  lfsr_state_t                     data_capture;
-  logic                            pilot_avail;
-  logic                            data_avail;
-  logic                            emit;
-  logic                            emit_last;
+  logic                             pilot_start;
+  logic                             data_start;
+  code_slot_t                       slot_word;
+  logic                             pilot_ram_fetch;
+  logic                             data_ram_fetch;
+  logic        [ WordAddrWidth-1:0] pilot_ram_word;
+  logic        [ WordAddrWidth-1:0] data_ram_word;
+  logic                             pick_data;
+  logic                             pilot_ram_valid;
+  logic                             data_ram_valid;
+  logic                             pilot_lfsr_valid;
+  logic                             data_lfsr_valid;
+  logic        [     CHIP_BEAT-1:0] pilot_ram_bits;
+  logic        [     CHIP_BEAT-1:0] data_ram_bits;
+  logic        [     CHIP_BEAT-1:0] pilot_lfsr_bits;
+  logic        [     CHIP_BEAT-1:0] data_lfsr_bits;
+  lfsr_state_t                      pilot_capture;
+  lfsr_state_t                      data_capture;
+  logic                             pilot_avail;
+  logic                             data_avail;
+  logic                             emit;
+  logic                             emit_last;
 
   assign req_ready = active && state_q == PORT_IDLE;
 
@@ -233,7 +234,7 @@ module rb_code_port
       sec_stage_q <= {sec_stage_q[0], req_valid && req_ready};
       if (sec_stage_q[1]) sec_issuing_q <= 1'b1;
       else if (sec_issuing_q && (!sec_needed_pad[sec_next_q] || sec_grant) &&
-               sec_next_q == 3'(SecChips - 1)) begin
+               sec_next_q == SecChipWidth'(SecChips - 1)) begin
         sec_issuing_q <= 1'b0;
       end
       sec_valid_d1_q <= sec_grant;
@@ -261,8 +262,8 @@ module rb_code_port
       end
       sec_next_q <= '0;
     end else if (sec_issuing_q && (!sec_needed_pad[sec_next_q] || sec_grant) &&
-                 sec_next_q != 3'(SecChips - 1)) begin
-      sec_next_q <= sec_next_q + 3'd1;
+                 sec_next_q != SecChipWidth'(SecChips - 1)) begin
+      sec_next_q <= sec_next_q + SecChipWidth'(1);
     end
 
     sec_chip_d1_q <= sec_next_q;
@@ -276,8 +277,8 @@ module rb_code_port
   end
 
   assign sec_req = sec_issuing_q && sec_needed_pad[sec_next_q];
-  assign sec_word = {ch_q, sec_bit_addr_pad[sec_next_q][SEC_IDX_W-1:8]};
-  assign sec_offset = sec_bit_addr_pad[sec_next_q][7:0];
+  assign sec_word = {ch_q, sec_bit_addr_pad[sec_next_q][SEC_IDX_W-1:CODE_BIT_W]};
+  assign sec_offset = sec_bit_addr_pad[sec_next_q][CODE_BIT_W-1:0];
   assign sec_done = sec_stage_q == '0 && !sec_issuing_q && !sec_valid_d1_q && !sec_valid_d2_q;
 
   // code generators
@@ -374,7 +375,7 @@ module rb_code_port
   assign data_avail = data_ready_q &&
       (!data_en_q || (data_lfsr_code_q ? data_lfsr_valid : data_ram_valid));
   assign emit = state_q == PORT_RUN && pilot_avail && data_avail && (sent_q != '0 || sec_done);
-  assign emit_last = emit && sent_q + 4'd1 == beats_q;
+  assign emit_last = emit && sent_q + CHIP_BEATS_W'(1) == beats_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -390,7 +391,7 @@ module rb_code_port
     if (req_valid && req_ready) begin
       sent_q <= '0;
     end else if (emit) begin
-      sent_q <= sent_q + 4'd1;
+      sent_q <= sent_q + CHIP_BEATS_W'(1);
     end
 
     if (emit) begin
@@ -399,8 +400,8 @@ module rb_code_port
     end
 
     if (emit && sent_q == '0) begin
-      sec_pilot_q <= sec_bits_q[2:0];
-      sec_data_q  <= sec_bits_q[5:3];
+      sec_pilot_q <= sec_bits_q[SEC_NEIGHBOURS-1:0];
+      sec_data_q  <= sec_bits_q[SecChips-1:SEC_NEIGHBOURS];
     end
 
     if (emit_last) begin

@@ -7,7 +7,7 @@ module rb_code_ram_gen
     input  logic [                    CODE_ADDR_W-1:0] ram_base,
     input  logic [                     CHIP_IDX_W-1:0] length,
     input  logic [                     CHIP_IDX_W-1:0] first_chip,
-    input  logic [                                3:0] beats,
+    input  logic [                   CHIP_BEATS_W-1:0] beats,
     output logic                                       fetch_valid,
     output logic [CODE_ADDR_W-$clog2(CODE_WORD_W)-1:0] fetch_word,
     input  logic                                       fetch_taken,

@@ -31,20 +31,20 @@ module rb_lane
   end
 
   // job slots, filled alternately
-  job_t               slot_job       [2];
-  lane_setup_t        slot_setup     [2];
-  lfsr_states_t       slot_lfsr      [2];
-  logic         [1:0] slot_held;
-  logic               writeback_slot;
-  logic               accept_slot;
-  logic               accept;
-  logic               setup_start;
-  logic               setup_slot;
-  logic               setup_busy;
-  logic               setup_done;
-  lane_setup_t        setup_result;
+  job_t                       slot_job       [N_SLOTS];
+  lane_setup_t                slot_setup     [N_SLOTS];
+  lfsr_states_t               slot_lfsr      [N_SLOTS];
+  logic         [N_SLOTS-1:0] slot_held;
+  logic                       writeback_slot;
+  logic                       accept_slot;
+  logic                       accept;
+  logic                       setup_start;
+  logic                       setup_slot;
+  logic                       setup_busy;
+  logic                       setup_done;
+  lane_setup_t                setup_result;
   // set-up copy of the job, which keeps the slot select off the set-up multiply
-  job_t               setup_job;
+  job_t                       setup_job;
 
   assign job.ready = rst_n && live && !slot_held[accept_slot] && !setup_start && !setup_busy;
   assign accept = job.valid && job.ready;
@@ -84,52 +84,52 @@ module rb_lane
   );
 
   // owed work per slot
-  logic         [                  1:0][1:0] need_chip;
-  logic         [                  1:0][1:0] need_ring;
-  logic         [                  1:0][1:0] need_dp;
+  logic         [          N_SLOTS-1:0][JOB_PASSES-1:0] need_chip;
+  logic         [          N_SLOTS-1:0][JOB_PASSES-1:0] need_ring;
+  logic         [          N_SLOTS-1:0][JOB_PASSES-1:0] need_dp;
 
   // chip request pointer
-  logic                                      chip_slot;
-  logic                                      chip_pass;
-  logic                                      chip_bank;
-  logic                                      chip_load;
-  lane_pass_t                                bank_pass     [           2];
-  logic         [                  1:0]      bank_held;
-  logic         [                  1:0]      bank_ready;
+  logic                                                 chip_slot;
+  logic                                                 chip_pass;
+  logic                                                 chip_bank;
+  logic                                                 chip_load;
+  lane_pass_t                                           bank_pass     [           2];
+  logic         [          N_BANKS-1:0]                 bank_held;
+  logic         [          N_BANKS-1:0]                 bank_ready;
 
   // ring request pointer
-  logic                                      ring_slot;
-  logic                                      ring_pass;
-  logic         [WORD_SAMPLES_LOG2-1:0]      ring_word;
-  logic                                      ring_load;
-  logic         [         CREDIT_W-1:0]      ring_reserved;
+  logic                                                 ring_slot;
+  logic                                                 ring_pass;
+  logic         [WORD_SAMPLES_LOG2-1:0]                 ring_word;
+  logic                                                 ring_load;
+  logic         [         CREDIT_W-1:0]                 ring_reserved;
 
   // datapath pointer
-  logic                                      dp_slot;
-  logic                                      dp_pass;
-  logic                                      dp_bank;
-  logic         [      GROUP_IDX_W-1:0]      dp_group;
-  logic                                      dp_issue;
-  logic                                      dp_pop;
-  logic                                      dp_stall;
+  logic                                                 dp_slot;
+  logic                                                 dp_pass;
+  logic                                                 dp_bank;
+  logic         [      GROUP_IDX_W-1:0]                 dp_group;
+  logic                                                 dp_issue;
+  logic                                                 dp_pop;
+  logic                                                 dp_stall;
 
   // datapath results
-  logic                                      out_valid;
-  logic                                      out_ready;
-  logic                                      out_bank;
-  pass_result_t                              out_result;
-  pass_result_t                              result        [     N_LOBES];
-  logic                                      result_full;
-  logic                                      result_slot;
-  logic                                      finish;
-  logic                                      out_accept;
+  logic                                                 out_valid;
+  logic                                                 out_ready;
+  logic                                                 out_bank;
+  pass_result_t                                         out_result;
+  pass_result_t                                         result        [     N_LOBES];
+  logic                                                 result_full;
+  logic                                                 result_slot;
+  logic                                                 finish;
+  logic                                                 out_accept;
 
   // ring word buffer
-  logic         [      RING_WORD_W-1:0]      fifo_data     [RING_CREDITS];
-  logic         [     RING_CREDITS-1:0]      fifo_overrun;
-  logic         [       FIFO_PTR_W-1:0]      fifo_wr;
-  logic         [       FIFO_PTR_W-1:0]      fifo_rd;
-  logic         [         CREDIT_W-1:0]      fifo_count;
+  logic         [      RING_WORD_W-1:0]                 fifo_data     [RING_CREDITS];
+  logic         [     RING_CREDITS-1:0]                 fifo_overrun;
+  logic         [       FIFO_PTR_W-1:0]                 fifo_wr;
+  logic         [       FIFO_PTR_W-1:0]                 fifo_rd;
+  logic         [         CREDIT_W-1:0]                 fifo_count;
 
   // next pass in job order
   function automatic logic [1:0] next_pass(input logic slot, input logic pass, input logic split);
@@ -144,7 +144,7 @@ module rb_lane
                      (ring_reserved < CREDIT_W'(RING_CREDITS));
   assign dp_issue = need_dp[dp_slot][dp_pass] && bank_ready[dp_bank] && (fifo_count != '0) &&
                     !dp_stall;
-  assign dp_pop = dp_issue && (dp_group[2:0] == 3'(GROUPS_PER_WORD - 1));
+  assign dp_pop = dp_issue && (dp_group[WORD_GROUP_W-1:0] == WORD_GROUP_W'(GROUPS_PER_WORD - 1));
   assign out_ready = !result_full;
   assign out_accept = out_valid && out_ready;
   assign finish = result_full && !writeback.valid && !dump.valid;
@@ -190,10 +190,10 @@ module rb_lane
   end
 
   // chip requests
-  job_t              chip_job;
-  lane_setup_t       chip_setup;
-  logic        [1:0] chip_pilot_code;
-  logic        [1:0] chip_data_code;
+  job_t                         chip_job;
+  lane_setup_t                  chip_setup;
+  logic        [CODE_IDX_W-1:0] chip_pilot_code;
+  logic        [CODE_IDX_W-1:0] chip_data_code;
 
   assign chip_job = slot_job[chip_slot];
   assign chip_setup = slot_setup[chip_slot];
@@ -226,7 +226,7 @@ module rb_lane
       chip.req_data_slot <= chip_pass ? chip_job.cfg.lane.data_slot1 : chip_job.cfg.lane.data_slot0;
       chip.req_data_en <= chip_job.cfg.lane.data_en;
       chip.req_start <= chip_setup.chip_start;
-      chip.req_beats <= 4'(WINDOW_BEATS);
+      chip.req_beats <= CHIP_BEATS_W'(WINDOW_BEATS);
       chip.req_pilot_lfsr <= chip_job.dyn.lfsr[chip_pilot_code];
       chip.req_data_lfsr <= chip_job.dyn.lfsr[chip_data_code];
       chip.req_capture <= chip_setup.capture;
@@ -241,15 +241,15 @@ module rb_lane
   end
 
   // chip windows, one per bank
-  logic       [           1:0][WINDOW_CHIPS-1:0] pilot_chips;
-  logic       [           1:0][WINDOW_CHIPS-1:0] data_chips;
-  logic       [           1:0][             2:0] sec_pilot;
-  logic       [           1:0][             2:0] sec_data;
-  logic                                          beat_bank;
-  logic       [BEAT_CNT_W-1:0]                   beat_count;
+  logic       [   N_BANKS-1:0][  WINDOW_CHIPS-1:0] pilot_chips;
+  logic       [   N_BANKS-1:0][  WINDOW_CHIPS-1:0] data_chips;
+  logic       [   N_BANKS-1:0][SEC_NEIGHBOURS-1:0] sec_pilot;
+  logic       [   N_BANKS-1:0][SEC_NEIGHBOURS-1:0] sec_data;
+  logic                                            beat_bank;
+  logic       [BEAT_CNT_W-1:0]                     beat_count;
   // verilator lint_off UNUSEDSIGNAL
   // beat handler fields
-  lane_pass_t                                    beat_pass;
+  lane_pass_t                                      beat_pass;
   // verilator lint_on UNUSEDSIGNAL
 
   assign beat_pass = bank_pass[beat_bank];
@@ -388,7 +388,7 @@ module rb_lane
   always_comb begin
     issue_samples = '0;
     for (int g = 0; g < GROUPS_PER_WORD; g++) begin
-      if (dp_group[2:0] == 3'(g)) begin
+      if (dp_group[WORD_GROUP_W-1:0] == WORD_GROUP_W'(g)) begin
         issue_samples = head_word[g*SAMPLES_PER_CYCLE*CSAMPLE_W+:SAMPLES_PER_CYCLE*CSAMPLE_W];
       end
     end
@@ -545,15 +545,15 @@ module rb_lane
     code_rate = pass_job.ctl.code_rate;
     constants.phi0 = pass ? setup.phi0_hi : setup.phi0_lo;
     constants.phi_step[0] = phi_rate;
-    constants.phi_step[1] = {phi_rate[30:0], 1'b0};
+    constants.phi_step[1] = {phi_rate[RATE_W-2:0], 1'b0};
     constants.phi_step[2] = pass ? setup.phi_rate3_hi : setup.phi_rate3_lo;
-    constants.phi_step[3] = {phi_rate[29:0], 2'b00};
+    constants.phi_step[3] = {phi_rate[RATE_W-3:0], 2'b00};
     constants.frac0 = pass_job.dyn.nco.code_frac;
     constants.code_step[0] = code_rate;
-    constants.code_step[1] = {code_rate[30:0], 1'b0};
+    constants.code_step[1] = {code_rate[RATE_W-2:0], 1'b0};
     constants.code_step[2] = setup.rate3;
-    constants.code_step[3] = {code_rate[29:0], 2'b00};
-    constants.code_step4_hi = code_rate[31:30];
+    constants.code_step[3] = {code_rate[RATE_W-3:0], 2'b00};
+    constants.code_step4_hi = code_rate[RATE_W-1-:SAMPLE_IDX_W];
 
     // tap offsets, two-chip bias
     tap_off[TAP_VE] = (TAP_OFF_W + 1)'(TAP_OFF_MAX) + {1'b0, pass_job.cfg.lane.vel_off};

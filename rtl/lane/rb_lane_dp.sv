@@ -12,11 +12,11 @@ module rb_lane_dp
     input  logic                             issue_overrun,
     output logic                             stall,
 
-    input lane_pass_t [1:0]                   bank,
-    input logic       [1:0][WINDOW_CHIPS-1:0] pilot_chips,
-    input logic       [1:0][WINDOW_CHIPS-1:0] data_chips,
-    input logic       [1:0][             2:0] sec_pilot,
-    input logic       [1:0][             2:0] sec_data,
+    input lane_pass_t [N_BANKS-1:0]                     bank,
+    input logic       [N_BANKS-1:0][  WINDOW_CHIPS-1:0] pilot_chips,
+    input logic       [N_BANKS-1:0][  WINDOW_CHIPS-1:0] data_chips,
+    input logic       [N_BANKS-1:0][SEC_NEIGHBOURS-1:0] sec_pilot,
+    input logic       [N_BANKS-1:0][SEC_NEIGHBOURS-1:0] sec_data,
 
     output logic         out_valid,
     input  logic         out_ready,
@@ -67,16 +67,16 @@ module rb_lane_dp
   // stage 1: per-group phase accumulators
   // verilator lint_off UNUSEDSIGNAL
   // own pass fields only
-  lane_pass_t                                issue_pass;
+  lane_pass_t                                 issue_pass;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [            3:0][PHASE_W-1:0] pass_phi_step;
-  logic       [            3:0][ RATE_W-1:0] pass_code_step;
-  logic       [            1:0]              pass_code_step4_hi;
-  logic       [    PHASE_W-1:0]              phi_group;
-  logic       [CHIP_FRAC_W-1:0]              code_lo;
-  logic                                      code_carry;
-  logic       [     Q_HI_W-1:0]              code_hi_part;
-  csample_t   [          S-1:0]              samples_1;
+  logic       [           S-1:0][PHASE_W-1:0] pass_phi_step;
+  logic       [           S-1:0][ RATE_W-1:0] pass_code_step;
+  logic       [SAMPLE_IDX_W-1:0]              pass_code_step4_hi;
+  logic       [     PHASE_W-1:0]              phi_group;
+  logic       [ CHIP_FRAC_W-1:0]              code_lo;
+  logic                                       code_carry;
+  logic       [      Q_HI_W-1:0]              code_hi_part;
+  csample_t   [           S-1:0]              samples_1;
 
   assign issue_pass = bank[issue_bank];
 
@@ -125,15 +125,15 @@ module rb_lane_dp
 
   // stage 3: tap positions
   // verilator lint_off UNUSEDSIGNAL
-  lane_pass_t                                             pass_2;
+  lane_pass_t                                                  pass_2;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [      S-1:0][N_PILOT_TAPS-1:0][REL_W-1:0] rel_3;
-  logic        [      S-1:0][N_PILOT_TAPS-1:0][      7:0] frac8_3;
-  logic        [      S-1:0][ CHIP_FRAC_W-1:0]            lo_3;
-  logic signed [ TRIG_W-1:0]                              cos_3    [S];
-  logic signed [ TRIG_W-1:0]                              sin_3    [S];
-  logic signed [LEVEL_W-1:0]                              level_i_3[S];
-  logic signed [LEVEL_W-1:0]                              level_q_3[S];
+  logic        [      S-1:0][N_PILOT_TAPS-1:0][     REL_W-1:0] rel_3;
+  logic        [      S-1:0][N_PILOT_TAPS-1:0][FRAC_TOP_W-1:0] frac8_3;
+  logic        [      S-1:0][ CHIP_FRAC_W-1:0]                 lo_3;
+  logic signed [ TRIG_W-1:0]                                   cos_3    [S];
+  logic signed [ TRIG_W-1:0]                                   sin_3    [S];
+  logic signed [LEVEL_W-1:0]                                   level_i_3[S];
+  logic signed [LEVEL_W-1:0]                                   level_q_3[S];
 
   assign pass_2 = bank[stage_bank[2]];
 
@@ -147,7 +147,7 @@ module rb_lane_dp
         level_q_3[s] <= {samples_2[s].q, 1'b1};
         for (int t = 0; t < N_PILOT_TAPS; t++) begin
           mid = {1'b0, lo_2[s][CHIP_FRAC_W-1-:OFF_LO_W]} + {1'b0, pass_2.off_lo[t]};
-          frac8_3[s][t] <= mid[OFF_LO_W-1-:8];
+          frac8_3[s][t] <= mid[OFF_LO_W-1-:FRAC_TOP_W];
           rel_3[s][t] <= hi_2 + {{(REL_W - 1) {1'b0}}, carry_2[s]} +
                          {{(REL_W - OFF_HI_W) {1'b0}}, pass_2.off_hi[t]} +
                          {{(REL_W - 1) {1'b0}}, mid[OFF_LO_W]};
@@ -175,9 +175,9 @@ module rb_lane_dp
   assign pass_3 = bank[stage_bank[3]];
 
   // chip windows padded to every code of the 9-bit chip index, so that no read passes the end
-  localparam int unsigned WindowSlots = 512;
-  logic [1:0][WindowSlots-1:0] pilot_chips_pad;
-  logic [1:0][WindowSlots-1:0] data_chips_pad;
+  localparam int unsigned WindowSlots = 1 << WINDOW_IDX_W;
+  logic [N_BANKS-1:0][WindowSlots-1:0] pilot_chips_pad;
+  logic [N_BANKS-1:0][WindowSlots-1:0] data_chips_pad;
 
   for (genvar window = 0; window < 2; window++) begin : g_window_pad
     assign pilot_chips_pad[window] = WindowSlots'(pilot_chips[window]);
@@ -187,21 +187,21 @@ module rb_lane_dp
   always_ff @(posedge clk) begin
     // verilator lint_off UNUSEDSIGNAL
     // symbol parity only
-    logic [11:0] symbol;
+    logic [SYMBOL_W-1:0] symbol;
     // verilator lint_on UNUSEDSIGNAL
     if (!stall) begin
       for (int s = 0; s < S; s++) begin
         lo_4[s] <= lo_3[s];
         rel_prompt_4[s] <= rel_3[s][PROMPT];
-        data_code_4[s] <= data_chips_pad[stage_bank[3]][rel_3[s][PROMPT][8:0]];
+        data_code_4[s] <= data_chips_pad[stage_bank[3]][rel_3[s][PROMPT][WINDOW_IDX_W-1:0]];
         ic_4[s] <= level_i_3[s] * cos_3[s];
         qs_4[s] <= level_q_3[s] * sin_3[s];
         qc_4[s] <= level_q_3[s] * cos_3[s];
         is_4[s] <= level_i_3[s] * sin_3[s];
         for (int t = 0; t < N_PILOT_TAPS; t++) begin
-          code_4[s][t] <= pilot_chips_pad[stage_bank[3]][rel_3[s][t][8:0]];
-          symbol = {4'd0, frac8_3[s][t]} * {8'd0, pass_3.sym_per_chip};
-          sub_4[s][t]  <= symbol[8];
+          code_4[s][t] <= pilot_chips_pad[stage_bank[3]][rel_3[s][t][WINDOW_IDX_W-1:0]];
+          symbol = SYMBOL_W'(frac8_3[s][t]) * SYMBOL_W'(pass_3.sym_per_chip);
+          sub_4[s][t]  <= symbol[FRAC_TOP_W];
           prev_4[s][t] <= rel_3[s][t] < {{(REL_W - 2) {1'b0}}, pass_3.early_limit};
           next_4[s][t] <= rel_3[s][t] >= pass_3.wrap_limit;
         end
@@ -211,19 +211,19 @@ module rb_lane_dp
 
   // stage 5: replica signs and wiped samples
   // verilator lint_off UNUSEDSIGNAL
-  lane_pass_t                               pass_4;
+  lane_pass_t                                  pass_4;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [            2:0]             pilot_sec_4;
-  logic       [            2:0]             data_sec_4;
-  logic       [          S-1:0][N_TAPS-1:0] negate_5;
-  logic       [          S-1:0]             post_5;
-  wiped_t                                   wiped_i_5     [S];
-  wiped_t                                   wiped_q_5     [S];
-  logic                                     data_en_5;
-  logic                                     wrap_any_5;
-  logic       [            1:0]             wrap_sample_5;
-  logic       [ CHIP_IDX_W-1:0]             wrap_idx_5;
-  logic       [CHIP_FRAC_W-1:0]             wrap_frac_5;
+  logic       [SEC_NEIGHBOURS-1:0]             pilot_sec_4;
+  logic       [SEC_NEIGHBOURS-1:0]             data_sec_4;
+  logic       [             S-1:0][N_TAPS-1:0] negate_5;
+  logic       [             S-1:0]             post_5;
+  wiped_t                                      wiped_i_5     [S];
+  wiped_t                                      wiped_q_5     [S];
+  logic                                        data_en_5;
+  logic                                        wrap_any_5;
+  logic       [  SAMPLE_IDX_W-1:0]             wrap_sample_5;
+  logic       [    CHIP_IDX_W-1:0]             wrap_idx_5;
+  logic       [   CHIP_FRAC_W-1:0]             wrap_frac_5;
 
   assign pass_4 = bank[stage_bank[4]];
   assign pilot_sec_4 = sec_pilot[stage_bank[4]];
@@ -248,12 +248,12 @@ module rb_lane_dp
       end
 
       // epoch wrap position
-      wrap_sample_5 <= 2'd3;
+      wrap_sample_5 <= SAMPLE_IDX_W'(S - 1);
       wrap_idx_5 <= CHIP_IDX_W'(rel_prompt_4[3] - pass_4.wrap_limit);
       wrap_frac_5 <= lo_4[3];
       for (int s = S - 2; s >= 0; s--) begin
         if (next_4[s][PROMPT]) begin
-          wrap_sample_5 <= 2'(s);
+          wrap_sample_5 <= SAMPLE_IDX_W'(s);
           wrap_idx_5 <= CHIP_IDX_W'(rel_prompt_4[s] - pass_4.wrap_limit);
           wrap_frac_5 <= lo_4[s];
         end
@@ -262,12 +262,12 @@ module rb_lane_dp
   end
 
   // stage 6: replica products
-  wiped_t                   term_6        [N_TAPS][2][S];
-  logic   [          S-1:0] post_6;
-  logic                     wrap_any_6;
-  logic   [            1:0] wrap_sample_6;
-  logic   [ CHIP_IDX_W-1:0] wrap_idx_6;
-  logic   [CHIP_FRAC_W-1:0] wrap_frac_6;
+  wiped_t                    term_6        [N_TAPS][2][S];
+  logic   [           S-1:0] post_6;
+  logic                      wrap_any_6;
+  logic   [SAMPLE_IDX_W-1:0] wrap_sample_6;
+  logic   [  CHIP_IDX_W-1:0] wrap_idx_6;
+  logic   [ CHIP_FRAC_W-1:0] wrap_frac_6;
 
   always_ff @(posedge clk) begin
     if (!stall) begin
@@ -294,14 +294,14 @@ module rb_lane_dp
   end
 
   // stage 7: split group sums
-  group_sum_t                   pre_7         [N_TAPS][2];
-  group_sum_t                   post_7        [N_TAPS][2];
-  logic                         any_pre_7;
-  logic                         any_post_7;
-  logic                         wrap_any_7;
-  logic       [            1:0] wrap_sample_7;
-  logic       [ CHIP_IDX_W-1:0] wrap_idx_7;
-  logic       [CHIP_FRAC_W-1:0] wrap_frac_7;
+  group_sum_t                    pre_7         [N_TAPS][2];
+  group_sum_t                    post_7        [N_TAPS][2];
+  logic                          any_pre_7;
+  logic                          any_post_7;
+  logic                          wrap_any_7;
+  logic       [SAMPLE_IDX_W-1:0] wrap_sample_7;
+  logic       [  CHIP_IDX_W-1:0] wrap_idx_7;
+  logic       [ CHIP_FRAC_W-1:0] wrap_frac_7;
 
   always_ff @(posedge clk) begin
     group_sum_t pre_sum;
@@ -379,7 +379,8 @@ module rb_lane_dp
   end
 
   // tap secondary chip
-  function automatic logic secondary(input logic [2:0] chips, input logic prev, input logic next);
+  function automatic logic secondary(input logic [SEC_NEIGHBOURS-1:0] chips, input logic prev,
+                                     input logic next);
     if (prev) begin
       return chips[0];
     end else if (next) begin

@@ -26,6 +26,18 @@ package rb_lane_pkg;
   localparam int unsigned SETUP_STEPS = 20;
   localparam int unsigned SETUP_STEP_W = 5;
 
+  // slots, banks and indices
+  localparam int unsigned N_SLOTS = 2;
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned JOB_PASSES = 2;
+  localparam int unsigned CODE_IDX_W = 2;
+  localparam int unsigned SAMPLE_IDX_W = 2;
+  localparam int unsigned WORD_GROUP_W = 3;
+  localparam int unsigned WINDOW_IDX_W = 9;
+  localparam int unsigned EARLY_LIMIT_W = 2;
+  localparam int unsigned FRAC_TOP_W = 8;
+  localparam int unsigned SYMBOL_W = FRAC_TOP_W + SYM_PER_CHIP_W;
+
   // verilator lint_on UNUSEDPARAM
 
   // per-job values formed by set-up
@@ -50,26 +62,26 @@ package rb_lane_pkg;
     logic [CHIP_IDX_W-1:0]             chip_start;
     logic [CHIP_IDX_W-1:0]             capture;
     logic [REL_W-1:0]                  wrap_limit;
-    logic [1:0]                        early_limit;
+    logic [EARLY_LIMIT_W-1:0]          early_limit;
   } lane_setup_t;
 
   // per-pass constants
   typedef struct packed {
-    logic [PHASE_W-1:0]                    phi0;
-    logic [3:0][PHASE_W-1:0]               phi_step;
-    logic [CHIP_FRAC_W-1:0]                frac0;
-    logic [3:0][RATE_W-1:0]                code_step;
-    logic [1:0]                            code_step4_hi;
-    logic [N_PILOT_TAPS-1:0][OFF_LO_W-1:0] off_lo;
-    logic [N_PILOT_TAPS-1:0][OFF_HI_W-1:0] off_hi;
-    logic [REL_W-1:0]                      wrap_limit;
-    logic [1:0]                            early_limit;
-    logic                                  boundary;
-    logic                                  data_en;
-    logic [SYM_PER_CHIP_W-1:0]             sym_per_chip;
-    logic                                  lobe;
-    logic                                  slot;
-    logic                                  job_last;
+    logic [PHASE_W-1:0]                        phi0;
+    logic [SAMPLES_PER_CYCLE-1:0][PHASE_W-1:0] phi_step;
+    logic [CHIP_FRAC_W-1:0]                    frac0;
+    logic [SAMPLES_PER_CYCLE-1:0][RATE_W-1:0]  code_step;
+    logic [SAMPLE_IDX_W-1:0]                   code_step4_hi;
+    logic [N_PILOT_TAPS-1:0][OFF_LO_W-1:0]     off_lo;
+    logic [N_PILOT_TAPS-1:0][OFF_HI_W-1:0]     off_hi;
+    logic [REL_W-1:0]                          wrap_limit;
+    logic [EARLY_LIMIT_W-1:0]                  early_limit;
+    logic                                      boundary;
+    logic                                      data_en;
+    logic [SYM_PER_CHIP_W-1:0]                 sym_per_chip;
+    logic                                      lobe;
+    logic                                      slot;
+    logic                                      job_last;
   } lane_pass_t;
 
   // one pass's correlation result

@@ -832,6 +832,9 @@ package rb_pkg;
   localparam logic [RING_REG_W-1:0] RING_REG_DROP_COUNT = RING_REG_W'(7);
   localparam logic [RING_REG_W-1:0] RING_REG_RECORD_COUNT = RING_REG_W'(8);
 
+  // bit within a code word
+  localparam int unsigned CODE_BIT_W = 8;
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage
