@@ -93,7 +93,7 @@ module rb_lane
   logic                                                 chip_pass;
   logic                                                 chip_bank;
   logic                                                 chip_load;
-  lane_pass_t                                           bank_pass     [           2];
+  lane_pass_t                                           bank_pass     [     N_BANKS];
   logic         [          N_BANKS-1:0]                 bank_held;
   logic         [          N_BANKS-1:0]                 bank_ready;
 

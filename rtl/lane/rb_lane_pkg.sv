@@ -25,6 +25,8 @@ package rb_lane_pkg;
   localparam int unsigned GROUP_SUM_W = WIPED_W + 2;
   localparam int unsigned SETUP_STEPS = 20;
   localparam int unsigned SETUP_STEP_W = 5;
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PRODUCT_W = 2 * MUL_W;
 
   // slots, banks and indices
   localparam int unsigned N_SLOTS = 2;

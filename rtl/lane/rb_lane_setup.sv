@@ -58,55 +58,58 @@ module rb_lane_setup
   end
 
   // shared 16x16 multiplier
-  logic [15:0] mul_a;
-  logic [15:0] mul_b;
-  logic [15:0] mul_a_q;
-  logic [15:0] mul_b_q;
-  logic [31:0] product;
+  logic [MUL_W-1:0] mul_a;
+  logic [MUL_W-1:0] mul_b;
+  logic [MUL_W-1:0] mul_a_q;
+  logic [MUL_W-1:0] mul_b_q;
+  logic [PRODUCT_W-1:0] product;
 
   always_comb begin
     mul_a = '0;
     mul_b = '0;
     unique case (step)
-      5'd0: begin
+      SETUP_STEP_W'(0): begin
         mul_a = lobe_ratio;
-        mul_b = code_rate[15:0];
+        mul_b = code_rate[MUL_W-1:0];
       end
-      5'd1: begin
+      SETUP_STEP_W'(1): begin
         mul_a = lobe_ratio;
-        mul_b = code_rate[31:16];
+        mul_b = code_rate[PRODUCT_W-1:MUL_W];
       end
-      5'd2: begin
+      SETUP_STEP_W'(2): begin
         mul_a = lobe_ratio;
-        mul_b = frac[15:0];
+        mul_b = frac[MUL_W-1:0];
       end
-      5'd3: begin
+      SETUP_STEP_W'(3): begin
         mul_a = lobe_ratio;
-        mul_b = frac[31:16];
+        mul_b = frac[PRODUCT_W-1:MUL_W];
       end
-      5'd4: begin
+      SETUP_STEP_W'(4): begin
         mul_a = lobe_ratio;
         mul_b = {2'b00, idx};
       end
-      5'd5, 5'd10: begin
-        mul_a = chunk[15:0];
-        mul_b = (step == 5'd5) ? job.if_rate_lo[15:0] : job.if_rate_hi[15:0];
+      SETUP_STEP_W'(5), SETUP_STEP_W'(10): begin
+        mul_a = chunk[MUL_W-1:0];
+        mul_b = (step == SETUP_STEP_W'(5)) ? job.if_rate_lo[MUL_W-1:0] : job.if_rate_hi[MUL_W-1:0];
       end
-      5'd6, 5'd11: begin
-        mul_a = chunk[15:0];
-        mul_b = (step == 5'd6) ? job.if_rate_lo[31:16] : job.if_rate_hi[31:16];
+      SETUP_STEP_W'(6), SETUP_STEP_W'(11): begin
+        mul_a = chunk[MUL_W-1:0];
+        mul_b = (step == SETUP_STEP_W'(6)) ? job.if_rate_lo[PRODUCT_W-1:MUL_W] :
+            job.if_rate_hi[PRODUCT_W-1:MUL_W];
       end
-      5'd7, 5'd12: begin
-        mul_a = chunk[31:16];
-        mul_b = (step == 5'd7) ? job.if_rate_lo[15:0] : job.if_rate_hi[15:0];
+      SETUP_STEP_W'(7), SETUP_STEP_W'(12): begin
+        mul_a = chunk[PRODUCT_W-1:MUL_W];
+        mul_b = (step == SETUP_STEP_W'(7)) ? job.if_rate_lo[MUL_W-1:0] : job.if_rate_hi[MUL_W-1:0];
       end
-      5'd8, 5'd13: begin
-        mul_a = chunk[15:0];
-        mul_b = (step == 5'd8) ? job.if_rate_lo[47:32] : job.if_rate_hi[47:32];
+      SETUP_STEP_W'(8), SETUP_STEP_W'(13): begin
+        mul_a = chunk[MUL_W-1:0];
+        mul_b = (step == SETUP_STEP_W'(8)) ? job.if_rate_lo[IF_RATE_W-1:PRODUCT_W] :
+            job.if_rate_hi[IF_RATE_W-1:PRODUCT_W];
       end
-      5'd9, 5'd14: begin
-        mul_a = chunk[31:16];
-        mul_b = (step == 5'd9) ? job.if_rate_lo[31:16] : job.if_rate_hi[31:16];
+      SETUP_STEP_W'(9), SETUP_STEP_W'(14): begin
+        mul_a = chunk[PRODUCT_W-1:MUL_W];
+        mul_b = (step == SETUP_STEP_W'(9)) ? job.if_rate_lo[PRODUCT_W-1:MUL_W] :
+            job.if_rate_hi[PRODUCT_W-1:MUL_W];
       end
       default: begin
         mul_a = '0;
@@ -131,17 +134,17 @@ module rb_lane_setup
   always_ff @(posedge clk) begin
     if (busy) begin
       unique case (step)
-        5'd2: lobe_rate <= {11'd0, product[31:11]};
-        5'd3: lobe_rate <= lobe_rate + {product[26:0], 5'd0};
-        5'd4: lobe_phase <= {11'd0, product[31:11]};
-        5'd5: lobe_phase <= lobe_phase + {product[26:0], 5'd0};
-        5'd6: lobe_phase <= lobe_phase + {product[10:0], 21'd0};
-        5'd7: offset_lo <= {6'd0, product[31:6]};
-        5'd8, 5'd9: offset_lo <= offset_lo + {product[21:0], 10'd0};
-        5'd10, 5'd11: offset_lo <= offset_lo + {product[5:0], 26'd0};
-        5'd12: offset_hi <= {6'd0, product[31:6]};
-        5'd13, 5'd14: offset_hi <= offset_hi + {product[21:0], 10'd0};
-        5'd15, 5'd16: offset_hi <= offset_hi + {product[5:0], 26'd0};
+        SETUP_STEP_W'(2): lobe_rate <= {11'd0, product[31:11]};
+        SETUP_STEP_W'(3): lobe_rate <= lobe_rate + {product[26:0], 5'd0};
+        SETUP_STEP_W'(4): lobe_phase <= {11'd0, product[31:11]};
+        SETUP_STEP_W'(5): lobe_phase <= lobe_phase + {product[26:0], 5'd0};
+        SETUP_STEP_W'(6): lobe_phase <= lobe_phase + {product[10:0], 21'd0};
+        SETUP_STEP_W'(7): offset_lo <= {6'd0, product[31:6]};
+        SETUP_STEP_W'(8), SETUP_STEP_W'(9): offset_lo <= offset_lo + {product[21:0], 10'd0};
+        SETUP_STEP_W'(10), SETUP_STEP_W'(11): offset_lo <= offset_lo + {product[5:0], 26'd0};
+        SETUP_STEP_W'(12): offset_hi <= {6'd0, product[31:6]};
+        SETUP_STEP_W'(13), SETUP_STEP_W'(14): offset_hi <= offset_hi + {product[21:0], 10'd0};
+        SETUP_STEP_W'(15), SETUP_STEP_W'(16): offset_hi <= offset_hi + {product[5:0], 26'd0};
         default: ;
       endcase
     end
@@ -158,25 +161,25 @@ module rb_lane_setup
   // the rate sums take two steps, because their operands come through the slot select
   always_ff @(posedge clk) begin
     if (busy) begin
-      if (step == 5'd15) begin
+      if (step == SETUP_STEP_W'(15)) begin
         {rate_lo_carry, rate_lo[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_lo[31:16]};
         {rate_hi_carry, rate_hi[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_hi[31:16]};
       end
-      if (step == 5'd16) begin
+      if (step == SETUP_STEP_W'(16)) begin
         rate_lo[31:16] <= carr_rate[31:16] + job.if_rate_lo[47:32] + 16'(rate_lo_carry);
         rate_hi[31:16] <= carr_rate[31:16] + job.if_rate_hi[47:32] + 16'(rate_hi_carry);
       end
-      if (step == 5'd17) begin
+      if (step == SETUP_STEP_W'(17)) begin
         base_lo <= theta + offset_lo;
         base_hi <= theta + offset_hi;
       end
-      if (step == 5'd18) begin
+      if (step == SETUP_STEP_W'(18)) begin
         result.phi0_lo     <= job.cfg.lane.split ? base_lo - lobe_phase : base_lo;
         result.phi0_hi     <= base_hi + lobe_phase;
         result.phi_rate_lo <= job.cfg.lane.split ? rate_lo - lobe_rate : rate_lo;
         result.phi_rate_hi <= rate_hi + lobe_rate;
       end
-      if (step == 5'd19) begin
+      if (step == SETUP_STEP_W'(19)) begin
         result.phi_rate3_lo <= {result.phi_rate_lo[30:0], 1'b0} + result.phi_rate_lo;
         result.phi_rate3_hi <= {result.phi_rate_hi[30:0], 1'b0} + result.phi_rate_hi;
       end
@@ -202,7 +205,7 @@ module rb_lane_setup
   always_ff @(posedge clk) begin
     if (busy) begin
       unique case (step)
-        5'd0: begin
+        SETUP_STEP_W'(0): begin
           result.rate3 <= {code_rate[30:0], 1'b0} + code_rate;
           {frac_carry, result.frac_end} <= {1'b0, frac} + {1'b0, code_rate[21:0], 10'd0};
           {theta_carry, result.theta_end} <= {1'b0, theta} + {1'b0, carr_rate[21:0], 10'd0};
@@ -217,14 +220,14 @@ module rb_lane_setup
                         {job.ctl.sec_delta[j][SEC_LEN_W-1], job.ctl.sec_delta[j]};
           end
         end
-        5'd1: begin
+        SETUP_STEP_W'(1): begin
           idx_sum <= {1'b0, idx} + {5'd0, code_rate[31:22]} + {{CHIP_IDX_W{1'b0}}, frac_carry};
           {cycles_carry, result.cycles_end[15:0]} <= {1'b0, job.dyn.nco.carr_cycles[15:0]} +
               {1'b0, {6{carr_rate[31]}}, carr_rate[31:22]} + 17'(theta_carry);
           epoch_less <= epoch_sum + $signed({2'b00, int_len});
           epoch_more <= epoch_sum - $signed({2'b00, int_len});
         end
-        5'd2: begin
+        SETUP_STEP_W'(2): begin
           result.cycles_end[31:16] <= job.dyn.nco.carr_cycles[31:16] + {16{carr_rate[31]}} +
               16'(cycles_carry);
           idx_less_len <= $signed({1'b0, idx_sum}) - $signed({2'b00, code_len});
@@ -238,13 +241,13 @@ module rb_lane_setup
             result.epoch_end <= epoch_sum[EPOCH_W-1:0];
           end
         end
-        5'd3: begin
+        SETUP_STEP_W'(3): begin
           result.wrap <= idx_less_len >= 0;
           result.idx_end <= (idx_less_len >= 0) ? idx_less_len[CHIP_IDX_W-1:0] :
                                                   idx_sum[CHIP_IDX_W-1:0];
           epoch_next <= {1'b0, result.epoch_end} + 1'b1;
         end
-        5'd4: begin
+        SETUP_STEP_W'(4): begin
           result.boundary <= result.wrap && (epoch_next == {1'b0, int_len});
           if (result.wrap) begin
             result.epoch_end <= (epoch_next == {1'b0, int_len}) ? '0 : epoch_next[EPOCH_W-1:0];
@@ -252,7 +255,7 @@ module rb_lane_setup
           result.chip_start <= window_start(idx, code_len);
           result.capture <= window_start(result.idx_end, code_len);
         end
-        5'd5: begin
+        SETUP_STEP_W'(5): begin
           result.wrap_limit  <= rel_limit(idx, code_len);
           result.early_limit <= (idx == '0) ? 2'd2 : (idx == CHIP_IDX_W'(1)) ? 2'd1 : 2'd0;
         end
