@@ -364,10 +364,10 @@ must meet the clock with it.
 
 ``make synth`` was run on the full build with the 150 ps held back (the
 figures of the results table above come from earlier runs). Synthesis
-reports 1,056,262 cells, 259,270 of them registers, and an area of 303,276
-square microns, and meets the core clock with 32 ps to spare by its
-estimate of the layout. The late path now runs through the combiner's
-code-discriminator divider (``u_comb.u_calc.u_ratio.u_code_div``, one
-restoring step a stage). An earlier run on the RTL before the present loop
-unit missed by 2 ps at the loop's aiding cross sum (``u_loop.step_q`` to
-``u_loop.u_calc.cross_q``), which the present loop RTL no longer shows.
+reports 1,057,631 cells, 259,597 of them registers, and an area of 303,397
+square microns, and meets the core clock with 37 ps to spare by its
+estimate of the layout. The late path now runs through a twiddle product of
+the acquisition transform (``u_acq.u_fft.g_stage[10].u_stage``). An earlier
+run on the RTL before the present loop unit missed by 2 ps at the loop's
+aiding cross sum (``u_loop.step_q`` to ``u_loop.u_calc.cross_q``), which the
+present loop RTL no longer shows.
