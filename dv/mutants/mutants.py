@@ -225,7 +225,9 @@ def draw(arguments):
             (control if is_control else datapath).append(key)
 
     source = random_source()
-    control_count = (arguments.count + 1) // 2
+    control_count = (arguments.count + 1) // 2 if arguments.control is None else arguments.control
+    if not 0 <= control_count <= arguments.count:
+        sys.exit(f"mutants: --control {control_count} lies outside 0 to {arguments.count}")
     picked = [(key, "control") for key in shuffle_pick(control, control_count, source)]
     picked += [(key, "datapath") for key in shuffle_pick(datapath, arguments.count - len(picked), source)]
     if len(picked) < arguments.count:
@@ -453,6 +455,8 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", help="test named in the new rows")
     draw_parser.add_argument("--since", help="draw only from lines added after this revision")
+    draw_parser.add_argument("--control", type=int,
+                             help="control rows among the drawn ones, half rounded up when not given")
     run_parser = commands.add_parser("run", help="apply rows to copies and run their tests")
     run_parser.add_argument("--enabled", help="file listing the units whose rows run")
     run_parser.add_argument("--ids", help="comma-separated row ids")
