@@ -24,6 +24,7 @@ module tb_acq;
   int word_period = 40;
   int overrun_at = 0;
   int abort_at = 0;
+  int cycles_max = 0;
   int reads = 0;
   logic [7:0] expected_flags = 8'h01;
 
@@ -310,11 +311,13 @@ module tb_acq;
 
   initial begin
     logic [31:0] status;
+    logic [31:0] cycles;
     int start_cycle;
     void'($value$plusargs("CASE_DIR=%s", case_dir));
     void'($value$plusargs("STALL=%d", stall_percent));
     void'($value$plusargs("OVERRUN_AT=%d", overrun_at));
     void'($value$plusargs("ABORT_AT=%d", abort_at));
+    void'($value$plusargs("CYCLES_MAX=%d", cycles_max));
     if ($test$plusargs("DUMP")) dump_file = $fopen("fft_in.txt", "w");
     $readmemh({case_dir, "/ring_words.hex"}, ring_mem);
     $readmemh({case_dir, "/code_bits.hex"}, code_bits);
@@ -402,6 +405,10 @@ module tb_acq;
     if (status[0]) fail("search did not end");
     if (beats != 4) fail($sformatf("%0d record beats", beats));
     if (irqs != 1) fail($sformatf("%0d done interrupts", irqs));
+    if (cycles_max != 0) begin
+      reg_read(16'h11, cycles);
+      if (cycles > 32'(cycles_max)) fail($sformatf("CYCLES %0d above %0d", cycles, cycles_max));
+    end
     if (expected_flags == 8'h01) begin
       if (snap_checked != 32 * snapshot_words) fail("snapshot not stored whole");
       if (cells != hex_lines({case_dir, "/powers.hex"}))
