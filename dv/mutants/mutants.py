@@ -15,6 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 WAIVERS = ROOT / "dv" / "mutants" / "waived.txt"
+PROOFS = ROOT / "dv" / "mutants" / "proved.txt"
+PROVER = ROOT / "tools" / "mutant_equiv.sh"
 MAX_WAIVERS = 2
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 WORK = ROOT / "build" / "mutants"
@@ -411,37 +413,60 @@ def run(arguments):
         return 1
 
     waived = read_waivers()
-    killed = 0
-    problems = 0
-    excused = 0
+    proved = read_notes(PROOFS, "proof")
+    both = sorted(set(waived) & set(proved))
+    if both:
+        sys.exit(f"mutants: {', '.join(both)} both proved and waived")
+    counts = {"killed": 0, "proved": 0, "waived": 0, "not killed": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         results = pool.map(run_row, rows)
         for row, (status, reason) in zip(rows, results):
-            if status == "killed":
-                killed += 1
+            if status == "survived" and row["id"] in proved:
+                status = "proved"
+                reason = proved[row["id"]]
+                if arguments.proofs:
+                    status, reason = prove(row["id"], reason)
             elif status == "survived" and row["id"] in waived:
-                excused += 1
                 status = "waived"
                 reason = waived[row["id"]]
-            else:
-                problems += 1
+            counts[status if status in counts else "not killed"] += 1
             detail = f"  {reason}" if reason else ""
             print(f"{row['id']} {status:11} {row['file']}:{row['line']} {row['test']}{detail}", flush=True)
-    print(f"{killed} killed, {excused} survived and waived, {problems} not killed")
-    return 1 if problems else 0
+    print(f"{counts['killed']} killed, {counts['proved']} survived and proved equal, "
+          f"{counts['waived']} survived and waived, {counts['not killed']} not killed")
+    return 1 if counts["not killed"] else 0
+
+
+def prove(row_id, note):
+    """Repeat a row's equivalence proof; only exit 0 of the prover is a proof."""
+    try:
+        result = subprocess.run(["bash", str(PROVER), row_id], cwd=ROOT, capture_output=True, text=True,
+                                timeout=RUN_TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        return "unproved", "the proof ran past its time limit"
+    if result.returncode != 0:
+        last = (result.stdout.strip().splitlines() or ["no output"])[-1]
+        return "unproved", f"the proof failed: {last}"
+    return "proved", f"proof repeated. {note}"
+
+
+def read_notes(path, kind):
+    """Row ids with the note that follows each on its line."""
+    notes = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text = line.split("#")[0].strip()
+            if text:
+                row_id, _, note = text.partition(" ")
+                if not note.strip():
+                    sys.exit(f"mutants: {kind} of {row_id} has no reason")
+                notes[row_id] = note.strip()
+    return notes
 
 
 def read_waivers():
-    """Waived survivors, at most two, each with its reason."""
-    waived = {}
-    if WAIVERS.exists():
-        for line in WAIVERS.read_text().splitlines():
-            text = line.split("#")[0].strip()
-            if text:
-                row_id, _, reason = text.partition(" ")
-                if not reason.strip():
-                    sys.exit(f"mutants: waiver of {row_id} has no reason")
-                waived[row_id] = reason.strip()
+    """Survivors let through with neither a killing test nor a proof, at most two."""
+    waived = read_notes(WAIVERS, "waiver")
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
     return waived
@@ -461,6 +486,8 @@ def main():
     run_parser.add_argument("--enabled", help="file listing the units whose rows run")
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("-j", dest="jobs", type=int, default=4)
+    run_parser.add_argument("--proofs", action="store_true",
+                            help="repeat the equivalence proof of every surviving proved row")
     commands.add_parser("relocate", help="follow rows whose lines have moved, drop lost ones")
     arguments = parser.parse_args()
     if arguments.command == "relocate":
