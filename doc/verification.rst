@@ -877,16 +877,21 @@ mutants-ci``) once the unit is listed in ``dv/mutants/enabled.txt``, which
 lists every unit.
 
 Rows are drawn by ``mutants.py draw`` with ``shuf`` from a fixed random
-source, half of them in control logic and half in the datapath, and each
-line's fault is chosen from a fixed list of operators. The candidate lines of
-a unit are those that can take a fault. Generated tables are left out. Each
-unit's row count follows its share of the candidate lines, for about 80 rows
-in all, and a later draw takes only the lines added since that unit's last
-draw (``--since``). The table is committed before any run, and rows are
-only added. A row leaves only when its mutant does not build or its line is
-gone. ``mutants.py relocate`` follows a moved line, also into another module
-of its unit, and where the old text occurs more than once in a file the RTL
-diff since the table's last commit decides which copy is the row's line.
+source, and each line's fault is chosen from a fixed list of operators. The
+candidate lines of a unit are those that can take a fault. Generated tables
+are left out. A line counts as control logic when it lies in a reset branch
+or names a condition, state, handshake or enable, and half of each unit's
+rows, rounded up, are control rows (``--control`` sets the number in a
+draw). A unit's
+share is its part of 80 rows in proportion to its candidate lines, and every
+unit must hold at least its share. A later draw takes the lines added since
+the previous draw (``--since``), and a unit below its share then gets rows
+from all of its candidate lines until it reaches it. The table is committed
+before any run, and rows are only added. A row leaves only when its mutant
+does not build or its line is gone. ``mutants.py relocate`` follows a moved
+line, also into another module of its unit, and where the old text occurs
+more than once in a file the RTL diff since the table's last commit decides
+which copy is the row's line.
 
 .. list-table::
    :header-rows: 1
@@ -895,86 +900,138 @@ diff since the table's last commit decides which copy is the row's line.
      - Candidate lines
      - Share of 80 rows
      - Rows
+     - Control rows
    * - intake
      - 155
      - 5.4
      - 6
+     - 3
    * - ring
      - 61
      - 2.1
      - 4
+     - 2
    * - sched
      - 228
      - 8.0
-     - 6
-   * - lane
-     - 291
-     - 10.2
      - 9
+     - 5
+   * - lane
+     - 274
+     - 9.6
+     - 10
+     - 5
    * - code
      - 211
      - 7.4
-     - 5
+     - 8
+     - 4
    * - comb
      - 210
-     - 7.3
+     - 7.4
      - 10
+     - 5
    * - loop
-     - 167
-     - 5.8
-     - 6
+     - 173
+     - 6.1
+     - 9
+     - 5
    * - host
      - 319
-     - 11.1
-     - 11
+     - 11.2
+     - 12
+     - 6
    * - acq
      - 326
      - 11.4
-     - 11
+     - 12
+     - 6
    * - meas
      - 214
      - 7.5
      - 8
+     - 4
    * - sync
      - 107
-     - 3.7
+     - 3.8
+     - 4
      - 2
    * - total
-     - 2,289
+     - 2,278
      - 80
-     - 78
+     - 92
+     - 47
 
-The table holds 78 rows (43 control, 35 datapath). The scheduler, lane, code
-and synchronization units are below their share. Rows above a share are never
-removed, so the next draw evens the shares out by adding rows to those units. The code unit's lines
-added since its first draw are all control lines, so its last draw gave one
-row of the two asked for. The combiner row M022 (``if
-(ctx_q[StageWrite].split) begin``) left the table when the split-lobe
-combination was rewritten, and no file of ``rtl/comb`` holds that line any
-more. The synchronization row M040 and the loop row M044 left for the same
+The candidate lines are counted in the present RTL. Every unit holds at
+least its share. The ring, combiner and loop hold more, because rows are
+never removed and the loop's earlier rows were mostly control rows, so two
+datapath rows were added to it. The latest draw took one datapath row from
+the new lines of the lane, code generator and loop each (M083 to M085),
+then rows from the scheduler, code generator, host, acquisition and
+synchronization units up to their shares (M086 to M094), and then the two
+loop rows (M095, M096).
+
+The combiner row M022 (``if (ctx_q[StageWrite].split) begin``, in
+``rb_comb_calc.sv``) is gone. Its line was deleted when the split-lobe
+combination was rewritten, which moved the choice between split and single
+dumps into the operand selection of ``rb_comb.sv`` as different lines, and
+the module split that followed found no copy of it. No RTL file holds that
+line. The synchronization row M040 and the loop row M044 left for the same
 reason.
 
-Every row is killed by its test except the two waived in
-``dv/mutants/waived.txt``. Both are equal to the unchanged RTL, which
-``tools/mutant_equiv.sh`` proves by comparing the synthesized mutant with the
-reference of its unchanged module. ``make mutants-ci`` ran all 78 rows in
-3 min 22 s of wall time, four rows at a time, on a shared eight-core machine
-under load.
+Every row is killed by its test except three survivors. Two are proved
+equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
+``tools/mutant_equiv.sh ROW`` proves a row by comparing the synthesized
+mutant with the reference of its unchanged module, and ``mutants.py run
+--proofs`` repeats the proof of every proved row that survives. The third
+is waived in ``dv/mutants/waived.txt``, which allows at most two rows, each
+with its reason. The run reports proved and waived rows apart.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Line
+     - Outcome
      - Reason
    * - M063
      - ``rb_loop_calc.sv``, rounding addend, ``>`` made ``>=``
+     - proved
      - The only added case, a shift equal to ``GainUnity``, writes bit -1,
        which lies outside the addend and is dropped.
    * - M082
      - ``rb_meas_latch.sv``, carry cast to ``CHIP_IDX_W - 1`` bits
+     - proved
      - The cast carry bit keeps its value, and the sum takes its width from
        ``s6_idx_q``.
+   * - M086
+     - ``rb_sched_ctx.sv``, ``read_valid_q`` reset to 1
+     - waived
+     - A job is sent only when the first cycle after reset finds
+       ``read_step_q`` at the last step, which needs a one-cycle reset. The
+       core reset synchronizer holds the scheduler's reset for at least two
+       cycles, even after a pin pulse shorter than a clock period, so
+       ``read_step_q`` has followed ``step_q`` to the first step, and only
+       job fields that every job read rewrites are changed. The proof script
+       cannot build the scheduler context, whose RAMs are macros, and a
+       proof would need the reset length as an assumption.
+
+M092 makes the search sequencer count its idle frames up, so every gap and
+the final flush last four frames instead of two. The results do not change,
+only the search time, so ``acq_search_time_l1_small`` bounds the CYCLES
+register of the small L1 search by the snapshot time (D x WORDS words at one
+ring word every 40 cycles), the search time of the acquisition architecture
+(Search time) and one frame of 8,192 cycles for the code load and the
+pipeline. That bound is 102,400 + 139,264 + 8,192 = 249,856 cycles. The
+search reads 241,787, and M092 307,323. M093 and M096 are killed by tests
+that reach their lines (``sync_secondary_costas``, ``loop_extremes``).
+
+The rows of ``make mutants-ci``, run two at a time (``-j 2`` in place of its
+four) on a shared eight-core machine with a load average near 24, took 5 min
+33 s and 6 min 4 s of wall time in two runs of all 92 rows. The 78 rows
+before the latest draw took 3 min 12 s and 3 min 39 s in the same way. The
+longest row is M047, whose test ``combloop_split`` runs for about two
+minutes.
 
 Intake conditioning at the top level
 ------------------------------------
