@@ -86,6 +86,8 @@ module tb_sync;
     int win;
     int symbols;
     int sec;
+    logic [99:0] noise_word;
+    record_bits_t record_word;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("RECORD_STALL=%d", record_stall));
     void'($value$plusargs("UPDATE_STALL=%d", update_stall));
@@ -129,6 +131,8 @@ module tb_sync;
     request_sec_move = new[request_count];
     request_magnitude = new[request_count];
     request_sym_p0 = new[request_count];
+    // wide fields are scanned into plain variables and then copied, because one simulator leaves
+    // a dynamic array element wider than 64 bits unwritten when it is the target of $fscanf
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
@@ -143,7 +147,7 @@ module tb_sync;
               request_index[index],
               request_length[index],
               request_applied[index],
-              request_noise[index],
+              noise_word,
               request_move[index],
               request_sec_base[index],
               request_sec_len[index],
@@ -155,6 +159,7 @@ module tb_sync;
           ) != 17) begin
         $fatal(1, "short requests file");
       end
+      request_noise[index] = noise_word;
     end
     $fclose(fd);
 
@@ -162,7 +167,8 @@ module tb_sync;
     fd = $fopen({case_dir, "/records.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open records");
     for (int index = 0; index < record_count; index++) begin
-      if ($fscanf(fd, "%h", expect_record[index]) != 1) $fatal(1, "short records file");
+      if ($fscanf(fd, "%h", record_word) != 1) $fatal(1, "short records file");
+      expect_record[index] = record_word;
     end
     $fclose(fd);
   endtask
