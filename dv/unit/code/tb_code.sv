@@ -95,20 +95,42 @@ module tb_code
   endfunction
 
   // host writes
-  semaphore host_key = new(1);
+  typedef struct {
+    mem_target_t target;
+    int addr;
+    logic [CODE_WORD_W-1:0] data;
+  } host_request_t;
 
+  host_request_t host_queue[$];
+  int host_asked = 0;
+  int host_taken = 0;
+
+  // One process drives the port and clears it before it presents the next write, because one
+  // simulator commits two nonblocking writes of one step in source order, not in the order run.
+  initial begin
+    forever begin
+      mem_wr.valid <= 1'b0;
+      mem_wr.addr  <= 'x;
+      mem_wr.data  <= 'x;
+      wait (host_queue.size() != 0);
+      mem_wr.valid  <= 1'b1;
+      mem_wr.target <= host_queue[0].target;
+      mem_wr.addr   <= WINDOW_ADDR_W'(host_queue[0].addr);
+      mem_wr.data   <= host_queue[0].data;
+      do @(posedge clk); while (!mem_wr.ready);
+      void'(host_queue.pop_front());
+      host_taken++;
+    end
+  end
+
+  // returns once the write is taken
   task automatic host_write(input mem_target_t target, input int addr,
                             input logic [CODE_WORD_W-1:0] data);
-    host_key.get(1);
-    mem_wr.valid  <= 1'b1;
-    mem_wr.target <= target;
-    mem_wr.addr   <= 12'(addr);
-    mem_wr.data   <= data;
-    do @(posedge clk); while (!mem_wr.ready);
-    mem_wr.valid <= 1'b0;
-    mem_wr.addr  <= 'x;
-    mem_wr.data  <= 'x;
-    host_key.put(1);
+    int ticket;
+    ticket = host_asked;
+    host_asked++;
+    host_queue.push_back('{target, addr, data});
+    wait (host_taken > ticket);
   endtask
 
   function automatic logic [CODE_WORD_W-1:0] random_word();
@@ -426,7 +448,6 @@ module tb_code
     end
     void'($value$plusargs("RESETS=%d", resets));
 
-    mem_wr.valid = 1'b0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
