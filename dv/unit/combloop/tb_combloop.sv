@@ -270,25 +270,43 @@ module tb_combloop;
   longint phase_start;
   int phase_dumps;
 
+  // start requests
+  logic [CH_W+GEN_W+63:0] init_queue[$];
+  int inits_asked = 0;
+  int inits_taken = 0;
+
+  // One process drives the start port and clears it before it presents the next request,
+  // because one simulator commits two nonblocking writes of one step in source order, not in
+  // the order run. Back-to-back requests are kept this way.
+  initial begin
+    forever begin
+      init_port.valid <= 1'b0;
+      wait (init_queue.size() != 0);
+      init_port.valid <= 1'b1;
+      init_port.ch <= init_queue[0][CH_W+GEN_W+63-:CH_W];
+      init_port.gen <= init_queue[0][GEN_W+63-:GEN_W];
+      init_port.carr_rate <= init_queue[0][63:32];
+      init_port.code_rate <= init_queue[0][31:0];
+      do @(posedge clk); while (!init_port.ready);
+      void'(init_queue.pop_front());
+      inits_taken++;
+    end
+  end
+
   task automatic drive_init(input int index);
     logic [CH_W+GEN_W+63:0] request;
     int ch;
+    int ticket;
     request = init_request[index];
     ch = int'(request[CH_W+GEN_W+63-:CH_W]);
     while (outstanding[ch] || channel_queue[ch].size() != 0) @(posedge clk);
-    outstanding[ch]   = 1'b1;
-    expect_dump[ch]   = 1'b0;
+    outstanding[ch] = 1'b1;
+    expect_dump[ch] = 1'b0;
     update_expect[ch] = init_update[index];
-    init_port.valid <= 1'b1;
-    init_port.ch <= request[CH_W+GEN_W+63-:CH_W];
-    init_port.gen <= request[GEN_W+63-:GEN_W];
-    init_port.carr_rate <= request[63:32];
-    init_port.code_rate <= request[31:0];
-    do @(posedge clk); while (!init_port.ready);
-    init_port.valid <= 1'b0;
-
-    // one idle cycle, so that the next request never drives valid low and high in one time step
-    @(posedge clk);
+    ticket = inits_asked;
+    inits_asked++;
+    init_queue.push_back(request);
+    wait (inits_taken > ticket);
   endtask
 
   // core reset in mid-traffic; the dumps not yet answered are dropped
@@ -523,7 +541,6 @@ module tb_combloop;
   end
 
   initial begin
-    init_port.valid = 1'b0;
     init_port.ch = '0;
     init_port.gen = '0;
     init_port.carr_rate = '0;
