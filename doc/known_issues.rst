@@ -129,11 +129,12 @@ Weaknesses
      - the stage-by-stage proof of the scheduler's selection tree runs at 16
        channels; the same harness at 80 channels did not finish within the
        formal time limit and is not in ``make formal``
-   * - mutant shares
-     - after the latest draw the table holds fewer rows than the units'
-       shares of the RTL lines for the scheduler, lane, code generator and
-       synchronization units, and more for the combiner and the ring; rows
-       are only ever added, so the next draw adds rows to the first four
+   * - mutant M086 waived
+     - the row that resets the scheduler's ``read_valid_q`` to 1 survives
+       every test and is not proved equal. Only a core reset of one cycle
+       can show it, and the core reset synchronizer holds the reset for at
+       least two cycles. The equivalence script for mutants cannot read a
+       unit whose arrays are RAM macros, so no proof was made
 
 Checks not yet run
 ------------------
