@@ -277,29 +277,40 @@ module tb_rb_lane #(
   // the writeback of its previous one
   int jobs_sent;
 
+  // Drop valid only when the next job has to wait. Verilator commits two nonblocking writes
+  // from one process in a time step in source order rather than run order, and the drop
+  // would hide a job offered at once.
   task automatic drive_jobs();
     int previous;
-    job_port.valid <= 1'b0;
+    int gap;
     for (int k = 0; k < job_count; k++) begin
+      gap = 0;
       if (stall_percent != 0 && k != reset_job + 1) begin
-        repeat ($urandom_range(0, 40)) @(posedge clk);
+        gap = $urandom_range(0, 40);
       end
       previous = -1;
       for (int e = 0; e < k; e++) begin
         if (jobs[e].ch == jobs[k].ch) previous = e;
       end
-      while (wb_seen <= previous || (k == reset_job && wb_seen < k)) @(posedge clk);
+      if (gap != 0 || wb_seen <= previous || (k == reset_job && wb_seen < k)) begin
+        job_port.valid <= 1'b0;
+        job_port.job   <= job_t'($urandom);
+        repeat (gap) @(posedge clk);
+        while (wb_seen <= previous || (k == reset_job && wb_seen < k)) @(posedge clk);
+      end
       job_port.valid <= 1'b1;
       job_port.job   <= jobs[k];
       do @(posedge clk); while (!job_port.ready);
       jobs_sent++;
-      job_port.valid <= 1'b0;
-      job_port.job   <= job_t'($urandom);
       if (k == reset_job) begin
+        job_port.valid <= 1'b0;
+        job_port.job   <= job_t'($urandom);
         repeat (reset_delay) @(posedge clk);
         core_reset(k + 1);
       end
     end
+    job_port.valid <= 1'b0;
+    job_port.job   <= job_t'($urandom);
   endtask
 
   // code generator model: one window at a time, answers from the case file
