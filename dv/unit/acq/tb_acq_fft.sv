@@ -99,7 +99,9 @@ module tb_acq_fft;
     end
   end
 
-  // random stalls never split the stream's order
+  // Advance stays high from one sample to the next and drops only in a random stall. Verilator
+  // commits two nonblocking writes from one process in a time step in source order, so a
+  // drop after each sample would hide the next one.
   task automatic feed(input cplx_t data, input fft_tag_t tag);
     while (stall_percent > 0 && $urandom_range(
         99
@@ -111,7 +113,6 @@ module tb_acq_fft;
     in_data <= data;
     in_tag  <= tag;
     @(posedge clk);
-    advance <= 1'b0;
   endtask
 
   initial begin
@@ -146,6 +147,7 @@ module tb_acq_fft;
     // an idle frame pushes the last transform out
     tag = '{live: 1'b0, kind: FRAME_IDLE, inverse: 1'b0, mask: '0};
     for (int index = 0; index < FFT_POINTS + 200; index++) feed('0, tag);
+    advance <= 1'b0;
     repeat (10) @(posedge clk);
 
     for (int transform = 0; transform < transforms; transform++) begin
