@@ -37,7 +37,8 @@ class Packer:
 
 def pack_lane_cfg(p, cfg):
     for j in (3, 2, 1, 0):
-        p.put(0, 4).put(cfg.sec_len[j], 12).put(0, 5).put(cfg.sec_base[j], 11)
+        p.put(cfg.sec_follow[j], 1).put(0, 3).put(cfg.sec_len[j], 12)
+        p.put(cfg.sec_offset[j], 5).put(cfg.sec_base[j], 11)
     p.put(0, 18).put(cfg.data_slot1, 6).put(0, 2).put(cfg.data_slot0, 6)
     p.put(0, 2).put(cfg.pilot_slot1, 6).put(0, 2).put(cfg.pilot_slot0, 6)
     p.put(cfg.lobe_ratio, 16).put(0, 4).put(cfg.vel_off, 12).put(0, 4).put(cfg.el_off, 12)
@@ -291,8 +292,16 @@ def l1_job(case, ch=3, length=1023, rate_chips=1.023e6, fs=40.92e6):
     dyn = model.DynState()
     dyn.nco.carr_phase = int(case.rng.integers(0, 1 << 32))
     dyn.nco.carr_cycles = int(case.rng.integers(0, 1 << 32))
-    return model.Job(ch=ch, gen=1, band=0, chunk=int(case.rng.integers(0, 1 << 20)),
-                     if_rate_lo=int(case.rng.integers(0, 1 << 48)), cfg=cfg, ctl=ctl, dyn=dyn)
+    job = model.Job(ch=ch, gen=1, band=0, chunk=int(case.rng.integers(0, 1 << 20)),
+                    if_rate_lo=int(case.rng.integers(0, 1 << 48)), cfg=cfg, ctl=ctl, dyn=dyn)
+    random_follow(case, cfg)
+    return job
+
+
+def random_follow(case, cfg):
+    """Follower fields drawn at random; they act only on an alignment of a code with a length."""
+    cfg.sec_follow = [int(value) for value in case.rng.integers(0, 2, 4)]
+    cfg.sec_offset = [int(value) for value in case.rng.integers(0, 32, 4)]
 
 
 def chain(case, job, count, samples=None, overrun=None):
@@ -437,6 +446,58 @@ def case_sync(case):
                            sec_delta=[24, (-7) & 0xFFF, 0, 0])
     set_phase(job, phase_before_wrap(1023, job.ctl.code_rate, 300.0))
     chain(case, job, 1)
+
+
+def random_deltas(case, lengths):
+    """Secondary index deltas of magnitude below each code's length."""
+    return [int(case.rng.integers(1 - length, length)) & 0xFFF for length in lengths]
+
+
+def case_sync_follow(case):
+    """Alignments of a split channel whose four codes have secondary codes, some following
+    code 0 at random offsets."""
+    ram_slot(case, 4, 10230, 71, 0)
+    ram_slot(case, 5, 10230, 72, 16384)
+    case.codes.set_slot(6, team_lfsr_slot(10230, 73))
+    case.codes.set_slot(7, team_lfsr_slot(10230, 74))
+    channel = 44
+    lengths = [100, 20, 4, 100]
+    bases = [0, 128, 160, 192]
+    for j in range(4):
+        case.codes.load_secondary(channel, bases[j], case.rng.integers(0, 2, lengths[j]))
+    cfg = model.LaneCfg(split=1, altboc=1, data_en=1, code_len=10230, int_len=1, el_off=150,
+                        vel_off=600, lobe_ratio=3072, pilot_slot0=4, data_slot0=5,
+                        pilot_slot1=6, data_slot1=7, sec_base=bases, sec_len=lengths)
+    random_follow(case, cfg)
+    cfg.sec_follow[1:3] = [1, 1]
+    ctl = model.NcoCtl(carr_rate=int(case.rng.integers(0, 1 << 32)),
+                       code_rate=signals.rate_word(10.23e6 * 1.00001, 81.84e6),
+                       sync_toggle=1, epoch_delta=0,
+                       sec_delta=random_deltas(case, lengths))
+    job = model.Job(ch=channel, gen=2, band=1, e5_mode=0,
+                    chunk=int(case.rng.integers(0, 1 << 32)),
+                    if_rate_lo=int(case.rng.integers(0, 1 << 48)),
+                    if_rate_hi=int(case.rng.integers(0, 1 << 48)), cfg=cfg, ctl=ctl)
+    job.dyn.nco.carr_phase = int(case.rng.integers(0, 1 << 32))
+    job.dyn.nco.sec_idx = [int(case.rng.integers(0, length)) for length in lengths]
+    job.dyn.sums[0][2] = [1000, -1000]
+
+    def lfsr_states(target):
+        for j, slot in ((2, 6), (3, 7)):
+            target.dyn.lfsr[j] = case.codes.lfsr_state_at(slot,
+                                                          (target.dyn.nco.code_idx - 2) % 10230)
+
+    # the first alignment lands in a chunk with an epoch wrap, the second in one without
+    set_phase(job, phase_before_wrap(10230, ctl.code_rate, 600.5))
+    lfsr_states(job)
+    job = chain(case, job, 2)
+    job.ctl = model.NcoCtl(carr_rate=ctl.carr_rate, code_rate=ctl.code_rate, sync_toggle=0,
+                           epoch_delta=0,
+                           sec_delta=random_deltas(case, lengths))
+    job.cfg.sec_offset = [int(value) for value in case.rng.integers(0, 32, 4)]
+    set_phase(job, 3000 << 32)
+    lfsr_states(job)
+    chain(case, job, 2)
 
 
 def case_back_to_back(case):
@@ -599,6 +660,7 @@ CASES = {
     "saturation": case_saturation,
     "overrun": case_overrun,
     "sync": case_sync,
+    "sync_follow": case_sync_follow,
     "back_to_back": case_back_to_back,
     "loss": lambda case: case_loss(case, 160),
     "lfsr_writeback": case_lfsr_writeback,
