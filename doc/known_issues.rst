@@ -69,9 +69,11 @@ Weaknesses
      - a write to a running channel's secondary memory while its search runs
        gives an unspecified result
    * - test reach of the secondary-code follower rule
-     - the lane unit testbench's random configurations never set
-       ``sec[j].follow`` or ``sec[j].offset``, so only the top-level E5
-       tests exercise the lane's follower rule. The top-level cases use
+     - the lane unit tests ``lane_sync_follow`` and
+       ``lane_with_code_sync_follow`` align a split channel whose codes 1
+       and 2 follow code 0 at random offsets, and every other L1 lane case
+       carries random follower fields that must have no effect. The
+       top-level cases use
        shortened codes (at most 2^20 samples a stream), so the 100-chip E5
        pilot secondary codes run only in the unit testbench. The unit
        testbench's synchronization reference is not compared with the
