@@ -1026,6 +1026,83 @@ module tb_top;
     memory.w_stall  = 0;
   endtask
 
+  // A core reset while the memory holds a W beat of a burst whose address it has taken. With
+  // `mid_burst` set the first beat of a burst goes through before WREADY falls, so the reset cuts
+  // the burst. Records expected before the reset are struck off, so a stale record that comes
+  // out afterwards fails the scoreboard.
+  int unsigned restart_burst = 0;
+
+  function automatic bit beat_held(input bit mid_burst);
+    return m_axi_wvalid && !m_axi_wready &&
+        (mid_burst ? memory.current_open : memory.address_queue.size() != 0);
+  endfunction
+
+  task automatic reset_core_beat(input bit mid_burst, input int unsigned cycles,
+                                 input int unsigned limit, input int line_number);
+    longint unsigned deadline;
+    bit burst_ended;
+    deadline = core_cycle + 64'd2_000_000;
+    memory.aw_stall = 0;
+    memory.w_stall = mid_burst ? 0 : 100;
+
+    // wait for the end of a burst, then take the first beat of the next
+    if (mid_burst) begin
+      burst_ended = 1'b0;
+      do begin
+        @(posedge core_clk);
+        if (m_axi_wvalid && m_axi_wready) begin
+          if (burst_ended) break;
+          burst_ended = m_axi_wlast;
+        end
+      end while (core_cycle < deadline);
+      memory.w_stall = 100;
+    end
+
+    do @(posedge core_clk); while (!beat_held(mid_burst) && core_cycle < deadline);
+    if (!beat_held(mid_burst)) begin
+      report($sformatf("line %0d: no W beat held to reset on", line_number));
+      return;
+    end
+    $display("%0d: core reset with a W beat of burst %0d held, %0d of its beats taken, WLAST %b",
+             core_cycle, memory.bursts - 1, memory.current_open ? memory.current_beats : 0,
+             m_axi_wlast);
+    reset_core_now(cycles, limit, 1'b0);
+    memory.w_stall = 0;
+    restart_burst  = memory.bursts;
+    foreach (pending[channel])
+      while (pending[channel].size() != 0 && pending[channel][0] < limit)
+        void'(pending[channel].pop_front());
+  endtask
+
+  // the first burst after the last core reset starts the ring at its base
+  task automatic ring_restart(input int line_number);
+    if (memory.bursts <= restart_burst)
+      report($sformatf("line %0d: no burst after the core reset", line_number));
+    else if (memory.burst_address[restart_burst] != {ring_base, 12'h000})
+      report($sformatf(
+             "line %0d: first burst after the core reset at %h, ring base %h",
+             line_number,
+             memory.burst_address[restart_burst],
+             {
+               ring_base, 12'h000
+             }
+             ));
+  endtask
+
+  // once the block is idle, every beat the memory took belongs to a burst it answered
+  task automatic dma_idle(input int line_number);
+    if (memory.current_open || memory.data_queue.size() != 0 ||
+        memory.address_queue.size() != 0 || memory.response_queue.size() != 0 || m_axi_awvalid ||
+        m_axi_wvalid)
+      report($sformatf(
+             "line %0d: DMA not idle, burst open %b, %0d beats and %0d addresses unmatched",
+             line_number,
+             memory.current_open,
+             memory.data_queue.size(),
+             memory.address_queue.size()
+             ));
+  endtask
+
   task automatic reset_fe(input int unsigned cycles, input bit held);
     logic [31:0] value;
     logic [2:0] resp;
@@ -1465,6 +1542,12 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           reset_core_held(a[0], b, c, line_number);
         end
+        "reset_core_beat": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          reset_core_beat(a[0], b, c, line_number);
+        end
+        "ring_restart": ring_restart(line_number);
+        "dma_idle": dma_idle(line_number);
         "irq": begin
           fields = $sscanf(line, "%s %h", command, a);
           @(posedge core_clk);

@@ -920,19 +920,7 @@ def reset_case(name, domain, held=False):
         else:
             script.add("reset_core", "8", "%x" % len(case.records))
         script.add("samples", "l1", "0")
-        for address in (REG_CTRL, REG_E5_MODE, REG_CMD_STATUS, REG_LATE, REG_OVERRUN,
-                        REG_REFUSED, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_RAW):
-            script.rd(address, 1 if held and address == REG_E5_MODE else 0)
-        for stream_id in (STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U):
-            script.rd(reg_if_rate(stream_id), 0)
-            script.rd(reg_if_rate(stream_id) + 4, 0)
-        for offset, value in ((RING_BASE_LO, 0), (RING_BASE_HI, 0), (RING_SIZE, 12),
-                              (RING_WR, 0), (RING_RD, 0), (RING_CTRL, 0), (RING_STATUS, 0),
-                              (RING_DROPS, 0), (RING_RECORDS, 0)):
-            script.rd(reg_ring(0, offset), value)
-        for channel in first:
-            script.rd(reg_chan(channel.ch, CHAN_STATUS), 0)
-        script.poll(REG_FE_STATUS, 3 if held else 1, 3, 0x4000)
+        core_reset_values(case, first, e5_mode=1 if held else 0)
         case.gen = {}
         script.add("align", "%x" % (restart_chunk * CHUNK))
         if held:
@@ -987,6 +975,25 @@ def reset_case(name, domain, held=False):
     return case
 
 
+def core_reset_values(case, channels, e5_mode=0):
+    """Registers read back at their reset values after a core reset, except an E5 mode that
+    the first access after the reset wrote, and the front end configured again."""
+    script = case.script
+    for address in (REG_CTRL, REG_E5_MODE, REG_CMD_STATUS, REG_LATE, REG_OVERRUN,
+                    REG_REFUSED, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_IRQ_RAW):
+        script.rd(address, e5_mode if address == REG_E5_MODE else 0)
+    for stream_id in (STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U):
+        script.rd(reg_if_rate(stream_id), 0)
+        script.rd(reg_if_rate(stream_id) + 4, 0)
+    for offset, value in ((RING_BASE_LO, 0), (RING_BASE_HI, 0), (RING_SIZE, 12),
+                          (RING_WR, 0), (RING_RD, 0), (RING_CTRL, 0), (RING_STATUS, 0),
+                          (RING_DROPS, 0), (RING_RECORDS, 0)):
+        script.rd(reg_ring(0, offset), value)
+    for channel in channels:
+        script.rd(reg_chan(channel.ch, CHAN_STATUS), 0)
+    script.poll(REG_FE_STATUS, 3 if e5_mode else 1, 3, 0x4000)
+
+
 def held_core_checks(case):
     """What a core reset alone leaves of the front end: its time base kept counting, so the
     new stream starts at or after the tick at which the reset ended, and its drop count holds
@@ -1035,6 +1042,81 @@ def held_write_reset(case, running, l1, restart_chunk):
                    channel.state, channel.chunks, channel.dumps)
     await_records(case)
     return third
+
+
+def case_reset_core_dma():
+    """Two core resets while the memory holds a W beat of a dump burst, the first on the
+    burst's first beat and the second after the burst has begun. After each the host sets the
+    block up again and two channels run on the new stream numbering, the second time on other
+    channel numbers, so that a stale record of the earlier run cannot pass for a new one."""
+    case = Case("reset_core_dma")
+    l1 = signals.l1_stream(seed=99)
+    first = [Channel(case, 0, STREAM_L1, l1, 0, 611, 4, 3, 1250.0, chip_rate=10.25e6),
+             Channel(case, 2, STREAM_L1, l1, 1, 612, 4, 3, -1750.0, chip_rate=10.17e6,
+                     secondary=8)]
+    restart_chunk = 6
+    again = []
+    for channel in first:
+        follow = copy.copy(channel)
+        follow.start_chunk = restart_chunk
+        follow.nco, follow.state = start_state(channel.signal, l1, restart_chunk, channel.cfg)
+        follow.state["lfsr"] = [0, 0, 0, 0]
+        follow.dumps = 4
+        follow.chunks = chunks_for(4, channel.cfg, follow.state["code_rate"], 4)
+        again.append(follow)
+    moved = []
+    for channel in again:
+        follow = copy.copy(channel)
+        follow.ch = channel.ch + 1
+        bits = case.codes.secondary[channel.ch]
+        if bits.any():
+            case.codes.load_secondary(follow.ch, 0, bits[:channel.cfg.sec_len[0]])
+        moved.append(follow)
+    for channel in first:
+        channel.chunks = 40
+    case.add_stream(STREAM_L1, l1, [channel.signal for channel in first],
+                    max(channel.last_chunk() for channel in first + again) + 3)
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.load_codes()
+    for channel in first:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    start_all(case, first)
+    await_records(case)
+
+    running = first
+    for inside, channels in ((0, again), (1, moved)):
+        script.note("core reset with a W beat held, %s" %
+                    ("inside a burst" if inside else "on the first beat of a burst"))
+        script.add("reset_core_beat", "%x" % inside, "%x" % (8 if inside == 0 else 40),
+                   "%x" % len(case.records))
+        script.add("samples", "l1", "0")
+        core_reset_values(case, running)
+        case.gen = {}
+        script.add("align", "%x" % (restart_chunk * CHUNK))
+        case.setup()
+        case.load_codes()
+        for channel in channels:
+            case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+        script.note("the channels again on the new numbering")
+        for channel in channels:
+            case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                       channel.state["code_rate"])
+        script.add("samples", "l1", "1")
+        for channel in channels:
+            case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                       channel.state, channel.chunks, channel.dumps)
+        await_records(case)
+        script.add("ring_restart")
+        running = channels
+    stop_all(case, running)
+    closing_checks(case)
+    script.add("dma_idle")
+    return case
 
 
 def case_core_reset_held():
@@ -1255,6 +1337,7 @@ CASES = {
     "loop_regs": case_loop_regs,
     "core_reset": case_core_reset,
     "core_reset_held": case_core_reset_held,
+    "reset_core_dma": case_reset_core_dma,
     "fe_reset_held": case_fe_reset_held,
     "fe_reset": case_fe_reset,
     "ring_full": case_ring_full,
