@@ -3,6 +3,7 @@
 origin, channel records extrapolated by the measurement model from the lane model's jobs."""
 
 import argparse
+import copy
 import os
 import sys
 from pathlib import Path
@@ -15,10 +16,11 @@ from dv.model import meas, signals, tlm  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, NcoState  # noqa: E402
 from dv.model.stimulus import STREAM_E5, STREAM_L1, pass_stream  # noqa: E402
-from gen_top import (CHAN_STATUS, REG_CTRL, ST_ACTIVE, ST_BUSY, ST_ERROR,  # noqa: E402
-                     ST_OUTSTANDING, ST_UPDATE, Case, Channel, SplitChannel, build_streams,
-                     closing_checks, reg_chan, reg_ring, RING_BASE_HI, RING_BASE_LO,
-                     RING_CTRL, RING_SIZE)
+from gen_top import (CHAN_STATUS, IRQ_STREAM_RESTART, REG_CTRL, REG_FE_STATUS,  # noqa: E402
+                     REG_IRQ_RAW, REG_IRQ_STATUS, ST_ACTIVE, ST_BUSY, ST_ERROR, ST_OUTSTANDING,
+                     ST_START, ST_UPDATE, Case, Channel, SplitChannel, build_streams,
+                     chunks_for, closing_checks, reg_chan, reg_ring, start_state, RING_BASE_HI,
+                     RING_BASE_LO, RING_CTRL, RING_SIZE)
 
 MEAS = 0x02000
 MEAS_CTRL, MEAS_INTERVAL, MEAS_BOUND = MEAS + 0x00, MEAS + 0x08, MEAS + 0x0C
@@ -255,8 +257,88 @@ def case_dr3():
     return case
 
 
+def case_fe_reset():
+    """A front-end reset while an epoch is open and before its members' jobs for the epoch's
+    chunk: the stream restart ends both members absent, the epoch closes and PERIODIC is
+    cleared. The same channels then start again on the new stream numbering and are measured
+    from the new origin."""
+    case = MeasCase("meas_fe_reset")
+    l1 = signals.l1_stream(seed=64)
+    first = [Channel(case, 0, STREAM_L1, l1, 0, 431, 3, 0, 1300.0, code_len=1023,
+                     chip_rate=10.23e6),
+             Channel(case, 1, STREAM_L1, l1, 1, 432, 3, 0, -900.0, code_len=1023,
+                     chip_rate=10.22e6, secondary=5)]
+    restart_chunk = 6
+    again = []
+    for channel in first:
+        follow = copy.copy(channel)
+        follow.start_chunk = restart_chunk
+        follow.nco, follow.state = start_state(channel.signal, l1, restart_chunk, channel.cfg)
+        follow.state["lfsr"] = [0, 0, 0, 0]
+        follow.dumps = 1
+        follow.chunks = chunks_for(1, channel.cfg, follow.state["code_rate"], 1)
+        again.append(follow)
+    for channel in first:
+        channel.dumps = 2
+        channel.chunks = 14
+    case.add_stream(STREAM_L1, l1, [channel.signal for channel in first],
+                    max(channel.last_chunk() for channel in first + again) + 3)
+    interval = 64 * 2 * CHUNK
+
+    script = case.script
+    script.wait(0x1000)
+    script.add("samples", "l1", "1")
+    case.setup()
+    case.meas_ring()
+    case.load_codes()
+    for channel in first:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    script.add("wait_samples", "l1", "%x" % CHUNK, "%x" % 0x10000)
+    for channel in first:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+        case.track_jobs(channel)
+
+    script.note("epoch 0 taken, then a front-end reset before chunk 12 is complete")
+    script.wr(MEAS_INTERVAL, interval)
+    script.add("meas_next", "%x" % STREAM_L1, "%x" % (12 * 2 * CHUNK + 10))
+    script.wr(MEAS_CTRL, 1)
+    script.poll(MEAS_EPOCH_COUNT, 1, MASK32, 0x400000)
+    script.add("reset_fe", "8", "0")
+    case.meas_records.append((meas.epoch_record(0, 0, [], [channel.ch for channel in first],
+                                                []), INSTANT_MASK))
+    script.add("meas_records", "1", "%x" % 0x400000)
+    script.poll(MEAS_CTRL, 0, MASK32, 0x4000)
+    script.poll(REG_IRQ_RAW, IRQ_STREAM_RESTART, IRQ_STREAM_RESTART, 0x4000)
+    for channel in first:
+        case.gen[channel.ch] = (case.gen[channel.ch] + 1) & 3
+        script.poll(reg_chan(channel.ch, CHAN_STATUS), case.gen[channel.ch] << 5,
+                    ST_ACTIVE | ST_BUSY | ST_START | 0x60, 0x4000)
+    script.poll(REG_FE_STATUS, 1, 3, 0x4000)
+    script.wr(REG_IRQ_STATUS, IRQ_STREAM_RESTART)
+    script.add("align", "%x" % (restart_chunk * CHUNK))
+
+    script.note("the same channels on the new numbering, epoch 1 from the new origin")
+    for channel in again:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"])
+    script.add("meas_next", "%x" % STREAM_L1, "%x" % (14 * 2 * CHUNK + 301))
+    script.wr(MEAS_CTRL, 1)
+    script.add("samples", "l1", "1")
+    for channel in again:
+        case.track_jobs(channel)
+    script.poll(MEAS_EPOCH_COUNT, 2, MASK32, 0x400000)
+    script.wr(MEAS_CTRL, 0)
+    case.expect_epoch(1, 14 * 2 * CHUNK + 301, [(0, channel) for channel in again], STREAM_L1)
+    script.add("meas_records", "%x" % len(case.meas_records), "%x" % 0x400000)
+    script.rd(MEAS_SKIP_COUNT, 0)
+    finish(case, again)
+    return case
+
+
 CASES = {
     "dr3": case_dr3,
+    "fe_reset": case_fe_reset,
     "l1": case_epochs_l1,
     "e5": case_epochs_e5,
 }
