@@ -16,6 +16,7 @@ from dv.model import meas, signals, tlm  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, NcoState  # noqa: E402
 from dv.model.stimulus import STREAM_E5, STREAM_L1, pass_stream  # noqa: E402
+import gen_track  # noqa: E402
 from gen_top import (CHAN_STATUS, IRQ_STREAM_RESTART, REG_CTRL, REG_FE_STATUS,  # noqa: E402
                      REG_IRQ_RAW, REG_IRQ_STATUS, ST_ACTIVE, ST_BUSY, ST_ERROR, ST_OUTSTANDING,
                      ST_START, ST_UPDATE, Case, Channel, SplitChannel, build_streams,
@@ -336,9 +337,56 @@ def case_fe_reset():
     return case
 
 
+def case_track():
+    """An AltBOC channel started off the signal with its loops closed, measured once it tracks
+    in subcarrier mode, so that its fine delay differs from its code phase by the loop's
+    subcarrier-delay offset."""
+    case = MeasCase("meas_track")
+    split = gen_track.Split(case, 5, "altboc", 0, 951, 3, code_error=0.04)
+    settings = gen_track.LoopSettings(settle_dumps=6, settle_threshold=0x1000)
+    dumps = 18
+    chunks = gen_track.chunks_for_dumps(split, dumps + 3)
+    gen_track.add_streams(case, split, chunks + 2)
+    epoch_chunk = split.start_chunk + int(15 * split.period * split.rate / CHUNK)
+    offset = epoch_chunk * CHUNK + 777
+
+    script = case.script
+    gen_track.begin(case, split, settings)
+    case.meas_ring()
+    case.start(split.ch, split.start_chunk, split.nco, split.state["carr_rate"],
+               split.state["code_rate"])
+    script.wr(MEAS_INTERVAL, 0x40000000)
+    script.add("meas_next", "%x" % STREAM_E5, "%x" % offset)
+    script.wr(MEAS_CTRL, 1)
+    _, channel = gen_track.follow(case, split, settings, chunks, dumps, keep_jobs=True)
+    case.jobs[split.ch] = {job.chunk: job for job, _ in channel.jobs}
+    job = case.jobs[split.ch][epoch_chunk]
+    if job.ctl.mode != gen_track.MODE_SUBCARRIER or job.ctl.sc_offset == 0:
+        raise SystemExit("%s: mode %d and offset %d at the epoch's chunk"
+                         % (case.name, job.ctl.mode, job.ctl.sc_offset))
+    print("%s: subcarrier-delay offset %d at chunk %d" % (case.name,
+                                                           gen_track.tlm_signed(job.ctl.sc_offset),
+                                                           epoch_chunk))
+
+    script.poll(MEAS_EPOCH_COUNT, 1, MASK32, 0x1000000)
+    script.wr(MEAS_CTRL, 0)
+    case.expect_epoch(0, offset, [(0, split)], STREAM_E5)
+    script.add("meas_records", "%x" % len(case.meas_records), "%x" % 0x400000)
+    script.rd(MEAS_SKIP_COUNT, 0)
+    script.add("records", "%x" % 0x4000000, "%x" % len(case.records))
+    script.rd(reg_chan(split.ch, gen_track.LOOP_STATUS), gen_track.MODE_SUBCARRIER, 0x7)
+    case.stop(split.ch)
+    script.poll(reg_chan(split.ch, CHAN_STATUS), 0, ST_ACTIVE | ST_OUTSTANDING | ST_ERROR,
+                0x8000)
+    script.add("meas_final")
+    closing_checks(case)
+    return case
+
+
 CASES = {
     "dr3": case_dr3,
     "fe_reset": case_fe_reset,
+    "track": case_track,
     "l1": case_epochs_l1,
     "e5": case_epochs_e5,
 }

@@ -194,12 +194,12 @@ class LoopSettings:
         block.combiner.sb_cal = self.sb_cal
 
 
-def follow(case, split, settings, chunks, mandatory, hooks=None, commits=None):
+def follow(case, split, settings, chunks, mandatory, hooks=None, commits=None, keep_jobs=False):
     """Run the model over `chunks` chunks of a started channel, from the case's streams, and
     add its records; `hooks` maps a dump index to a host action taken before that dump, and
     `commits` a chunk to the lane configuration that applies from it on."""
     block = tlm.Block(case.codes, e5_mode=split.e5_mode, if_rates=dict(case.if_rates))
-    block.keep_jobs = False
+    block.keep_jobs = keep_jobs
     settings.apply(block)
     nco = NcoState(**{name: list(split.nco[name]) if isinstance(split.nco[name], list)
                       else split.nco[name] for name in split.nco})
