@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed against the requirements before design work
 began, by reviewers who had no part in it. They worked concrete cases through
 it and reported only faults they could show. A second review of the
-architecture added cases R1 to R6. Every finding below is fixed in the architecture and
-the specification as stated, and the last column names the test or run that
-covers it, or says that none does yet.
+architecture added cases R1 to R6. Every finding below is fixed in the
+architecture and the specification as stated. The last column names the tests,
+proofs and runs that cover it, and the cover points that show its case was
+reached where one applies.
 
 First review
 ------------
@@ -30,11 +31,12 @@ First review
        pick.
      - ``sched_burst_full`` and ``sched_burst_small`` (lanes freeing in
        consecutive cycles) with the ownership assertions of
-       ``rb_sched_chk``, and the bounded ownership proof of ``make formal``
-       (two lanes and four channels, 28 cycles), which at that size cannot
-       reach the stale pick itself; the stale pick is reached by
-       ``sched:free`` (the tree's outputs cut, so any channel can be
-       picked at any time, 28 cycles) and the selection tree is proved
+       ``rb_sched_chk``, and the bounded ownership proof ``sched:bmc`` (two
+       lanes and four channels, 28 cycles), which at that size cannot reach
+       the stale pick itself. The stale pick is reached by ``sched:free``
+       (the tree's outputs cut, so any channel can be picked at any time,
+       28 cycles), whose cover task ``sched:free_cover`` shows a pick of a
+       held channel meeting a ready lane. The selection tree is proved
        stage by stage at 16 channels (``pick:prove``, unbounded)
    * - DR2
      - A channel is stopped and restarted with a new satellite while its
@@ -60,10 +62,12 @@ First review
      - ``meas_epoch_mix`` (a member with its run ending, a later chunk,
        an outsider whose start chunk is ahead, and the bound) and
        ``meas_reset`` (a front-end reset and a core reset while an epoch
-       is open) at unit level, and ``top_meas_dr3`` at the top level (an
+       is open) at unit level. At the top level ``top_meas_dr3`` has an
        outsider whose start chunk is ahead, a member stopped in the window
-       reported absent, a member missing at a short bound); no top-level
-       test resets the front end while an epoch is open
+       reported absent and a member missing at a short bound, and
+       ``top_meas_fe_reset`` resets the front end while an epoch waits for
+       its two members, which end absent, before the channels are started
+       again and measured from the new origin
    * - DR4
      - After an outage the aiding monitor never closes the loop again, and
        switching aiding on for a locked channel doubles its Doppler.
@@ -103,9 +107,17 @@ First review
        ``top_fe_reset``, and ``top_core_reset_held`` and
        ``top_fe_reset_held`` (a core reset meeting a stalled DMA burst and a
        held AXI4-Lite response, a front-end reset with a burst held across
-       it, each with an access in the first cycle after it); cover points
-       ``c_core_reset_in_traffic``, ``c_fe_reset_in_traffic``,
-       ``c_host_access_after_core_reset`` and ``c_samples_after_fe_reset``
+       it, each with an access in the first cycle after it), and
+       ``top_reset_core_dma`` (two core resets while the memory holds a W
+       beat, on the first beat of a burst and after the burst has begun,
+       each followed by a new run that starts at the ring's base and is
+       compared with the model). Cover points ``c_core_reset_in_traffic``,
+       ``c_core_reset_in_dma``, ``c_fe_reset_in_traffic``,
+       ``c_host_access_after_core_reset``, ``c_host_access_core_released``,
+       ``c_samples_after_fe_reset`` and ``c_samples_fe_released``.
+       ``c_core_reset_in_dma`` is not hit, because it samples the DMA valids
+       at the first edge with the pin low, where the host interface's reset
+       rule requires them to be low
    * - DR6
      - One lobe-combination rule gives the wrong sign for either sine-phased
        BOC or AltBOC, and sideband paths add their own phase.
@@ -125,7 +137,8 @@ First review
        ``dumplevel_lobes_sideband_receding`` (sideband AltBOC with a
        0.3-cycle path phase and ``SB_CAL``) pull in 24 trials each from
        half a chip, and so does ``dumplevel_lobes_sideband`` (the same with
-       Doppler up to +3 kHz)
+       Doppler up to +3 kHz). Cover points ``c_settle_subcarrier`` and
+       ``c_side_peak_step``
    * - DR7
      - A code period that is not a power of two goes straight through the
        8,192-point FFT, so the correlation wraps at the wrong period.
@@ -172,9 +185,11 @@ First review
        reference; ``top_track_altboc``, ``top_track_sideband`` and
        ``top_track_boc`` check the offset in every dump record bit for bit,
        and their generator checks that the code phase plus the offset ends
-       within 0.05 chip of the signal; no top-level test reads the fine
-       delay from a measurement record. ``dumplevel_altboc_jitter``
-       measures the jitter target on the fine delay
+       within 0.05 chip of the signal. ``top_meas_track`` measures an AltBOC
+       channel tracking in subcarrier mode, and its channel record, fine
+       delay and nonzero offset included, is compared with the model.
+       ``dumplevel_altboc_jitter`` measures the jitter target on the fine
+       delay
    * - DR11
      - A two-pass job dispatched just before its deadline reads its last
        word up to 544 cycles later.
@@ -189,8 +204,8 @@ First review
      - minor
      - Three 256x256 macros laid out by owner, loop fields in their own
        RAM.
-     - unit synthesis of ``rb_sched``: three fakeram7_256x256 context
-       macros and the loop-owned RAM in two fakeram7_128x64
+     - synthesis of ``rb_sched`` at full size: three fakeram7_256x256
+       context macros and the loop-owned RAM in three fakeram7_128x64
    * - DR13
      - A deferred commit races the next dispatch, and a shadow rewrite
        during the wait tears it.
@@ -283,7 +298,9 @@ Second review
      - serious
      - A 48-bit IF offset rate per stream, with the offset phase derived
        from the chunk number, so it depends on receiver time only.
-     - ``lane_sideband_if_offset``
+     - ``lane_sideband_if_offset``, and ``top_track_sideband`` at the top
+       level (an AltBOC channel on two sideband paths with IF offset rates
+       of their own, every record checked bit for bit)
    * - R5
      - After a reset of one domain the front end and the core registers
        hold different settings, and the intake runs in another E5 mode
@@ -294,7 +311,12 @@ Second review
        end has acknowledged it.
      - ``ring_resets``, ``top_fe_reset``, ``intake_resets`` and
        ``top_intake_fe_reset`` (the blanker keeps working after a
-       front-end reset with no host write)
+       front-end reset with no host write). After a core reset
+       ``top_core_reset`` and ``top_reset_core_dma`` wait for the front end
+       to be configured again, and ``top_core_reset_held`` writes the E5
+       mode in the first access after the reset and waits until the front
+       end runs in it. Cover points ``c_samples_after_fe_reset`` and
+       ``c_samples_fe_released``
    * - R6
      - In sideband mode two RF paths share one DC estimate, notch state,
        histogram and gain word, so one path clips or the other drops to
