@@ -14,11 +14,11 @@ from dv.model import acq, signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, random_code, team_lfsr_slot  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
-from dv.model.stimulus import STREAM_E5, STREAM_L1, pass_stream  # noqa: E402
+from dv.model.stimulus import STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1, pass_stream  # noqa: E402
 from gen_acq import AcqCase, reg_acq  # noqa: E402
-from gen_top import (REG_LATE, REG_OVERRUN, REG_REFUSED, RING_BASE_HI,  # noqa: E402
-                     RING_BASE_LO, RING_CTRL, RING_SIZE, RING_STATUS, default_loop_cfg,
-                     gain_field, reg_chan, reg_ring, start_state)
+from gen_top import (REG_E5_MODE, REG_FE_STATUS, REG_LATE, REG_OVERRUN,  # noqa: E402
+                     REG_REFUSED, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, RING_STATUS,
+                     default_loop_cfg, gain_field, reg_chan, reg_ring, start_state)
 from gen_track import COMB_SYNC_BIT, LOOP_STATUS, LoopSettings, RING_SYM  # noqa: E402
 
 L1_CHANNELS = 48
@@ -31,6 +31,7 @@ CN0_DBHZ = 50.0
 # ten milliseconds of tracking
 L1_RUN_CHUNKS = 400
 E5_RUN_CHUNKS = 800
+SIDEBAND_RUN_CHUNKS = 400
 
 # samples between the end of the start commands and each band's start chunk
 START_LEAD_CHUNKS = 3
@@ -122,8 +123,10 @@ def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     return LoadChannel(ch, stream, cfg, signal, start_chunk, L1_RUN_CHUNKS, (), loop_cfg)
 
 
-def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
-    """AltBOC(15,10) on 10,230-chip LFSR pilot codes, tracked as two BPSK lobes."""
+def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False, run_chunks=E5_RUN_CHUNKS,
+               doppler=None):
+    """AltBOC(15,10) on 10,230-chip LFSR pilot codes, tracked as two BPSK lobes. In sideband
+    mode `stream` is the lower path, whose samples give the start state."""
     index = ch - L1_CHANNELS
     slot_a = L1_SLOTS + index
     slot_b = L1_SLOTS + (index + 1) % E5_SLOTS
@@ -135,7 +138,7 @@ def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     data_a = random_code(10230, 6000 + 2 * index)
     data_b = random_code(10230, 6001 + 2 * index)
     code_phase = 10230 * 2 + 300.5 + shift + 3.5 * index
-    doppler = 2500.0 - 150.0 * index
+    doppler = 2500.0 - 150.0 * index if doppler is None else doppler
     signal = signals.altboc_signal([data_a, pilot_a, data_b, pilot_b], doppler=doppler,
                                    code_phase=code_phase, cn0_dbhz=CN0_DBHZ)
     cfg = LaneCfg(split=1, altboc=1, int_len=1, code_len=10230, el_off=128, vel_off=256,
@@ -145,7 +148,7 @@ def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     if closed:
         loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_E5, signals.F_E5, 0,
                                    ALTBOC_HALF)
-    channel = LoadChannel(ch, stream, cfg, signal, start_chunk, E5_RUN_CHUNKS, (slot_a, slot_b),
+    channel = LoadChannel(ch, stream, cfg, signal, start_chunk, run_chunks, (slot_a, slot_b),
                           loop_cfg)
     prompt = channel.nco["code_idx"]
     channel.lfsr[0] = case.codes.lfsr_state_at(slot_a, (prompt - 2) % 10230)
@@ -272,36 +275,55 @@ def track_closed(case, channel, band, settings, chunks, mandatory):
         case.records.append((record_word(beats), 0 if index < mandatory else 1))
 
 
-def case_full_load(closed=False):
-    name = "full_load_closed" if closed else "full_load"
+def case_full_load(closed=False, sideband=False):
+    name = "full_load_closed" if closed else "full_load_sideband" if sideband else "full_load"
     case = AcqCase(name, lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
     l1 = signals.l1_stream(seed=81)
     e5 = signals.e5_stream(seed=82)
     l1_start = 8
     e5_start = 2 * l1_start
+    e5_run = E5_RUN_CHUNKS
     l1_members = aligned(lambda shift: [l1_channel(case, ch, l1, l1_start, shift, closed)
                                         for ch in range(L1_CHANNELS)])
     if closed:
         e5_members = e5_burst_with_l1(case, e5, e5_start, boundary_chunk(l1_members[0]), closed)
+    elif sideband:
+        # the two sideband paths at the L1 rate, each with its own half-size ring
+        e5 = signals.e5l_stream(intermediate=2.0e6, seed=82)
+        upper = signals.e5u_stream(intermediate=-3.0e6, seed=83)
+        e5_start = l1_start
+        e5_run = SIDEBAND_RUN_CHUNKS
+        e5_members = aligned(lambda shift: [
+            e5_channel(case, ch, e5, e5_start, shift, run_chunks=e5_run,
+                       doppler=-100.0 - 150.0 * (ch - L1_CHANNELS))
+            for ch in range(L1_CHANNELS, L1_CHANNELS + E5_CHANNELS)])
     else:
         e5_members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift)
                                             for ch in range(L1_CHANNELS,
                                                             L1_CHANNELS + E5_CHANNELS)])
     channels = l1_members + e5_members
     for band, members, stream, chunks in (("L1", l1_members, l1, L1_RUN_CHUNKS),
-                                          ("E5", e5_members, e5, E5_RUN_CHUNKS)):
+                                          ("E5", e5_members, e5, e5_run)):
         spans = bursts(members, stream, chunks)
         print("full_load: %s boundary bursts from chunk %d, chunks spanned by each: %s"
               % (band, boundary_chunk(members[0]), spans))
     l1_end = l1_start + L1_RUN_CHUNKS
-    e5_end = e5_start + E5_RUN_CHUNKS
+    e5_end = e5_start + e5_run
     case.add_stream(STREAM_L1, l1, [channel.signal for channel in l1_members], l1_end + 4)
-    case.add_stream(STREAM_E5, e5, [channel.signal for channel in e5_members], e5_end + 8)
+    e5_signals = [channel.signal for channel in e5_members]
+    if sideband:
+        case.add_stream(STREAM_E5L, e5, e5_signals, e5_end + 4)
+        case.add_stream(STREAM_E5U, upper, e5_signals, e5_end + 4)
+    else:
+        case.add_stream(STREAM_E5, e5, e5_signals, e5_end + 8)
 
     script = case.script
     script.wait(0x1000)
     # a ring of 1,023 records holds the whole run, so software reads it only at the end
     case.setup(ring_size_log2=17)
+    if sideband:
+        script.wr(REG_E5_MODE, 1)
+        script.poll(REG_FE_STATUS, 3, 3, 0x4000)
     case.load_codes()
     settings = LoopSettings(settle_threshold=SETTLE_THRESHOLD, settle_dumps=SETTLE_DUMPS)
     if closed:
@@ -319,7 +341,7 @@ def case_full_load(closed=False):
         case.commit(channel.ch, channel.cfg, channel.loop_cfg)
     script.note("both streams from sample 0, starts a few chunks ahead")
     script.add("samples", "l1", "1")
-    script.add("samples", "e5", "1")
+    script.add("samples", "sb" if sideband else "e5", "1")
     script.add("wait_samples", "l1", "%x" % ((l1_start - START_LEAD_CHUNKS) * CHUNK), "%x" % 0x40000)
     for channel in channels:
         case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
@@ -340,7 +362,8 @@ def case_full_load(closed=False):
                          channel.chunks - 2, 8)
         else:
             case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
-                       channel.state, channel.chunks - 2, 8)
+                       channel.state, channel.chunks - 2, 8,
+                       e5_mode=int(sideband and channel.ch >= L1_CHANNELS))
     floors = {}
     for band, members in ((0, l1_members), (1, e5_members)):
         mine = [record for record in case.records
@@ -352,7 +375,8 @@ def case_full_load(closed=False):
 
     script.note("ten milliseconds of full load")
     script.add("wait_samples", "l1", "%x" % (l1_end * CHUNK), "%x" % 0x800000)
-    script.add("wait_samples", "e5", "%x" % (e5_end * CHUNK), "%x" % 0x100000)
+    script.add("wait_samples", "e5l" if sideband else "e5", "%x" % (e5_end * CHUNK),
+               "%x" % 0x100000)
     script.add("dumps", "%x" % (8 * (L1_CHANNELS + E5_CHANNELS)), "%x" % 0x100000)
     script.add("acq_records", "1", "%x" % 0x800000)
     script.add("load_check", "%x" % SLACK_LIMIT_PERCENT, "%x" % LATENCY_LIMIT)
@@ -376,9 +400,16 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--loops", choices=("open", "closed"), default="open")
+    parser.add_argument("--e5", choices=("full", "sideband"), default="full",
+                        help="E5 mode of the open-loop run")
     args = parser.parse_args(argv)
-    case = case_full_load(args.loops == "closed")
-    case.write(args.out, "dv/tests/top/gen_load.py --loops %s" % args.loops)
+    if args.loops == "closed" and args.e5 == "sideband":
+        parser.error("the closed-loop run is on the full band only")
+    case = case_full_load(args.loops == "closed", args.e5 == "sideband")
+    command = "dv/tests/top/gen_load.py --loops %s" % args.loops
+    if args.e5 == "sideband":
+        command += " --e5 sideband"
+    case.write(args.out, command)
     print("full_load: %d model records for channels %s" % (len(case.records), list(CHECKED)))
     return 0
 
