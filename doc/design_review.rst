@@ -157,9 +157,10 @@ First review
      - serious
      - Each stream's deadline comes from its own ring depth.
      - ``sched_random_full_sideband`` and ``sched_late_full`` check the
-       per-stream deadline, and ``top_full_load`` measures the least slack
-       of every stream at full load (full band; no full-load run in
-       sideband mode yet)
+       per-stream deadline. ``top_full_load`` measures the least slack of
+       every stream at full load on the full band, and
+       ``top_full_load_sideband`` does the same with the E5 channels on the
+       two sideband paths, whose rings are half the size
    * - DR9
      - The full-load run and the loop trials do not fit the test time.
      - serious
