@@ -14,7 +14,8 @@ from dv.model import acq, signals, tlm  # noqa: E402
 from dv.model.codes import CodeSlot, random_code, team_lfsr_slot  # noqa: E402
 from dv.model.comb import record_word  # noqa: E402
 from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
-from dv.model.stimulus import STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1, pass_stream  # noqa: E402
+from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
+                               pass_stream)
 from gen_acq import AcqCase, reg_acq  # noqa: E402
 from gen_top import (REG_E5_MODE, REG_FE_STATUS, REG_LATE, REG_OVERRUN,  # noqa: E402
                      REG_REFUSED, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, RING_STATUS,
