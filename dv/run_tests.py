@@ -182,6 +182,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # longest limits first, so the long tests do not start last and set the wall time
+    tests.sort(key=lambda test: -test["timeout_s"])
+
     wrapper = simulator_wrapper()
     passed = failed = expected_failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
