@@ -622,6 +622,12 @@ count holds whole groups and every register is back at its reset value.
 ``top_fe_reset_held`` holds a DMA burst across a front-end reset, answers
 an AXI4-Lite read during it and checks that the receiver time restarts and
 that a sample is taken in the first cycle after it.
+``top_reset_core_dma`` resets the core twice while the memory holds a W
+beat, once on a burst's first beat and once after the first beat was
+taken. It checks the reset values and ring pointers, that the first burst
+after each reset starts at the ring base, and every later record against
+the model, with the records from before the reset struck off the expected
+list so that a stale record fails.
 
 C/N0 estimate and code lock
 ---------------------------
@@ -1076,6 +1082,12 @@ absolute instant masked, and each record is matched to the first open
 expected record of its channel and kind, because the order between
 channels follows the lanes.
 
+``top_meas_fe_reset`` resets the front end while an epoch waits for its two
+members. Both must report absent and PERIODIC must clear, and the channels
+are then restarted and measured from the new origin.
+``top_meas_track`` measures an AltBOC channel tracking in subcarrier mode,
+whose fine delay carries a nonzero subcarrier offset.
+
 Full load
 ---------
 
@@ -1100,7 +1112,8 @@ the PLL on, the odd L1 pilots run a secondary-code search and the other
 channels bit synchronization, the first boundary bursts of both bands fall
 in one chunk at the same time, and every channel's loop mode is read back
 at the end. The results table of the README takes its full-load figures
-from this run.
+from this run. ``top_full_load_sideband`` runs the open-loop load with the
+E5 channels on the two sideband streams.
 
 Formal proofs
 -------------
