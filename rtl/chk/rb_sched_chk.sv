@@ -3,7 +3,8 @@ module rb_sched_chk
 #(
     parameter int unsigned LANES = 8,
     parameter int unsigned L1_CHANNELS = 48,
-    parameter int unsigned E5_CHANNELS = 32
+    parameter int unsigned E5_CHANNELS = 32,
+    parameter int unsigned COMMIT_WAIT = 8 * LANES + 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,9 @@ module rb_sched_chk
     input logic [L1_CHANNELS+E5_CHANNELS-1:0] commit_pending,
     input logic [L1_CHANNELS+E5_CHANNELS-1:0] start_pending,
     input logic store_valid,
+    input logic [CH_W-1:0] store_ch,
     input logic commit_accept,
+    input logic commit_done,
     input logic [N_STREAMS-1:0][SCOUNT_W-1:0] written,
     input stream_t job_lo,
     input stream_t job_hi,
@@ -182,6 +185,29 @@ module rb_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_accept |-> !store_valid)
   else $error("pending commit store overwritten");
+
+  // a pending commit is written within COMMIT_WAIT cycles once no lane holds its channel; the
+  // default holds while no lane hands back two jobs during one wait, as lanes whose jobs outlast
+  // the bound never do
+  localparam int unsigned CommitWaitW = $clog2(COMMIT_WAIT + 1);
+
+  logic [$clog2(Channels)-1:0] store_index;
+  logic                        commit_free;
+  logic [     CommitWaitW-1:0] commit_wait_q;
+
+  assign store_index = store_ch[$clog2(Channels)-1:0];
+  assign commit_free = store_valid && !(int'(store_index) < Channels && busy[store_index]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !commit_free || commit_done) begin
+      commit_wait_q <= '0;
+    end else if (commit_wait_q != CommitWaitW'(COMMIT_WAIT)) begin
+      commit_wait_q <= commit_wait_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_wait_q < CommitWaitW'(COMMIT_WAIT))
+  else $error("commit of channel %0d not written once its channel was free", store_ch);
 
   // exclusive ownership and eligibility at dispatch
   logic [$clog2(Channels)-1:0] pick_index;
