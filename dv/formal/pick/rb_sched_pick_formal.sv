@@ -83,6 +83,11 @@ module rb_sched_pick_formal
     logic [KEY_W-1:0] key_value;
     logic [ CH_W-1:0] ch;
     logic             holds_tag;
+    logic             in_subtree;
+    logic             in_window;
+    logic             tag_kept;
+    logic             tag_first;
+    logic             ok;
 
     assign valid = dut.node_valid[node];
     assign key_value = dut.node_key[node];
@@ -93,21 +98,29 @@ module rb_sched_pick_formal
     end
     assign holds_tag = int'(tag) >= First && int'(tag) < First + Span;
 
-    always_comb begin
-      if (started_q) begin
-        // a winner is a real channel of the subtree, eligible then, with its key of then
-        if (valid) begin
-          assert (int'(ch) >= First && int'(ch) < First + Span && int'(ch) < CHANNELS);
-          assert (key_value - base_q[Age] < Window);
-        end
-        if (valid && ch == tag) assert (seen_q[Age] && key_value == seen_key_q[Age]);
+    // a winner is a real channel of the subtree, eligible then, with its key of then, and the
+    // tagged channel, if eligible then, is no earlier than the winner
+    assign in_subtree = int'(ch) >= First && int'(ch) < First + Span && int'(ch) < CHANNELS;
+    assign in_window = key_value - base_q[Age] < Window;
+    assign tag_kept = ch != tag || (seen_q[Age] && key_value == seen_key_q[Age]);
+    assign tag_first = !holds_tag || !seen_q[Age] ||
+        (valid && key_value - base_q[Age] <= seen_key_q[Age] - base_q[Age]);
+    assign ok = (!valid || (in_subtree && in_window && tag_kept)) && tag_first;
 
-        // the tagged channel, if eligible then, is no earlier than the winner
-        if (holds_tag && seen_q[Age]) begin
-          assert (valid && key_value - base_q[Age] <= seen_key_q[Age] - base_q[Age]);
-        end
-      end
+`ifdef LEVELS
+    // levels 0 to LEVELS - 1 alone; the invariants of levels 1 to LEVELS are assumed for the
+    // previous cycle only, so that no invariant rests on itself
+    if (Level < `LEVELS) begin : g_proved
+      always_comb if (started_q) assert (ok);
     end
+    if (Level >= 1 && Level <= `LEVELS) begin : g_assumed
+      logic ok_q;
+      always_ff @(posedge clk) ok_q <= !started_q || ok;
+      always_comb assume (ok_q);
+    end
+`else
+    always_comb if (started_q) assert (ok);
+`endif
   end
 
   // the root answers
