@@ -1,17 +1,23 @@
 [tasks]
 bmc
+step
 
 [options]
-mode bmc
-depth 140
+bmc: mode bmc
+bmc: depth 140
+step: mode prove
+step: depth 16
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+step: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+bmc: read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+step: read_slang --no-implicit-memories -D FULL_PASS --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
 hierarchy -top rb_lane_progress_formal
-cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
+bmc: cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
+step: cutpoint w:dut.u_setup.result
 prep -top rb_lane_progress_formal
 
 [files]
