@@ -1055,13 +1055,14 @@ failed, undecided or cut-off proof fails the target. Every harness resets
 the design in its first cycle and states its environment as assumptions. A
 bounded proof holds for every input sequence up to its depth from reset, and
 each harness has cover points or an assertion of its own that show the
-depth reaches the case that matters. Every property but the lane's bound,
-which holds only for the cut chunk, is also a concurrent assertion in a bound
-checker, so each simulation checks it at full size.
+depth reaches the case that matters. Every property but the lane's bounds,
+which hold only for the harness's servers, is also a concurrent assertion in
+a bound checker, so each simulation checks it at full size.
 
 The table gives each task as measured in one ``make formal`` run, which took
-5 min 32 s of wall time with three tasks at a time. Depth counts cycles from
-reset (steps of the two clocks for the sample FIFO).
+6 min 34 s of wall time with three tasks at a time on a machine shared with
+other jobs. Depth counts cycles from reset (steps of the two clocks for the
+sample FIFO).
 
 .. list-table::
    :header-rows: 1
@@ -1077,91 +1078,115 @@ reset (steps of the two clocks for the sample FIFO).
      - exclusive channel ownership
      - smtbmc, bitwuzla
      - 28
-     - 81 s
+     - 57 s
    * - ``sched:free``
      - the same, selection tree cut
      - exclusive channel ownership for any pick
      - smtbmc, bitwuzla
      - 28
-     - 50 s
+     - 53 s
    * - ``sched:cover``
      - ``rb_sched``, 2 lanes, 4 channels
      - a dispatch is reached
      - smtbmc, bitwuzla
      - 17
-     - 55 s
+     - 28 s
    * - ``sched:free_cover``
      - the same, selection tree cut
      - a stale pick meets a ready lane
      - smtbmc, bitwuzla
      - 26
-     - 71 s
+     - 68 s
+   * - ``sched:commit``
+     - ``rb_sched``, 2 lanes, 4 channels, selection tree and chunk checks cut
+     - pending commit written within 28 cycles of its channel leaving the lanes
+     - abc bmc3
+     - 120
+     - 21 s
+   * - ``sched:commit_cover``
+     - the same
+     - a commit written behind both lanes' writebacks
+     - smtbmc, yices
+     - 40
+     - 189 s
    * - ``pick:prove``
      - ``rb_sched_pick``, 16 channels
      - node invariants of every stage
      - smtbmc, bitwuzla, k-induction
      - unbounded
-     - 100 s
+     - 76 s
+   * - ``pick:top``
+     - ``rb_sched_pick``, 80 channels, levels 0 to 2
+     - node invariants of the top three levels
+     - smtbmc, bitwuzla, k-induction
+     - unbounded
+     - 23 s
    * - ``pick:cover``
      - ``rb_sched_pick``, 16 channels
      - the last channel wins
      - smtbmc, bitwuzla
      - 12
-     - 7 s
+     - 3 s
    * - ``dma:bmc``
      - ``rb_host_dma``, ring of 4 beats, 2 bursts outstanding
      - ring accounting, record order, whole records
      - abc bmc3
      - 27
-     - 180 s
+     - 279 s
    * - ``dma:progress``
      - the same
      - every burst answered by its deadline
      - abc bmc3
      - 30
-     - 10 s
+     - 6 s
    * - ``dma:cover``
      - the same
      - drops, a full ring, a record after a drop
      - smtbmc, yices
      - 30
-     - 53 s
+     - 25 s
    * - ``split:bmc``
      - ``rb_lane_dp``, chunk of 2 groups
      - split point and wrap offset
      - abc bmc3
      - 12
-     - 59 s
+     - 45 s
    * - ``split:cover``
      - the same
      - boundaries in the first and last group
      - smtbmc, bitwuzla
      - 12
-     - 9 s
+     - 4 s
    * - ``split:finish``
      - ``rb_lane_finish``
      - closed and opened integration sums
      - smtbmc, bitwuzla
      - complete
-     - 10 s
+     - 5 s
    * - ``lane:bmc``
      - ``rb_lane``, chunk of 16 groups
      - job written back within 120 cycles
      - abc bmc3
      - 140
-     - 43 s
+     - 37 s
+   * - ``lane:step``
+     - ``rb_lane``, full chunk
+     - a group in every cycle of a pass from its second word on
+     - smtbmc, yices, k-induction
+     - unbounded
+     - 30 s
    * - ``afifo:bmc``
      - ``rb_afifo``, 4 words, two clocks
      - every word once and in order
      - smtbmc, bitwuzla
      - 48
-     - 143 s
+     - 174 s
    * - ``afifo:cover``
      - the same
      - the fifth word is reached
      - smtbmc, bitwuzla
      - 48
-     - 74 s
+     - 35 s
 
 Scheduler ownership
 ~~~~~~~~~~~~~~~~~~~
@@ -1194,15 +1219,36 @@ with its key of then, and a tagged channel (any fixed channel) that was
 eligible then in the subtree makes the node valid with a key no later than
 the node's. The keys in flight are assumed to lie within a quarter of the
 key range of a window origin, which the two's-complement comparison needs.
-k-induction of depth 2 assumes every invariant in one cycle and proves it in
-the next, so each node's invariant is proved from those of its two children
-and the leaves' from the inputs. The proof runs at 16 channels (four
-levels). A node's invariant depends only on its two children and has the
-same form at every level, so the 80-channel tree follows level by level:
-its pick is a channel that was eligible eight cycles earlier, with the
-earliest key among those eligible then. The same harness at 80 channels did
-not finish within the target's time limit and is not part of ``make
-formal``. ``rb_sched_chk`` checks the root's form of the invariant in every
+In ``pick:prove`` k-induction of depth 2 assumes every invariant in one
+cycle and proves it in the next, so each node's invariant is proved from
+those of its two children and the leaves' from the inputs. This task runs at
+16 channels (four levels), because the whole tree at 80 channels is too
+large for the solver within the target's time limit.
+
+The ``pick:top`` task runs the same harness at the full 80 channels (128
+leaves, seven levels) for the top three levels (0 to 2). There the
+invariants of level 3 are assumed, each for the previous cycle only, and
+every invariant of levels 0 to 2 is proved by k-induction of depth 1.
+Because an assumption only speaks of the cycle before the one proved, no
+invariant rests on itself, and the first cycle in which any invariant failed
+would contradict one of the proofs.
+
+The two tasks together cover the 80-channel tree. A node's step, from its
+children's invariants in one cycle to its own in the next, involves only its
+own subtraction and multiplexer, the channel range of its subtree and the
+tagged channel's history, never the size of the tree. At 80 channels every
+node that covers both channels and padding leaves (channels 80 to 127, whose
+leaves are never valid) lies in levels 0 to 2, because 80 is a multiple of
+16, and ``pick:top`` proves those levels at full size. A node of levels 3 to
+6 covers 16, 8, 4 or 2 leaves, either all of them channels or all padding.
+The first kind takes the same step as a node of levels 0 to 3 of the
+16-channel tree, with any keys inside the window, either child valid or not
+and the tagged channel in either subtree or in neither, which ``pick:prove``
+covers. A node of the second kind is never valid, and its invariant holds
+trivially. The leaves' invariants follow from the inputs at any size. The
+80-channel pick is therefore a channel that was eligible eight cycles
+earlier, with the earliest key among those eligible then.
+``rb_sched_chk`` checks the root's form of the invariant in every
 simulation of the full tree.
 
 Host ring and DMA
@@ -1269,21 +1315,79 @@ of an active stream is accumulated exactly once per integration at the
 chunk's split. ``rb_lane_dp_chk`` and ``rb_lane_chk`` check both in
 simulation.
 
-Progress bounds
+Lane completion
 ~~~~~~~~~~~~~~~
 
 The lane harness takes ``rb_lane`` with one job offered from reset and
 every server around the lane (ring words, code windows, writeback and dump)
 holding back for at most two cycles at a time. The set-up results are cut
-to free values, so the bound holds whatever the integration boundary is. A
-pass is cut to 16 groups at the lane's counters (groups 0 to 7 on ring word
-0 and groups 248 to 255 on word 31). The proof shows that the job is taken
-within 8 cycles and offered back as a writeback within 120 cycles of its
-acceptance, split or not, to a depth of 140 cycles, which covers the job
-from reset to its writeback. A full pass adds 240 groups, one issue cycle
-each when the ring keeps up, which the proof does not cover. The DMA bound
-is the last item of the host ring proof above. The bound for a committed
-shadow to apply is not proved.
+to free values, so the bounds hold whatever the integration boundary is.
+
+In ``lane:bmc`` a pass is cut to 16 groups at the lane's counters (groups 0
+to 7 on ring word 0 and groups 248 to 255 on word 31). The proof shows that
+the job is taken within 8 cycles and offered back as a writeback within 120
+cycles of its acceptance, split or not, to a depth of 140 cycles, which
+covers the job from reset to its writeback. The cut keeps the groups next to
+every pass boundary and leaves out words 1 to 30 of each pass.
+
+``lane:step`` covers those words on a full chunk. It proves by k-induction
+of depth 16, so for every reachable state, that within a pass each of groups
+1 to 7 issues within 5 cycles of the one before and that from group 8 on a
+group issues in every cycle. The ring word buffer therefore never runs dry
+after the first word of a pass. The harness carries the lane's bookkeeping
+as further invariants, proved in the same task: the ring words loaded and
+taken since the job against the ring credits, the buffer and the words in
+flight, the ring, chip and datapath pointers with their owed passes, the
+code window banks, and the pass results in the datapath pipeline.
+
+A pass of a full chunk thus takes at most 7 x 5 + 248 = 283 cycles from its
+first group to its last, where the cut run takes at least 15. The rest of a
+job (set-up, code windows and first ring words, the change from one pass to
+the next, and the drain and writeback after the last group) is bounded by
+``lane:bmc``. By counting, a job is offered back within 120 + 268 = 388
+cycles of its acceptance for one pass and within 120 + 2 x 268 = 656 cycles
+for a split job, with servers that hold back for two cycles at a time. This
+count rests on one assumption the proofs do not cover: the cut run fetches
+only two ring words of each pass, so the words in flight at a pass boundary
+can differ from those of a full chunk. The 544-cycle worst-case job of the
+dispatch margin is not proved. The lane's bounds depend on the harness's
+servers and have no checker.
+
+Commit progress
+~~~~~~~~~~~~~~~
+
+The interface specification (scheduler, Commit) has words 0 and 1 of a
+committed channel written once the channel is no longer busy, and names no
+time. The commit harness takes ``rb_sched`` with two lanes and four
+channels, free host commands and loop answers, and the selection tree's
+outputs, the dispatch's chunk check and the start window check cut to free
+values, so that any channel may be dispatched whenever its flags allow. Each
+lane holds one job at a time, offers its writeback in any cycle and holds
+the offer until it is taken. From its second job on a lane holds every job
+for at least 28 cycles, so that no lane hands back two jobs while one commit
+waits. A real lane takes at least the 256 cycles of a pass.
+
+``sched:commit`` proves that a pending commit is written within 28 cycles
+(8 per lane and 12) of the first cycle in which no lane holds its channel,
+and that the channel is never dispatched while its commit is pending. The
+bound follows from the order in which the context sequencer serves its
+requests. A commit is taken in the first idle cycle with no writeback
+offered and no job read waiting. The next dispatch waits for the transfer
+of the last job, so the idle cycle after a job read never has a job read
+waiting. A waiting commit is therefore passed over by at most the operation
+under way, one writeback from each lane and one job read more than there are
+writebacks, each of four cycles. The task is a bounded proof of depth 120,
+so it covers every commit whose channel leaves the lanes within the first 92
+cycles, time for each lane to hand back its first job and at least two more
+of 28 cycles. ``sched:commit_cover`` reaches a commit written 16 cycles
+after its channel left the lanes, behind the writebacks of both lanes, at
+cycle 33.
+
+Counted from the COMMIT write, the new configuration is therefore written at
+most 28 cycles after the writeback of the channel's job in flight, if it has
+one, and the lane's bound above limits that job. ``rb_sched_chk`` checks the
+wait in every simulation with ``COMMIT_WAIT`` set to 8 cycles per lane and
+12 (28 cycles in the small build and 76 in the full build).
 
 Sample FIFO
 ~~~~~~~~~~~
