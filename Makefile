@@ -144,9 +144,9 @@ gate-xreset:
 
 # formal: proofs at small sizes, up to FORMAL_JOBS at once, each under a wall-time limit; a task
 # that does not pass, including one left undecided or cut off, fails the target
-FORMAL_TASKS := dma:bmc afifo:bmc sched:commit_cover sched:bmc pick:prove sched:free_cover \
-                sched:free afifo:cover split:bmc lane:step sched:cover dma:cover lane:bmc \
-                pick:top sched:commit dma:progress split:finish split:cover pick:cover
+FORMAL_TASKS := dma:bmc afifo:bmc sched:commit_cover sched:bmc pick:prove lane:step_cover \
+                sched:free_cover sched:free afifo:cover split:bmc lane:step sched:cover dma:cover \
+                lane:bmc pick:top sched:commit dma:progress split:finish split:cover pick:cover
 FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 600
 

@@ -1060,7 +1060,7 @@ which hold only for the harness's servers, is also a concurrent assertion in
 a bound checker, so each simulation checks it at full size.
 
 The table gives each task as measured in one ``make formal`` run, which took
-6 min 34 s of wall time with three tasks at a time on a machine shared with
+6 min 3 s of wall time with three tasks at a time on a machine shared with
 other jobs. Depth counts cycles from reset (steps of the two clocks for the
 sample FIFO).
 
@@ -1078,49 +1078,49 @@ sample FIFO).
      - exclusive channel ownership
      - smtbmc, bitwuzla
      - 28
-     - 57 s
+     - 50 s
    * - ``sched:free``
      - the same, selection tree cut
      - exclusive channel ownership for any pick
      - smtbmc, bitwuzla
      - 28
-     - 53 s
+     - 44 s
    * - ``sched:cover``
      - ``rb_sched``, 2 lanes, 4 channels
      - a dispatch is reached
      - smtbmc, bitwuzla
      - 17
-     - 28 s
+     - 27 s
    * - ``sched:free_cover``
      - the same, selection tree cut
      - a stale pick meets a ready lane
      - smtbmc, bitwuzla
      - 26
-     - 68 s
+     - 56 s
    * - ``sched:commit``
      - ``rb_sched``, 2 lanes, 4 channels, selection tree and chunk checks cut
      - pending commit written within 28 cycles of its channel leaving the lanes
      - abc bmc3
      - 120
-     - 21 s
+     - 50 s
    * - ``sched:commit_cover``
      - the same
      - a commit written behind both lanes' writebacks
      - smtbmc, yices
      - 40
-     - 189 s
+     - 116 s
    * - ``pick:prove``
      - ``rb_sched_pick``, 16 channels
      - node invariants of every stage
      - smtbmc, bitwuzla, k-induction
      - unbounded
-     - 76 s
+     - 59 s
    * - ``pick:top``
      - ``rb_sched_pick``, 80 channels, levels 0 to 2
      - node invariants of the top three levels
      - smtbmc, bitwuzla, k-induction
      - unbounded
-     - 23 s
+     - 52 s
    * - ``pick:cover``
      - ``rb_sched_pick``, 16 channels
      - the last channel wins
@@ -1132,61 +1132,67 @@ sample FIFO).
      - ring accounting, record order, whole records
      - abc bmc3
      - 27
-     - 279 s
+     - 177 s
    * - ``dma:progress``
      - the same
      - every burst answered by its deadline
      - abc bmc3
      - 30
-     - 6 s
+     - 13 s
    * - ``dma:cover``
      - the same
      - drops, a full ring, a record after a drop
      - smtbmc, yices
      - 30
-     - 25 s
+     - 40 s
    * - ``split:bmc``
      - ``rb_lane_dp``, chunk of 2 groups
      - split point and wrap offset
      - abc bmc3
      - 12
-     - 45 s
+     - 38 s
    * - ``split:cover``
      - the same
      - boundaries in the first and last group
      - smtbmc, bitwuzla
      - 12
-     - 4 s
+     - 7 s
    * - ``split:finish``
      - ``rb_lane_finish``
      - closed and opened integration sums
      - smtbmc, bitwuzla
      - complete
-     - 5 s
+     - 12 s
    * - ``lane:bmc``
      - ``rb_lane``, chunk of 16 groups
      - job written back within 120 cycles
      - abc bmc3
      - 140
-     - 37 s
+     - 73 s
    * - ``lane:step``
      - ``rb_lane``, full chunk
      - a group in every cycle of a pass from its second word on
      - smtbmc, yices, k-induction
      - unbounded
-     - 30 s
+     - 26 s
+   * - ``lane:step_cover``
+     - the same
+     - a group past the first word of a pass
+     - smtbmc, yices
+     - 46
+     - 88 s
    * - ``afifo:bmc``
      - ``rb_afifo``, 4 words, two clocks
      - every word once and in order
      - smtbmc, bitwuzla
      - 48
-     - 174 s
+     - 103 s
    * - ``afifo:cover``
      - the same
      - the fifth word is reached
      - smtbmc, bitwuzla
      - 48
-     - 35 s
+     - 30 s
 
 Scheduler ownership
 ~~~~~~~~~~~~~~~~~~~
@@ -1339,6 +1345,8 @@ as further invariants, proved in the same task: the ring words loaded and
 taken since the job against the ring credits, the buffer and the words in
 flight, the ring, chip and datapath pointers with their owed passes, the
 code window banks, and the pass results in the datapath pipeline.
+``lane:step_cover`` reaches a group past the first word of a pass at cycle
+45, which the induction's base case of 16 cycles does not.
 
 A pass of a full chunk thus takes at most 7 x 5 + 248 = 283 cycles from its
 first group to its last, where the cut run takes at least 15. The rest of a

@@ -1,23 +1,27 @@
 [tasks]
 bmc
-step
+step full
+step_cover full
 
 [options]
 bmc: mode bmc
 bmc: depth 140
 step: mode prove
 step: depth 16
+step_cover: mode cover
+step_cover: depth 46
+step_cover: vcd off
 
 [engines]
 bmc: abc bmc3
-step: smtbmc yices
+full: smtbmc yices
 
 [script]
 bmc: read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
-step: read_slang --no-implicit-memories -D FULL_PASS --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+full: read_slang --no-implicit-memories -D FULL_PASS --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
 hierarchy -top rb_lane_progress_formal
 bmc: cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
-step: cutpoint w:dut.u_setup.result
+full: cutpoint w:dut.u_setup.result
 prep -top rb_lane_progress_formal
 
 [files]

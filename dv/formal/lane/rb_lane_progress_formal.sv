@@ -167,6 +167,11 @@ module rb_lane_progress_formal
     end
   end
 
+  // a group past the first word of a pass issues
+  always_ff @(posedge clk) begin
+    if (rst_n) cover (mid_pass && dut.dp_group[7:3] != '0 && dut.dp_issue);
+  end
+
   // the lane's bookkeeping, proved as further invariants so that the steps above are inductive:
   // counts of ring words, code windows and pass results since the job, and the pointers, owed
   // passes and banks that follow from them
