@@ -1,17 +1,27 @@
 [tasks]
 bmc
+step full
+step_cover full
 
 [options]
-mode bmc
-depth 140
+bmc: mode bmc
+bmc: depth 140
+step: mode prove
+step: depth 16
+step_cover: mode cover
+step_cover: depth 46
+step_cover: vcd off
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+full: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+bmc: read_slang --no-implicit-memories --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
+full: read_slang --no-implicit-memories -D FULL_PASS --top rb_lane_progress_formal rb_pkg.sv rb_lane_pkg.sv rb_job_if.sv rb_writeback_if.sv rb_dump_if.sv rb_ring_rd_if.sv rb_chip_if.sv rb_lane_setup.sv rb_lane_dp.sv rb_lane_finish.sv rb_lane.sv rb_lane_progress_formal.sv
 hierarchy -top rb_lane_progress_formal
-cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
+bmc: cutpoint w:dut.u_setup.result w:dut.dp_group w:dut.ring_word
+full: cutpoint w:dut.u_setup.result
 prep -top rb_lane_progress_formal
 
 [files]
