@@ -37,7 +37,9 @@ First review
        (the tree's outputs cut, so any channel can be picked at any time,
        28 cycles), whose cover task ``sched:free_cover`` shows a pick of a
        held channel meeting a ready lane. The selection tree is proved
-       stage by stage at 16 channels (``pick:prove``, unbounded)
+       stage by stage at 16 channels (``pick:prove``, unbounded), and the
+       top three levels of the 80-channel tree, which hold every node that
+       mixes channels and padding, at full size (``pick:top``, unbounded)
    * - DR2
      - A channel is stopped and restarted with a new satellite while its
        dump is queued. The old dump's update writes the old rates into the
@@ -198,7 +200,9 @@ First review
      - Dispatch against the deadline less 544 cycles, and refuse starts
        within one chunk period of that point.
      - ``sched_window_small``, ``sched_window_small_sideband`` and
-       ``top_start_window``
+       ``top_start_window``. The 544-cycle job is not proved formally: the
+       bound counted from ``lane:bmc`` and ``lane:step`` is 656 cycles
+       (known issues)
    * - DR12
      - The context does not fit two macros, and owners sharing a word need
        read-modify-write.
@@ -215,7 +219,10 @@ First review
        commit, and shadow writes are refused while a commit is pending.
      - ``sched_commit_inflight_full``, ``sched_commit_inflight_small``,
        ``host_shadow``, ``top_shadow_pending`` and ``top_commit_inflight_1``
-       to ``_3``; cover point ``c_commit_in_flight``
+       to ``_3``, and ``sched:commit`` of ``make formal`` (a pending
+       commit's channel is never dispatched, and the commit is written
+       within 28 cycles of the channel leaving the lanes, at two lanes over
+       120 cycles); cover point ``c_commit_in_flight``
    * - DR14
      - With three bursts outstanding, the first answered SLVERR and the
        others OKAY, two bursts' records are neither delivered nor counted.

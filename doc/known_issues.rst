@@ -124,13 +124,25 @@ Weaknesses
        integer ``localparam`` of ``rb_pkg.sv`` as an expression, so those
        constants must be plain arithmetic, with no system function
    * - formal progress bounds
-     - the lane's completion bound is proved only for a pass cut to 16
-       groups (``make formal``, ``lane:bmc``), and no proof bounds the time
-       from a commit to its applied shadow
+     - the lane's completion bound on a full chunk is counted from two
+       proofs, ``lane:bmc`` (a chunk cut to 16 groups, 120 cycles) and
+       ``lane:step`` (the rest of each pass, by k-induction), and assumes
+       that the cut run's pass boundaries are those of a full chunk,
+       although its ring fetches two words a pass. The count gives 388
+       cycles for one pass and 656 for a split job with servers that hold
+       back two cycles at a time, so the 544-cycle worst-case job behind
+       the dispatch margin is not proved, and the lane bounds have no
+       checker. The commit bound (``sched:commit``, 28 cycles at two lanes)
+       is a bounded proof of depth 120 with lanes whose jobs last at least
+       28 cycles. Commits take the context sequencer's lowest priority, so
+       the bound holds only while lanes hold their jobs longer than it
+       (``make formal``)
    * - selection tree proof size
-     - the stage-by-stage proof of the scheduler's selection tree runs at 16
-       channels; the same harness at 80 channels did not finish within the
-       formal time limit and is not in ``make formal``
+     - levels 3 to 6 of the 80-channel tree are not proved at 80 channels.
+       ``pick:top`` proves levels 0 to 2 there, which hold every node that
+       mixes channels and padding, ``pick:prove`` proves the whole tree at
+       16 channels, and the formal section of the verification document
+       gives the argument for the rest (``make formal``)
    * - mutant M086 waived
      - the row that resets the scheduler's ``read_valid_q`` to 1 survives
        every test and is not proved equal. Only a core reset of one cycle
