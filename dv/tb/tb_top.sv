@@ -750,7 +750,7 @@ module tb_top;
 
   logic [128*MeasBeats-1:0] meas_expected[MaxMeasRecords];
   logic [128*MeasBeats-1:0] meas_mask[MaxMeasRecords];
-  bit meas_matched[MaxMeasRecords];
+  bit meas_matched[MaxMeasRecords] = '{default: 1'b0};
   int unsigned meas_expected_count = 0;
   int unsigned meas_received = 0;
   logic [39:12] meas_ring_base = '0;
@@ -1544,7 +1544,7 @@ module tb_top;
 
     tb_snap_pkg::armed = 1'b1;
     run_script(dir);
-    errors += memory.failures;
+    errors += memory.failures + host.failures;
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "test failed with %0d problems", errors);
     $finish;
