@@ -31,8 +31,8 @@ module tb_sample_bfm #(
   bit l1_on = 1'b0;
   bit e5_on = 1'b0;
   bit e5_sideband = 1'b0;
-  bit l1_phase;
-  bit sb_phase;
+  bit l1_phase = 1'b0;
+  bit sb_phase = 1'b0;
 
   task automatic load_one(input string path, input string kind);
     int handle;

@@ -37,7 +37,7 @@ module tb_rb_ram_sp;
     logic [Width-1:0] rdata;
 
     logic [Width-1:0] reference[Depth];
-    bit written[Depth];
+    bit written[Depth] = '{default: 1'b0};
     bit expect_known = 1'b0;
     logic [Width-1:0] expected;
     int next_fill = 0;
