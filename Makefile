@@ -53,9 +53,9 @@ versions: tool-versions
 	@yosys -V
 	@python3 --version
 
-# coverage: every test in Verilator builds with line and branch coverage, then
-# the figures and cover points of the passing tests; COVERAGE_JOBS defaults to
-# the cores this process may use
+# coverage: the tests counted in dv/coverage_tests.yaml in Verilator builds with
+# line and branch coverage, then the figures and cover points of the passing
+# tests; COVERAGE_JOBS defaults to the cores this process may use
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the tests of dv/**/tests.yaml in Verilator builds with line and branch coverage."""
+"""Run the tests counted in dv/coverage_tests.yaml in Verilator builds with line and branch coverage."""
 
 import argparse
 import itertools
@@ -9,11 +9,14 @@ import queue
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
 from pathlib import Path
+
+import yaml
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
@@ -24,6 +27,8 @@ RUN_DIR = ROOT / "build" / "coverage"
 # an instrumented model runs slower than the simulator, so each time limit is doubled
 TIME_SCALE = 2
 WRAPPER = ROOT / "dv" / "coverage_sim.sh"
+PLAN = ROOT / "dv" / "coverage_tests.yaml"
+BUILD_LIMIT_S = 3600
 
 # Builds left out, with the reason printed in the run.
 BUILDS_LEFT_OUT = {
@@ -32,23 +37,74 @@ BUILDS_LEFT_OUT = {
 }
 
 
-def plan(tests):
+def run_bounded(command, seconds, **options):
+    """Exit code and processor seconds of a command, whose process group is killed on a time-out."""
+    process = subprocess.Popen(command, start_new_session=True, **options)
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(seconds, kill)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(command, seconds)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def read_plan():
+    """The counted tests and the tests left out with their reasons, from the committed list."""
+    listed = yaml.safe_load(PLAN.read_text()) or {}
+    counted = listed.get("counted") or []
+    left_out = listed.get("left_out") or {}
+    if not isinstance(counted, list) or not isinstance(left_out, dict):
+        sys.exit(f"coverage_run: {PLAN.relative_to(ROOT)} needs a list 'counted' and a map 'left_out'")
+    return counted, left_out
+
+
+def plan(tests, everything):
     """Tests to run, tests left out with their reasons."""
+    counted, listed_out = read_plan()
+    names = {test["name"] for test in tests}
+    unknown = sorted(name for name in counted + list(listed_out) if name not in names)
+    if unknown:
+        sys.exit(f"coverage_run: {PLAN.relative_to(ROOT)} names tests that do not exist: {', '.join(unknown)}")
+    both = sorted(set(counted) & set(listed_out))
+    if both:
+        sys.exit(f"coverage_run: {PLAN.relative_to(ROOT)} both counts and leaves out {', '.join(both)}")
     selected, left_out = [], []
     for test in tests:
+        name = test["name"]
         if not test.get("top"):
-            left_out.append((test["name"], "no testbench top, its generator is the test"))
+            left_out.append((name, "no testbench top, its generator is the test"))
             continue
-        reason = next((why for name, why in BUILDS_LEFT_OUT.items() if name in test["files"]), None)
+        reason = next((why for path, why in BUILDS_LEFT_OUT.items() if path in test["files"]), None)
         if reason:
-            left_out.append((test["name"], reason))
-            continue
-        selected.append(test)
+            left_out.append((name, reason))
+        elif everything or name in counted:
+            selected.append(test)
+        elif name in listed_out:
+            left_out.append((name, listed_out[name]))
+        else:
+            left_out.append((name, f"not yet ranked, so not in {PLAN.relative_to(ROOT)}"))
     return selected, left_out
 
 
 def build_key(test):
     return (test["top"], tuple(test["files"]))
+
+
+def model_name(key):
+    return f"{key[0]} ({key[1][-1]})"
 
 
 def list_argument(test):
@@ -63,18 +119,23 @@ def build_model(key, jobs):
     command = [str(WRAPPER), "--build", ",".join(str(ROOT / name) for name in files), top]
     environment = dict(os.environ, RB_ROOT=str(ROOT), RB_COVERAGE_BUILD_JOBS=str(jobs))
     with log_path.open("w") as log:
-        result = subprocess.run(command, cwd=ROOT, env=environment, stdout=log, stderr=subprocess.STDOUT, check=False)
-    return result.returncode == 0, time.monotonic() - start, log_path
+        try:
+            code, cpu = run_bounded(command, BUILD_LIMIT_S, cwd=ROOT, env=environment, stdout=log,
+                                    stderr=subprocess.STDOUT)
+        except subprocess.TimeoutExpired:
+            log.write(f"coverage_run: build over {BUILD_LIMIT_S} s\n")
+            code, cpu = 1, BUILD_LIMIT_S
+    return code == 0, time.monotonic() - start, cpu, log_path
 
 
 def generate(test, test_dir):
-    """Run a test's generator; None when it passed, else the reason."""
+    """Run a test's generator: None when it passed, else the reason, and its processor seconds."""
     if not test.get("gen"):
-        return None
+        return None, 0.0
     environment = dict(os.environ, RB_ROOT=str(ROOT))
     with (test_dir / "sim.log").open("a") as log:
         try:
-            code = run_tests.run_bounded(
+            code, cpu = run_bounded(
                 test["gen"],
                 TIME_SCALE * test["timeout_s"],
                 shell=True,
@@ -84,8 +145,8 @@ def generate(test, test_dir):
                 stderr=subprocess.STDOUT,
             )
         except subprocess.TimeoutExpired:
-            return f"generator over {TIME_SCALE * test['timeout_s']} s"
-    return None if code == 0 else f"generator exited {code}"
+            return f"generator over {TIME_SCALE * test['timeout_s']} s", 0.0
+    return (None if code == 0 else f"generator exited {code}"), cpu
 
 
 def simulate(test, test_dir, seconds):
@@ -97,19 +158,19 @@ def simulate(test, test_dir, seconds):
         log.write("command: " + " ".join(command) + "\n")
         log.flush()
         try:
-            code = run_tests.run_bounded(
+            code, cpu = run_bounded(
                 command, seconds, cwd=test_dir, env=environment, stdout=log, stderr=subprocess.STDOUT
             )
         except subprocess.TimeoutExpired:
-            return "TIMEOUT", f"wall clock over {seconds} s"
+            return "TIMEOUT", f"wall clock over {seconds} s", seconds
     found = run_tests.judge_log(log_path.read_text(errors="replace"))
     if code == 2:
-        return "BUILD", "the design did not build"
+        return "BUILD", "the design did not build", cpu
     if code != 0:
-        return "FAIL", f"simulator exited {code}" + (f": {found}" if found else "")
+        return "FAIL", f"simulator exited {code}" + (f": {found}" if found else ""), cpu
     if found:
-        return "FAIL", found
-    return "PASS", ""
+        return "FAIL", found, cpu
+    return "PASS", "", cpu
 
 
 class Runner:
@@ -128,6 +189,8 @@ class Runner:
         self.pending = set()
         self.done = threading.Event()
         self.results = {}
+        self.cpu = {}
+        self.build_cpu = {}
 
     def put(self, priority, action, argument):
         self.queue.put((priority, next(self.order), action, argument))
@@ -178,13 +241,14 @@ class Runner:
     def build(self, key):
         # the largest build is on the longest path, so it compiles with more jobs
         jobs = max(self.build_jobs, self.jobs // 2) if key == self.largest else self.build_jobs
-        passed, seconds, log_path = build_model(key, jobs)
+        passed, seconds, cpu, log_path = build_model(key, jobs)
         label = "built" if passed else "BUILD FAILED"
-        print(f"{label} {key[0]} ({', '.join(key[1][-1:])}) {seconds:.0f}s", flush=True)
+        print(f"{label} {key[0]} ({', '.join(key[1][-1:])}) {seconds:.0f}s, {cpu:.0f}s of processor time", flush=True)
         if not passed:
             print(log_path.read_text(errors="replace")[-3000:], flush=True)
         with self.lock:
             self.built[key] = passed
+            self.build_cpu[model_name(key)] = cpu
         self.release()
 
     def generate(self, test):
@@ -193,9 +257,10 @@ class Runner:
             shutil.rmtree(test_dir)
         test_dir.mkdir(parents=True)
         self.started[test["name"]] = time.monotonic()
-        reason = generate(test, test_dir)
+        reason, cpu = generate(test, test_dir)
         with self.lock:
             self.generated[test["name"]] = reason
+            self.cpu[test["name"]] = cpu
         self.release()
 
     def release(self):
@@ -219,8 +284,9 @@ class Runner:
     def simulate(self, test):
         test_dir = RUN_DIR / "test" / test["name"]
         self.started[test["name"]] = time.monotonic()
-        status, reason = simulate(test, test_dir, TIME_SCALE * test["timeout_s"])
+        status, reason, cpu = simulate(test, test_dir, TIME_SCALE * test["timeout_s"])
         with self.lock:
+            self.cpu[test["name"]] = self.cpu.get(test["name"], 0.0) + cpu
             self.finish(test, status, reason)
 
     def finish(self, test, status, reason):
@@ -229,6 +295,7 @@ class Runner:
         test_dir = RUN_DIR / "test" / name
         test_dir.mkdir(parents=True, exist_ok=True)
         record = {"name": name, "status": status, "reason": reason, "seconds": seconds,
+                  "cpu": self.cpu.get(name, 0.0), "model": model_name(build_key(test)),
                   "xfail": test.get("xfail") or None}
         (test_dir / "result.json").write_text(json.dumps(record))
         self.results[name] = record
@@ -249,13 +316,14 @@ def main():
     parser.add_argument("-j", dest="jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of each build")
     parser.add_argument("--out", default=str(RUN_DIR), help="folder of the run's results")
+    parser.add_argument("--all", action="store_true", help="run every test with a testbench top, as for ranking")
     arguments = parser.parse_args()
     RUN_DIR = Path(arguments.out).resolve()
 
-    tests = run_tests.load_tests()
+    selected, left_out = plan(run_tests.load_tests(), arguments.all)
     if arguments.pattern:
-        tests = [test for test in tests if re.search(arguments.pattern, test["name"])]
-    selected, left_out = plan(tests)
+        selected = [test for test in selected if re.search(arguments.pattern, test["name"])]
+        left_out = [(name, reason) for name, reason in left_out if re.search(arguments.pattern, name)]
 
     if RUN_DIR.exists():
         shutil.rmtree(RUN_DIR)
@@ -268,7 +336,9 @@ def main():
         return 1
 
     start = time.monotonic()
-    results = Runner(selected, max(1, arguments.jobs), arguments.build_jobs).run()
+    runner = Runner(selected, max(1, arguments.jobs), arguments.build_jobs)
+    results = runner.run()
+    (RUN_DIR / "builds.json").write_text(json.dumps(runner.build_cpu))
     unexpected = [r for r in results.values() if r["status"] != "PASS" and not r["xfail"]]
     passed = sum(1 for r in results.values() if r["status"] == "PASS")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)

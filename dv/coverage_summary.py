@@ -12,6 +12,11 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
+PLAN = ROOT / "dv" / "coverage_tests.yaml"
+
+# A ranked test is counted while it adds at least this many lines and branches
+# a processor second, or hits a cover point that no test above it hit.
+MIN_GAIN_RATE = 0.1
 
 # RTL left out of the figures, by path prefix; doc/verification.rst gives the same list
 EXCLUDED = {
@@ -21,6 +26,69 @@ EXCLUDED = {
 }
 
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(?:\n\s*)?cover\s+property", re.MULTILINE)
+SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
+FAILURE_NOISE = re.compile(r"simulator exited \d+: |\[\d+\] %(?:Error|Fatal): |Assertion failed in [\w.]+: ")
+
+# Verilator marks the arms of an if and of a conditional operator as branch
+# points, and the items of a case and the arms of an else-if as line points.
+ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+class Coverage:
+    """Lines, branches and cover points of one or more coverage files, with their hit counts.
+
+    A line or branch is one place in the source, whatever the instance or the
+    build it was counted in, and it is hit when any of them hit it.
+    """
+
+    def __init__(self):
+        self.lines = defaultdict(int)
+        self.branches = defaultdict(int)
+        self.covers = defaultdict(int)
+
+    def read(self, path):
+        with path.open(errors="replace") as data:
+            for number, text in enumerate(data, 1):
+                text = text.rstrip("\n")
+                if text.startswith("#") or not text:
+                    continue
+                try:
+                    self.add(text)
+                except (ValueError, KeyError) as problem:
+                    raise ValueError(f"{path}:{number}: unparsed coverage line ({problem})") from None
+        return self
+
+    def add(self, text):
+        if not text.startswith("C '"):
+            raise ValueError("not a point")
+        body, count = text[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if item)
+        count = int(count)
+        kind = fields["t"]
+        if kind == "user":
+            module = fields["page"].split("/", 1)[-1]
+            self.covers[(module, fields["o"])] += count
+            return
+        if kind not in ("line", "branch"):
+            raise ValueError(f"point type {kind}")
+        source = counted(fields["f"])
+        if source is None:
+            return
+        numbers = {int(fields["l"])} if kind == "line" else set()
+        for span in filter(None, fields.get("S", "").split(",")):
+            first, last = SPAN.match(span).groups()
+            numbers.update(range(int(first), int(last or first) + 1))
+        for number in numbers:
+            key = (source, number)
+            self.lines[key] = max(self.lines[key], count)
+        if kind == "branch" or fields["o"] in ARMS:
+            key = (source, int(fields["l"]), fields["n"], fields["o"])
+            self.branches[key] = max(self.branches[key], count)
+
+    def hit(self):
+        return {("line",) + key for key, count in self.lines.items() if count} | {
+            ("branch",) + key for key, count in self.branches.items() if count
+        }
 
 
 def counted(path):
@@ -34,41 +102,6 @@ def counted(path):
     if any(relative.startswith(prefix) for prefix in EXCLUDED):
         return None
     return relative
-
-
-def read_info(path):
-    lines = defaultdict(dict)
-    branches = defaultdict(dict)
-    source = None
-    for text in path.read_text().splitlines():
-        if text.startswith("SF:"):
-            source = counted(text[3:])
-        elif source is None:
-            continue
-        elif text.startswith("DA:"):
-            number, count = text[3:].split(",")[:2]
-            lines[source][number] = max(lines[source].get(number, 0), int(count))
-        elif text.startswith("BRDA:"):
-            number, block, branch, count = text[5:].split(",")
-            key = (number, block, branch)
-            taken = 0 if count == "-" else int(count)
-            branches[source][key] = max(branches[source].get(key, 0), taken)
-    return lines, branches
-
-
-def read_cover_points(path):
-    """Hit counts of the user cover points in a merged coverage file, by module and label."""
-    hits = defaultdict(int)
-    for text in path.read_text(errors="replace").splitlines():
-        if not text.startswith("C '"):
-            continue
-        body, count = text[3:].rsplit("' ", 1)
-        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
-        if fields.get("t") != "user":
-            continue
-        module = fields.get("page", "").split("/", 1)[-1]
-        hits[(module, fields.get("o", ""))] += int(count)
-    return hits
 
 
 def required_cover_points():
@@ -86,13 +119,76 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def rank(run_dir, passing, required):
+    """The passing tests in greedy order, each with what it adds and what it costs.
+
+    A test that hits a required cover point that no earlier test hit goes
+    first, then the test with the most new lines and branches per processor
+    second. A test's cost includes the build of its model until an earlier test
+    has paid for it.
+    """
+    builds = json.loads((run_dir / "builds.json").read_text())
+    tests = {}
+    for result in passing:
+        coverage = Coverage().read(run_dir / "test" / result["name"] / "coverage.dat")
+        covers = {key for key, count in coverage.covers.items() if count and key in required}
+        tests[result["name"]] = (coverage.hit(), covers, result["cpu"], result["model"])
+    covered, reached, paid = set(), set(), set()
+    order = []
+    while tests:
+
+        def cost(name):
+            model = tests[name][3]
+            return tests[name][2] + (0.0 if model in paid else builds[model])
+
+        def score(name):
+            points, covers = tests[name][:2]
+            return bool(covers - reached), len(points - covered) / max(cost(name), 1.0)
+
+        name = max(tests, key=score)
+        points, covers, _, model = tests[name]
+        order.append((name, len(points - covered), len(covers - reached), cost(name), model))
+        covered |= points
+        reached |= covers
+        paid.add(model)
+        del tests[name]
+    return order
+
+
+def write_plan(counted, slow, failing):
+    lines = [
+        "# written by dv/coverage_summary.py --plan from a run of every test (dv/coverage_run.py --all)",
+        "counted:",
+    ]
+    lines += [f"  - {name}" for name in counted]
+    lines.append("left_out:")
+    for name in sorted(slow):
+        lines.append(f"  {name}: adds under {MIN_GAIN_RATE} lines and branches a processor second to the tests above it")
+    for result in sorted(failing, key=lambda result: result["name"]):
+        first = FAILURE_NOISE.sub("", result["reason"])
+        if len(first) > 90:
+            first = first[: first.rfind(" ", 0, 90)] + " ..."
+        reason = f"fails in the coverage build ({first})"
+        lines.append(f"  {result['name']}: {json.dumps(reason)}")
+    PLAN.write_text("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("run_dir", nargs="?", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--target", default="make coverage", help="name of the run in the figures")
+    parser.add_argument("--rank", action="store_true", help="print the passing tests in greedy order")
+    parser.add_argument("--plan", action="store_true", help=f"write the ranked list to {PLAN.relative_to(ROOT)}")
     arguments = parser.parse_args()
     run_dir = Path(arguments.run_dir)
     problems = []
+
+    left_out_path = run_dir / "left_out.json"
+    if not left_out_path.is_file():
+        print(f"coverage: no list of the tests left out in {run_dir}")
+        return 1
+    for name, reason in json.loads(left_out_path.read_text()):
+        print(f"coverage: {name} left out ({reason})")
 
     results = [json.loads(path.read_text()) for path in sorted(run_dir.glob("test/*/result.json"))]
     passing = [r for r in results if r["status"] == "PASS"]
@@ -112,31 +208,35 @@ def main():
         return 1
 
     merged = run_dir / "merged.dat"
-    info = run_dir / "coverage.info"
-    subprocess.run(
-        ["verilator_coverage", "--write", str(merged), "--write-info", str(info)] + data,
-        check=True,
-        stdout=subprocess.DEVNULL,
-    )
-
-    lines, branches = read_info(info)
-    if not lines:
-        print(f"coverage: no RTL lines in {info}")
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + data, check=True, stdout=subprocess.DEVNULL)
+    try:
+        coverage = Coverage().read(merged)
+    except ValueError as problem:
+        print(f"coverage: {problem}")
+        return 1
+    if not coverage.lines:
+        print(f"coverage: no RTL lines in {merged}")
         return 1
 
     # per unit, and the missed lines for reading
     units = defaultdict(lambda: [0, 0, 0, 0])
-    with (run_dir / "missed.txt").open("w") as missed:
-        for source in sorted(set(lines) | set(branches)):
-            unit = units[source.split("/")[1]]
-            unit[0] += sum(1 for count in lines[source].values() if count)
-            unit[1] += len(lines[source])
-            unit[2] += sum(1 for count in branches[source].values() if count)
-            unit[3] += len(branches[source])
-            lost = sorted(int(number) for number, count in lines[source].items() if not count)
-            lost_branches = sorted({int(key[0]) for key, count in branches[source].items() if not count})
-            if lost or lost_branches:
-                missed.write(f"{source}: lines {lost} branches on lines {lost_branches}\n")
+    missed = defaultdict(lambda: (set(), set()))
+    for (source, number), count in coverage.lines.items():
+        unit = units[source.split("/")[1]]
+        unit[0] += bool(count)
+        unit[1] += 1
+        if not count:
+            missed[source][0].add(number)
+    for (source, number, _, _), count in coverage.branches.items():
+        unit = units[source.split("/")[1]]
+        unit[2] += bool(count)
+        unit[3] += 1
+        if not count:
+            missed[source][1].add(number)
+    with (run_dir / "missed.txt").open("w") as listing:
+        for source in sorted(missed):
+            lines, branches = missed[source]
+            listing.write(f"{source}: lines {sorted(lines)} branches on lines {sorted(branches)}\n")
     print(f"{'unit':8} {'lines':>18} {'branches':>18}")
     for name, (line_hit, line_total, branch_hit, branch_total) in sorted(units.items()):
         print(
@@ -150,13 +250,36 @@ def main():
     branch_total = sum(unit[3] for unit in units.values())
     line_figure = percent(line_hit, line_total)
     branch_figure = percent(branch_hit, branch_total)
+
+    required = required_cover_points()
+    if not required:
+        problems.append("no cover points found in rtl/chk/rb_cover_*.sv")
     print(f"cover points ({arguments.target}, {len(data)} passing tests):")
-    hits = read_cover_points(merged)
-    for module, label in required_cover_points():
-        count = hits.get((module, label), 0)
+    for module, label in required:
+        count = coverage.covers.get((module, label), 0)
         print(f"  {module + '.' + label:48} {count:>9}")
         if not count:
             problems.append(f"cover point {module}.{label} not hit")
+
+    if arguments.rank or arguments.plan:
+        total = line_total + branch_total
+        spent = gained = 0
+        counted, slow = [], []
+        print(f"{'test':40} {'new':>6} {'covers':>6} {'cost s':>8} {'sum s':>8} {'reached':>8}")
+        for name, new, covers, cost, _ in rank(run_dir, passing, set(required)):
+            if slow or not covers and new < MIN_GAIN_RATE * cost:
+                slow.append(name)
+                continue
+            counted.append(name)
+            spent += cost
+            gained += new
+            print(f"{name:40} {new:6} {covers:6} {cost:8.0f} {spent:8.0f} {percent(gained, total):7.1f}%")
+        print(f"below {MIN_GAIN_RATE} new lines and branches a processor second: {' '.join(slow)}")
+        if arguments.plan:
+            write_plan(counted, slow, failing)
+
+    for name in EXCLUDED:
+        print(f"excluded: {name} ({EXCLUDED[name]})")
     print(f"RTL lines ({arguments.target}): {line_hit}/{line_total} ({line_figure:.1f}%), target {LINE_TARGET:.0f}%")
     print(
         f"RTL branches ({arguments.target}): {branch_hit}/{branch_total} ({branch_figure:.1f}%),"
@@ -166,8 +289,6 @@ def main():
         problems.append(f"RTL lines below {LINE_TARGET:.0f}%")
     if branch_figure < BRANCH_TARGET:
         problems.append(f"RTL branches below {BRANCH_TARGET:.0f}%")
-    for name in EXCLUDED:
-        print(f"excluded: {name} ({EXCLUDED[name]})")
     for problem in problems:
         print(f"coverage: {problem}")
     return 1 if problems else 0
