@@ -16,8 +16,9 @@ module rb_cover_top (
   cover property (@(posedge core_clk) $fell(
       core_rst_n
   ) && core_rst_sync_n && fe_rst_n && channels_live);
+  // the block drops its valids with the pin, so the beat is the one offered at the edge before
   c_core_reset_in_dma :
-  cover property (@(posedge core_clk) $fell(core_rst_n) && core_rst_sync_n && dma_active);
+  cover property (@(posedge core_clk) $fell(core_rst_n) && core_rst_sync_n && $past(dma_active));
   c_fe_reset_in_traffic :
   cover property (@(posedge fe_clk) $fell(
       fe_rst_n
