@@ -329,7 +329,7 @@ def main():
         shutil.rmtree(RUN_DIR)
     RUN_DIR.mkdir(parents=True)
     for name, reason in left_out:
-        print(f"not run under coverage: {name} ({reason})")
+        print(f"left out of coverage: {name} ({reason})")
     (RUN_DIR / "left_out.json").write_text(json.dumps(left_out))
     if not selected:
         print("coverage: no tests selected")

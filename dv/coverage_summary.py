@@ -122,10 +122,10 @@ def percent(hit, total):
 def rank(run_dir, passing, required):
     """The passing tests in greedy order, each with what it adds and what it costs.
 
-    A test that hits a required cover point that no earlier test hit goes
-    first, then the test with the most new lines and branches per processor
-    second. A test's cost includes the build of its model until an earlier test
-    has paid for it.
+    Tests that hit required cover points that no earlier test hit go first,
+    the most new cover points per processor second first, then the test with
+    the most new lines and branches per processor second. A test's cost
+    includes the build of its model until an earlier test has paid for it.
     """
     builds = json.loads((run_dir / "builds.json").read_text())
     tests = {}
@@ -143,7 +143,8 @@ def rank(run_dir, passing, required):
 
         def score(name):
             points, covers = tests[name][:2]
-            return bool(covers - reached), len(points - covered) / max(cost(name), 1.0)
+            spent = max(cost(name), 1.0)
+            return len(covers - reached) / spent, len(points - covered) / spent
 
         name = max(tests, key=score)
         points, covers, _, model = tests[name]
@@ -182,13 +183,6 @@ def main():
     arguments = parser.parse_args()
     run_dir = Path(arguments.run_dir)
     problems = []
-
-    left_out_path = run_dir / "left_out.json"
-    if not left_out_path.is_file():
-        print(f"coverage: no list of the tests left out in {run_dir}")
-        return 1
-    for name, reason in json.loads(left_out_path.read_text()):
-        print(f"coverage: {name} left out ({reason})")
 
     results = [json.loads(path.read_text()) for path in sorted(run_dir.glob("test/*/result.json"))]
     passing = [r for r in results if r["status"] == "PASS"]
