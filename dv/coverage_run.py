@@ -174,7 +174,8 @@ def simulate(test, test_dir, seconds):
 
 
 class Runner:
-    """Simulations first, then the largest build and its generators, then the rest."""
+    """Simulations first, the longest time limit first, then the build on the longest path and its
+    generators, then the rest."""
 
     def __init__(self, tests, jobs, build_jobs):
         self.tests = tests
@@ -219,10 +220,11 @@ class Runner:
         self.release()
 
     def run(self):
-        sizes = {}
+        # the build whose tests have the longest time limits in sum starts the longest path
+        weights = {}
         for test in self.tests:
-            sizes[build_key(test)] = sizes.get(build_key(test), 0) + 1
-        keys = sorted(sizes, key=lambda key: -sizes[key])
+            weights[build_key(test)] = weights.get(build_key(test), 0) + test["timeout_s"]
+        keys = sorted(weights, key=lambda key: -weights[key])
         self.largest = keys[0]
         for key in keys:
             self.put(1 if key == keys[0] else 3, self.build, key)
@@ -279,7 +281,7 @@ class Runner:
                     self.finish(test, "BUILD", "the design did not build")
                 else:
                     self.pending.add(name)
-                    self.put(0, self.simulate, test)
+                    self.put(-test["timeout_s"], self.simulate, test)
 
     def simulate(self, test):
         test_dir = RUN_DIR / "test" / test["name"]
