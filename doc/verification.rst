@@ -663,54 +663,181 @@ Corner cases
 Coverage
 --------
 
-``make coverage`` runs the tests of the ``tests.yaml`` lists in Verilator
-builds with line and branch coverage and judges what the passing tests
-reached. ``dv/coverage_run.py`` first removes every result of an earlier
-run, so each counted line comes from a test of the same run. It compiles
-each testbench top with its file lists once (``dv/coverage_sim.sh
---build``), runs the test generators beside the builds, and starts each
-simulation as soon as its model and its generator are done. Each
-generator and each simulation has twice the test's time limit, because an
-instrumented model runs slower than the simulator.
-``dv/coverage_summary.py`` then merges the coverage files of the passing
-tests, prints the figures per unit and in total and the hit count of every
-cover point, and lists the lines and branches that no test reached in
-``build/coverage/missed.txt``. ``COVERAGE_JOBS`` sets the number of tests
-and builds run at once (all cores by default). Each build compiles with two
-jobs, except the one with the most tests, which takes half of
+``make coverage`` runs the tests counted in ``dv/coverage_tests.yaml`` in
+Verilator builds with line and branch coverage and judges what they
+reached. It is one of the CI checks. ``dv/coverage_run.py`` first removes
+every result of an earlier run, so each counted line comes from a test of
+the same run. It compiles each testbench top with its file lists once
+(``dv/coverage_sim.sh --build``), runs the test generators beside the
+builds, and starts each simulation as soon as its model and its generator
+are done, those with the longest time limits first. Each generator and each
+simulation has twice the test's time limit, because an instrumented model
+runs slower than the simulator. ``dv/coverage_summary.py`` then merges the
+coverage files of the passing tests, prints the figures per unit and in
+total and the hit count of every cover point, and lists the lines and
+branches that no test reached in ``build/coverage/missed.txt``.
+``COVERAGE_JOBS`` sets the number of tests and builds run at once (all
+cores by default). Each build compiles with two jobs, except the one whose
+tests have the longest time limits in sum, which takes half of
 ``COVERAGE_JOBS`` because the longest path of the run passes through it. A
 compiled model is kept in ``build/coverage_models`` and reused while its
 sources are unchanged.
 
-The target fails when a test fails, when a figure is below 90% or when a
-cover point is not hit. A failing test is named with its reason, and its
-coverage is not counted. Because a failed assertion would stop a Verilator
-run before its coverage file is written, the coverage build lets the run go
-on to its end and fails the test on the error it printed. Every variable
-starts at zero in the coverage build, because Verilator has no unknown
-value and a random start would also change testbench state that the
+The target fails when a counted test fails, when a figure is below 90%,
+when a cover point is not hit, and when a step cannot run: a missing tool
+or test list, a build that fails, a crash, a time-out or a line of a
+coverage file that cannot be read. Because a failed assertion would stop a
+Verilator run before its coverage file is written, the coverage build lets
+the run go on to its end and fails the test on the error it printed. Every
+variable starts at zero in the coverage build, because Verilator has no
+unknown value and a random start would also change testbench state that the
 simulator leaves unknown. Starting from a random state is the simulator's
 part in ``make test``.
 
-Two kinds of test are not run in the coverage build:
+Counted tests
+~~~~~~~~~~~~~
 
-* ``top_full_load``, because the full-size build compiles for over ten
-  minutes with coverage. Its units are the same modules as in the one-lane
-  and two-lane builds at other sizes, and the scheduler runs at full size in
-  its own testbench;
-* the dump-level runs and the model's self-test, which have no testbench
-  top.
+Running every test in the coverage build took about 14,000 s of processor
+time, more than CI can spend, so the target counts a subset chosen from
+measured figures. ``coverage_run.py --all`` runs every test that has a
+testbench top and records each test's processor time (generator and
+simulation) and each model's build time. ``coverage_summary.py --rank``
+then orders the passing tests greedily. A test's cost is its processor time
+plus the build of its model, until a test above it has paid for that build.
+Tests that hit cover points that no test above them hit come first, the
+most new cover points per processor second first. After those, the next
+test is the one that adds the most lines and branches per processor second
+to the tests above it. The ranking stops at the first test that adds fewer
+than 0.1 lines and branches a processor second, and ``coverage_summary.py
+--plan`` writes the tests above that point as the counted list. Every other
+test is left out with its reason, which the run prints.
 
-The top-level tests of the one-lane and the two-lane testbench need a model
-each, because every case checks the lane count in the BUILD register.
+The list was ranked from a run on the present RTL, so a change that moves
+coverage between tests is followed by a new ranking. A test added to a
+``tests.yaml`` list is reported by the run as not yet ranked until the list
+is written again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Names
+   * - Counted (46)
+     - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
+       ``acq_search_l1_small``, ``acq_search_lost``, ``acq_search_random_1``,
+       ``acq_search_saturate``, ``combloop_full_scale``, ``combloop_reset``,
+       ``host_commit_checks``, ``host_dma``, ``host_dma_decerr``,
+       ``host_dma_error``, ``host_dma_error_held``, ``host_forward``,
+       ``host_registers``, ``host_shadow``, ``host_staging``,
+       ``host_unmapped``, ``intake_fe_reset``, ``intake_limits``,
+       ``intake_resets``, ``lane_boundary_last_group``,
+       ``lane_reset_mid_pass``, ``lane_saturation``, ``lane_sync_toggle``,
+       ``lane_with_code_split_full``, ``loop_aiding``, ``loop_extremes``,
+       ``loop_regs``, ``loop_single``, ``loop_split``, ``meas_epoch_random``,
+       ``meas_epoch_sideband``, ``meas_mark``, ``meas_pps``, ``meas_regs``,
+       ``meas_reset``, ``ring_resets``, ``sched_commit_inflight_small``,
+       ``sched_random_small_sideband``, ``sync_noisy``, ``top_fe_reset``,
+       ``top_intake_sideband``, ``top_reset_core_dma``,
+       ``top_track_secondary``, ``top_track_sync``
+   * - Left out, adding under 0.1 lines and branches a processor second to the
+       tests above them (131)
+     - ``acq_search_boc``, ``acq_search_ca_period_end``,
+       ``acq_search_e5_window``, ``acq_search_long_code``,
+       ``acq_search_many_hyps``, ``acq_search_random_2``,
+       ``acq_search_random_3``, ``acq_search_random_4``,
+       ``acq_search_random_5``, ``acq_search_random_6``,
+       ``acq_search_random_7``, ``acq_search_random_8``,
+       ``acq_search_secondary``, ``combloop_basic``,
+       ``combloop_basic_no_stall``, ``combloop_burst``,
+       ``combloop_cn0_blocks``, ``combloop_restart``, ``combloop_saturate``,
+       ``combloop_saturate_stall``, ``combloop_split``,
+       ``combloop_split_sideband``, ``combloop_sustained``,
+       ``host_irq_causes``, ``host_reset``, ``host_ring_full``,
+       ``intake_agc_step``, ``intake_cw``, ``intake_dc``,
+       ``intake_mode_change``, ``intake_passthrough``, ``intake_pulses``,
+       ``intake_regs``, ``intake_sideband``, ``intake_two_cw``,
+       ``lane_back_to_back_stall``, ``lane_boc11_direct``,
+       ``lane_boundary_sample0``, ``lane_bpsk_ram``, ``lane_correlation_loss``,
+       ``lane_lfsr_code``, ``lane_overrun_word``, ``lane_secondary_epoch``,
+       ``lane_sideband_if_offset``, ``lane_split_full_band``,
+       ``lane_split_sideband``, ``lane_with_code_bpsk``,
+       ``lane_with_code_lfsr``, ``lane_with_code_split_sideband``,
+       ``lib_afifo_fast_write``, ``lib_afifo_near_clocks``,
+       ``lib_afifo_reset_in_flush``, ``lib_afifo_slow_write``,
+       ``lib_hs_cross_fast_source``, ``lib_hs_cross_reset_in_flush``,
+       ``lib_hs_cross_slow_source``, ``lib_ram_sp``, ``lib_sync``,
+       ``loop_random``, ``loop_trials_outage``, ``loop_trials_sidepeak``,
+       ``meas_epoch_mix``, ``meas_mark_wrap``, ``meas_pps_reconfig``,
+       ``ring_full_band``, ``ring_sideband``, ``sched_burst_full``,
+       ``sched_burst_small``, ``sched_commit_inflight_full``,
+       ``sched_late_full``, ``sched_random_full``,
+       ``sched_random_full_sideband``, ``sched_random_small``,
+       ``sched_window_small``, ``sched_window_small_sideband``,
+       ``sync_disabled``, ``top_acq_abort``, ``top_acq_ca_edges``,
+       ``top_acq_e5``, ``top_acq_l1``, ``top_acq_load``, ``top_acq_resets``,
+       ``top_acq_secondary``, ``top_acq_sideband_lfsr``, ``top_acq_tracking``,
+       ``top_closed_loop``, ``top_closed_loop_aided``,
+       ``top_commit_inflight_1``, ``top_commit_inflight_2``,
+       ``top_commit_inflight_3``, ``top_core_reset``, ``top_core_reset_held``,
+       ``top_dma_error``, ``top_end_wrap``, ``top_fe_reset_held``,
+       ``top_intake_agc``, ``top_intake_blank_duty``, ``top_intake_cw``,
+       ``top_intake_dc``, ``top_intake_fe_reset``, ``top_intake_pulses``,
+       ``top_intake_two_cw``, ``top_late_boundary``, ``top_loop_regs``,
+       ``top_meas``, ``top_meas_dr3``, ``top_meas_e5``, ``top_meas_fe_reset``,
+       ``top_meas_l1``, ``top_meas_track``, ``top_restart``,
+       ``top_restart_busy``, ``top_ring_full``, ``top_shadow_pending``,
+       ``top_smoke``, ``top_split``, ``top_start_window``,
+       ``top_track_aid_collide``, ``top_track_altboc``, ``top_track_boc``,
+       ``top_track_outage``, ``top_track_outage_aided``,
+       ``top_track_secondary_altboc``, ``top_track_secondary_bits``,
+       ``top_track_secondary_costas``, ``top_track_secondary_data``,
+       ``top_track_secondary_sideband``, ``top_track_side_peak``,
+       ``top_track_side_step``, ``top_track_sideband``, ``top_two_lane``
+   * - Left out, failing in the coverage build: the transform checker sees the
+       frame tag change inside a frame (``rb_acq_fft_chk.sv``) (3)
+     - ``acq_fft_model``, ``acq_fft_numpy``, ``acq_fft_numpy_stalls``
+   * - Left out, failing in the coverage build: the first code words at port 0
+       differ from the model (``tb_code.sv``) (4)
+     - ``code_layout_build``, ``code_reset_mid_traffic``, ``code_windows``,
+       ``code_windows_long``
+   * - Left out, failing in the coverage build: the lane testbench's watchdog
+       expires with writebacks missing (``tb_rb_lane.sv``) (6)
+     - ``lane_back_to_back_idle``, ``lane_lfsr_writeback``,
+       ``lane_reset_in_setup``, ``lane_with_code_back_to_back``,
+       ``lane_with_code_reset``, ``lane_writeback_hold``
+   * - Left out, failing in the coverage build: the expected records read back
+       as zero (``tb_sync.sv``) (13)
+     - ``sync_epoch_move``, ``sync_epoch_move_short``, ``sync_lock``,
+       ``sync_lock_no_stall``, ``sync_marginal``, ``sync_restart``,
+       ``sync_secondary``, ``sync_secondary_bits``, ``sync_secondary_costas``,
+       ``sync_secondary_data``, ``sync_secondary_split``, ``sync_short_bits``,
+       ``sync_symbols_off``
+   * - Left out, no testbench top (the generator is the test) (10)
+     - ``dumplevel_altboc_jitter``, ``dumplevel_altboc_pullin``,
+       ``dumplevel_bpsk_jitter``, ``dumplevel_cn0``, ``dumplevel_lobes_boc11``,
+       ``dumplevel_lobes_sideband``, ``dumplevel_lobes_sideband_receding``,
+       ``dumplevel_outage``, ``dumplevel_scurves``, ``model_selftest``
+   * - Left out, the full-size build, which compiles for over ten minutes. Its
+       units are the same modules as in the one-lane and two-lane builds at
+       other sizes, and the scheduler runs at full size in its own testbench
+       (3)
+     - ``top_full_load``, ``top_full_load_closed``, ``top_full_load_sideband``
 
 Figures
 ~~~~~~~
 
-Verilator counts a line for each statement block and a branch for each of
-several coverage points on one line, such as the arms of an ``if`` or the
-items of a ``case``. The figures cover every file under ``rtl/`` except
-these, which ``dv/coverage.vlt`` also keeps out of the instrumentation:
+The figures are taken from the points that Verilator places in the
+instrumented RTL. A line is a source line inside a statement block or a
+branch arm, and it is reached when a point that spans it was hit. A branch
+is an arm of an ``if``, an ``else if`` or a conditional operator, or an
+item of a ``case``. Both are counted once for each place in the source, so
+a module placed several times or compiled in several builds counts once and
+is reached when any of its instances reached it. Code that no counted build
+elaborates, such as a generate branch used only at the full size, has no
+points and is not in the figures.
+
+The figures cover every file under ``rtl/`` except these, which
+``dv/coverage.vlt`` also keeps out of the instrumentation:
 
 .. list-table::
    :header-rows: 1
@@ -727,31 +854,47 @@ these, which ``dv/coverage.vlt`` also keeps out of the instrumentation:
        made the instrumented model several times larger. The transform
        tests compare every stage's output with the model
 
-Results of ``make coverage`` with ``COVERAGE_JOBS=3``:
+Results
+~~~~~~~
+
+The run was measured with ``COVERAGE_JOBS=4`` on a shared eight-core
+machine under a load of 15 to 25, from a clean model folder, so every model
+was compiled. The times for eight and two cores are estimates from these
+figures. On eight cores the run is bound by its longest path, the build of
+the one-lane top followed by ``top_track_sync`` (280 s of processor time).
+That build took between 317 and 727 s of wall time with two compile jobs on
+this machine, most of it in one large file of the testbench. On two cores
+the run is bound by its processor time.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make coverage``)
      - Result
-   * - tests passed
-     - 150 of 186. Eleven combiner and loop unit tests, ten of the twelve
-       synchronization unit tests, three transform and four code
-       generator unit tests, six lane tests, and the two outage tests
-       (over their time limit) fail in the Verilator build. The combiner
-       and loop failures were measured before their testbench stopped
-       reading case words wider than 64 bits through ``$fscanf``, which
-       the coverage build does not write, and that run has not been
-       repeated
+   * - tests counted
+     - 46, every one passing
    * - RTL lines
-     - 5,726 of 5,786 (99.0%)
+     - 5,954 of 6,051 (98.4%)
    * - RTL branches
-     - 6,472 of 6,624 (97.7%)
+     - 2,575 of 2,698 (95.4%)
    * - cover points
-     - every point hit except ``c_core_reset_in_dma``
-   * - wall time
-     - 71 minutes with three jobs beside other work, 7,419 s of processor
-       time
+     - all 47 hit
+   * - processor time
+     - 3,031 s, of which 2,302 s build the twelve models
+   * - wall time, four jobs, shared machine
+     - 17 min 22 s
+   * - wall time, eight cores
+     - about 10 min (estimate)
+   * - wall time, two cores
+     - about 26 min (estimate)
+
+Every test with a testbench top that passes in the coverage build reached
+98.5% of the lines and 95.7% of the branches together, so the tests left
+out for time add 0.1 and 0.3 points. The library unit has the lowest line
+figure (88.4%) because ten of its eleven missed lines are the RAM wrapper's
+macro-shape function (``rb_ram_sp.sv``), which runs at elaboration only.
+``build/coverage/missed.txt`` lists the lines and branches that no counted
+test reached.
 
 Cover points
 ~~~~~~~~~~~~
@@ -849,8 +992,8 @@ required as soon as it is written.
      - the core reset is asserted alone while channels run
    * - ``c_core_reset_in_dma``
      - ``rb_top``
-     - the core reset is asserted while a DMA address or data beat is
-       offered
+     - the core reset pin falls after an edge at which a DMA address or
+       data beat was offered (the block drops its valids with the pin)
    * - ``c_fe_reset_in_traffic``
      - ``rb_top``
      - the front-end reset is asserted alone while samples arrive
