@@ -683,10 +683,10 @@ tests have the longest time limits in sum, which takes half of
 compiled model is kept in ``build/coverage_models`` and reused while its
 sources are unchanged.
 
-The target fails when a counted test fails, when a figure is below 90%,
-when a cover point is not hit, and when a step cannot run: a missing tool
-or test list, a build that fails, a crash, a time-out or a line of a
-coverage file that cannot be read. Because a failed assertion would stop a
+The target fails when a counted test fails or leaves no result, when a
+figure is below 90%, when a cover point is not hit, and when a step cannot
+run: a missing tool or test list, a build that fails, a crash, a time-out
+or a line of a coverage file that cannot be read. Because a failed assertion would stop a
 Verilator run before its coverage file is written, the coverage build lets
 the run go on to its end and fails the test on the error it printed. Every
 variable starts at zero in the coverage build, because Verilator has no

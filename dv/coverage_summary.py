@@ -9,6 +9,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import yaml
+
 ROOT = Path(__file__).resolve().parent.parent
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -187,6 +189,10 @@ def main():
     results = [json.loads(path.read_text()) for path in sorted(run_dir.glob("test/*/result.json"))]
     passing = [r for r in results if r["status"] == "PASS"]
     failing = [r for r in results if r["status"] != "PASS"]
+    if not (arguments.rank or arguments.plan):
+        ran = {result["name"] for result in results}
+        counted = (yaml.safe_load(PLAN.read_text()) or {}).get("counted") or []
+        problems += [f"counted test {name} has no result in this run" for name in counted if name not in ran]
     data = []
     for result in passing:
         path = run_dir / "test" / result["name"] / "coverage.dat"
