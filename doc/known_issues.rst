@@ -143,6 +143,13 @@ Weaknesses
        mixes channels and padding, ``pick:prove`` proves the whole tree at
        16 channels, and the formal section of the verification document
        gives the argument for the rest (``make formal``)
+   * - coverage reach
+     - ``make coverage`` counts a ranked subset of the tests, and the one-lane
+       top is its only top-level build, so code that only another size
+       elaborates (generate branches of the full-size build) has no
+       coverage points and is not in the figures. A test added after the
+       list was ranked is printed as not yet ranked and is not counted until
+       the list is written again
    * - mutant M086 waived
      - the row that resets the scheduler's ``read_valid_q`` to 1 survives
        every test and is not proved equal. Only a core reset of one cycle
