@@ -241,7 +241,7 @@ class Runner:
         return self.results
 
     def build(self, key):
-        # the largest build is on the longest path, so it compiles with more jobs
+        # the first build is on the longest path, so it compiles with more jobs
         jobs = max(self.build_jobs, self.jobs // 2) if key == self.largest else self.build_jobs
         passed, seconds, cpu, log_path = build_model(key, jobs)
         label = "built" if passed else "BUILD FAILED"

@@ -16,8 +16,8 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 PLAN = ROOT / "dv" / "coverage_tests.yaml"
 
-# A ranked test is counted while it adds at least this many lines and branches
-# a processor second, or hits a cover point that no test above it hit.
+# a ranked test is counted while it adds at least this many lines and branches
+# a processor second, or hits a cover point that no test above it hit
 MIN_GAIN_RATE = 0.1
 
 # RTL left out of the figures, by path prefix; doc/verification.rst gives the same list
@@ -31,8 +31,8 @@ COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(?:\n\s*)?cover\s+property", re.MUL
 SPAN = re.compile(r"^(\d+)(?:-(\d+))?$")
 FAILURE_NOISE = re.compile(r"simulator exited \d+: |\[\d+\] %(?:Error|Fatal): |Assertion failed in [\w.]+: ")
 
-# Verilator marks the arms of an if and of a conditional operator as branch
-# points, and the items of a case and the arms of an else-if as line points.
+# the arms of an if and of a conditional operator are branch points, while the
+# items of a case and the arms of an else-if are line points
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
