@@ -69,9 +69,11 @@ Weaknesses
      - a write to a running channel's secondary memory while its search runs
        gives an unspecified result
    * - test reach of the secondary-code follower rule
-     - the lane unit testbench's random configurations never set
-       ``sec[j].follow`` or ``sec[j].offset``, so only the top-level E5
-       tests exercise the lane's follower rule. The top-level cases use
+     - the lane unit tests ``lane_sync_follow`` and
+       ``lane_with_code_sync_follow`` align a split channel whose codes 1
+       and 2 follow code 0 at random offsets, and every other L1 lane case
+       carries random follower fields that must have no effect. The
+       top-level cases use
        shortened codes (at most 2^20 samples a stream), so the 100-chip E5
        pilot secondary codes run only in the unit testbench. The unit
        testbench's synchronization reference is not compared with the
@@ -122,18 +124,31 @@ Weaknesses
        integer ``localparam`` of ``rb_pkg.sv`` as an expression, so those
        constants must be plain arithmetic, with no system function
    * - formal progress bounds
-     - the lane's completion bound is proved only for a pass cut to 16
-       groups (``make formal``, ``lane:bmc``), and no proof bounds the time
-       from a commit to its applied shadow
+     - the lane's completion bound on a full chunk is counted from two
+       proofs, ``lane:bmc`` (a chunk cut to 16 groups, 120 cycles) and
+       ``lane:step`` (the rest of each pass, by k-induction), and assumes
+       that the cut run's pass boundaries are those of a full chunk,
+       although its ring fetches two words a pass. The count gives 388
+       cycles for one pass and 656 for a split job with servers that hold
+       back two cycles at a time, so the 544-cycle worst-case job behind
+       the dispatch margin is not proved, and the lane bounds have no
+       checker. The commit bound (``sched:commit``, 28 cycles at two lanes)
+       is a bounded proof of depth 120 with lanes whose jobs last at least
+       28 cycles. Commits take the context sequencer's lowest priority, so
+       the bound holds only while lanes hold their jobs longer than it
+       (``make formal``)
    * - selection tree proof size
-     - the stage-by-stage proof of the scheduler's selection tree runs at 16
-       channels; the same harness at 80 channels did not finish within the
-       formal time limit and is not in ``make formal``
-   * - mutant shares
-     - after the latest draw the table holds fewer rows than the units'
-       shares of the RTL lines for the scheduler, lane, code generator and
-       synchronization units, and more for the combiner and the ring; rows
-       are only ever added, so the next draw adds rows to the first four
+     - levels 3 to 6 of the 80-channel tree are not proved at 80 channels.
+       ``pick:top`` proves levels 0 to 2 there, which hold every node that
+       mixes channels and padding, ``pick:prove`` proves the whole tree at
+       16 channels, and the formal section of the verification document
+       gives the argument for the rest (``make formal``)
+   * - mutant M086 waived
+     - the row that resets the scheduler's ``read_valid_q`` to 1 survives
+       every test and is not proved equal. Only a core reset of one cycle
+       can show it, and the core reset synchronizer holds the reset for at
+       least two cycles. The equivalence script for mutants cannot read a
+       unit whose arrays are RAM macros, so no proof was made
 
 Checks not yet run
 ------------------
