@@ -730,104 +730,44 @@ is written again.
      - Names
    * - Counted (46)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
-       ``acq_search_l1_small``, ``acq_search_lost``, ``acq_search_random_1``,
-       ``acq_search_saturate``, ``combloop_full_scale``, ``combloop_reset``,
-       ``host_commit_checks``, ``host_dma``, ``host_dma_decerr``,
-       ``host_dma_error``, ``host_dma_error_held``, ``host_forward``,
-       ``host_registers``, ``host_shadow``, ``host_staging``,
-       ``host_unmapped``, ``intake_fe_reset``, ``intake_limits``,
-       ``intake_resets``, ``lane_boundary_last_group``,
-       ``lane_reset_mid_pass``, ``lane_saturation``, ``lane_sync_toggle``,
-       ``lane_with_code_split_full``, ``loop_aiding``, ``loop_extremes``,
-       ``loop_regs``, ``loop_single``, ``loop_split``, ``meas_epoch_random``,
-       ``meas_epoch_sideband``, ``meas_mark``, ``meas_pps``, ``meas_regs``,
-       ``meas_reset``, ``ring_resets``, ``sched_commit_inflight_small``,
-       ``sched_random_small_sideband``, ``sync_noisy``, ``top_fe_reset``,
-       ``top_intake_sideband``, ``top_reset_core_dma``,
-       ``top_track_secondary``, ``top_track_sync``
-   * - Left out, adding under 0.1 lines and branches a processor second to the
-       tests above them (131)
-     - ``acq_search_boc``, ``acq_search_ca_period_end``,
-       ``acq_search_e5_window``, ``acq_search_long_code``,
-       ``acq_search_many_hyps``, ``acq_search_random_2``,
-       ``acq_search_random_3``, ``acq_search_random_4``,
-       ``acq_search_random_5``, ``acq_search_random_6``,
-       ``acq_search_random_7``, ``acq_search_random_8``,
-       ``acq_search_secondary``, ``combloop_basic``,
-       ``combloop_basic_no_stall``, ``combloop_burst``,
-       ``combloop_cn0_blocks``, ``combloop_restart``, ``combloop_saturate``,
-       ``combloop_saturate_stall``, ``combloop_split``,
-       ``combloop_split_sideband``, ``combloop_sustained``,
-       ``host_irq_causes``, ``host_reset``, ``host_ring_full``,
-       ``intake_agc_step``, ``intake_cw``, ``intake_dc``,
-       ``intake_mode_change``, ``intake_passthrough``, ``intake_pulses``,
-       ``intake_regs``, ``intake_sideband``, ``intake_two_cw``,
-       ``lane_back_to_back_stall``, ``lane_boc11_direct``,
-       ``lane_boundary_sample0``, ``lane_bpsk_ram``, ``lane_correlation_loss``,
-       ``lane_lfsr_code``, ``lane_overrun_word``, ``lane_secondary_epoch``,
-       ``lane_sideband_if_offset``, ``lane_split_full_band``,
-       ``lane_split_sideband``, ``lane_with_code_bpsk``,
-       ``lane_with_code_lfsr``, ``lane_with_code_split_sideband``,
-       ``lib_afifo_fast_write``, ``lib_afifo_near_clocks``,
-       ``lib_afifo_reset_in_flush``, ``lib_afifo_slow_write``,
-       ``lib_hs_cross_fast_source``, ``lib_hs_cross_reset_in_flush``,
-       ``lib_hs_cross_slow_source``, ``lib_ram_sp``, ``lib_sync``,
-       ``loop_random``, ``loop_trials_outage``, ``loop_trials_sidepeak``,
-       ``meas_epoch_mix``, ``meas_mark_wrap``, ``meas_pps_reconfig``,
-       ``ring_full_band``, ``ring_sideband``, ``sched_burst_full``,
-       ``sched_burst_small``, ``sched_commit_inflight_full``,
-       ``sched_late_full``, ``sched_random_full``,
-       ``sched_random_full_sideband``, ``sched_random_small``,
-       ``sched_window_small``, ``sched_window_small_sideband``,
-       ``sync_disabled``, ``top_acq_abort``, ``top_acq_ca_edges``,
-       ``top_acq_e5``, ``top_acq_l1``, ``top_acq_load``, ``top_acq_resets``,
-       ``top_acq_secondary``, ``top_acq_sideband_lfsr``, ``top_acq_tracking``,
-       ``top_closed_loop``, ``top_closed_loop_aided``,
-       ``top_commit_inflight_1``, ``top_commit_inflight_2``,
-       ``top_commit_inflight_3``, ``top_core_reset``, ``top_core_reset_held``,
-       ``top_dma_error``, ``top_end_wrap``, ``top_fe_reset_held``,
-       ``top_intake_agc``, ``top_intake_blank_duty``, ``top_intake_cw``,
-       ``top_intake_dc``, ``top_intake_fe_reset``, ``top_intake_pulses``,
-       ``top_intake_two_cw``, ``top_late_boundary``, ``top_loop_regs``,
-       ``top_meas``, ``top_meas_dr3``, ``top_meas_e5``, ``top_meas_fe_reset``,
-       ``top_meas_l1``, ``top_meas_track``, ``top_restart``,
-       ``top_restart_busy``, ``top_ring_full``, ``top_shadow_pending``,
-       ``top_smoke``, ``top_split``, ``top_start_window``,
-       ``top_track_aid_collide``, ``top_track_altboc``, ``top_track_boc``,
-       ``top_track_outage``, ``top_track_outage_aided``,
-       ``top_track_secondary_altboc``, ``top_track_secondary_bits``,
-       ``top_track_secondary_costas``, ``top_track_secondary_data``,
-       ``top_track_secondary_sideband``, ``top_track_side_peak``,
-       ``top_track_side_step``, ``top_track_sideband``, ``top_two_lane``
-   * - Left out, failing in the coverage build: the transform checker sees the
-       frame tag change inside a frame (``rb_acq_fft_chk.sv``) (3)
-     - ``acq_fft_model``, ``acq_fft_numpy``, ``acq_fft_numpy_stalls``
-   * - Left out, failing in the coverage build: the first code words at port 0
-       differ from the model (``tb_code.sv``) (4)
-     - ``code_layout_build``, ``code_reset_mid_traffic``, ``code_windows``,
-       ``code_windows_long``
-   * - Left out, failing in the coverage build: the lane testbench's watchdog
-       expires with writebacks missing (``tb_rb_lane.sv``) (6)
-     - ``lane_back_to_back_idle``, ``lane_lfsr_writeback``,
-       ``lane_reset_in_setup``, ``lane_with_code_back_to_back``,
-       ``lane_with_code_reset``, ``lane_writeback_hold``
-   * - Left out, failing in the coverage build: the expected records read back
-       as zero (``tb_sync.sv``) (13)
-     - ``sync_epoch_move``, ``sync_epoch_move_short``, ``sync_lock``,
-       ``sync_lock_no_stall``, ``sync_marginal``, ``sync_restart``,
-       ``sync_secondary``, ``sync_secondary_bits``, ``sync_secondary_costas``,
-       ``sync_secondary_data``, ``sync_secondary_split``, ``sync_short_bits``,
-       ``sync_symbols_off``
+       ``acq_search_l1_small``, ``acq_search_lost``,
+       ``acq_search_random_1``, ``acq_search_saturate``,
+       ``code_layout_build``, ``combloop_full_scale``,
+       ``combloop_reset``, ``host_commit_checks``, ``host_dma``,
+       ``host_dma_decerr``, ``host_dma_error``, ``host_dma_error_held``,
+       ``host_forward``, ``host_registers``, ``host_shadow``,
+       ``host_staging``, ``host_unmapped``, ``intake_fe_reset``,
+       ``intake_limits``, ``intake_resets``,
+       ``lane_boundary_last_group``, ``lane_boundary_sample0``,
+       ``lane_saturation``, ``lane_sync_follow``, ``lane_sync_toggle``,
+       ``loop_aiding``, ``loop_extremes``, ``loop_regs``,
+       ``loop_single``, ``loop_split``, ``meas_epoch_random``,
+       ``meas_epoch_sideband``, ``meas_mark``, ``meas_pps``,
+       ``meas_regs``, ``meas_reset``, ``ring_resets``,
+       ``sched_commit_inflight_small``, ``sched_random_small_sideband``,
+       ``sync_secondary_data``, ``sync_symbols_off``, ``top_fe_reset``,
+       ``top_intake_sideband``, ``top_reset_core_dma``
+   * - Left out, adding under 0.1 lines and branches a processor second to
+       the tests above them (160)
+     - every other test with a testbench top, each named with its reason in
+       ``dv/coverage_tests.yaml``
    * - Left out, no testbench top (the generator is the test) (10)
-     - ``dumplevel_altboc_jitter``, ``dumplevel_altboc_pullin``,
-       ``dumplevel_bpsk_jitter``, ``dumplevel_cn0``, ``dumplevel_lobes_boc11``,
-       ``dumplevel_lobes_sideband``, ``dumplevel_lobes_sideband_receding``,
-       ``dumplevel_outage``, ``dumplevel_scurves``, ``model_selftest``
-   * - Left out, the full-size build, which compiles for over ten minutes. Its
-       units are the same modules as in the one-lane and two-lane builds at
-       other sizes, and the scheduler runs at full size in its own testbench
-       (3)
-     - ``top_full_load``, ``top_full_load_closed``, ``top_full_load_sideband``
+     - the ``dumplevel_*`` runs and ``model_selftest``
+   * - Left out, the full-size build, which compiles for over ten minutes.
+       Its units are the same modules as in the one-lane build at other
+       sizes, and the scheduler runs at full size in its own testbench (3)
+     - ``top_full_load``, ``top_full_load_closed``,
+       ``top_full_load_sideband``
+
+Every unit test that once failed only in the coverage build failed on a
+testbench fault, now fixed. A testbench drives each handshake port from one
+process that lowers the valid before it presents the next queued request,
+and reads case fields wider than 64 bits into plain variables, because the
+coverage build's Verilator commits two nonblocking writes of one process in
+one time step in source order and leaves wide dynamic-array elements read by
+``$fscanf`` at zero. ``top_track_outage`` and ``top_track_outage_aided``
+pass in the coverage build but need about 480 s of processor time each
+there, for 4.9 million core cycles of a mostly idle design.
 
 Figures
 ~~~~~~~
