@@ -79,13 +79,13 @@ endef
 
 GATE_NETLIST := $(BUILD)/gate/synth/$(TOP_layout).v
 
-# gate-test: the case of the top-level test made by the model, then the
-# testbench against the netlist
+# gate-test: the case made by the model's generator GATE_GEN, then the
+# top-level testbench against the netlist
 define GATE_TEST_RECIPE
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist, run make gate-synth"; exit 1; }
 	@rm -rf $(BUILD)/gate/$(GATE_TEST) && mkdir -p $(BUILD)/gate/$(GATE_TEST)
 	cd $(BUILD)/gate/$(GATE_TEST) && RB_ROOT=$(CURDIR) \
-	  python3 $(CURDIR)/dv/tests/top/gen_top.py --case $(GATE_CASE) --out case > gen.log 2>&1
+	  python3 $(CURDIR)/$(GATE_GEN) --case $(GATE_CASE) --out case > gen.log 2>&1
 	NUM_CORES=$(PNR_THREADS) tools/gate_sim.sh $(BUILD)/gate/$(GATE_TEST) dv/gate/gate_test.f tb_top \
 	  $(GATE_NETLIST) 2 +case=case +max_cycles=$(GATE_MAX_CYCLES)
 endef
