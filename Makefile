@@ -127,10 +127,13 @@ $(addprefix equivalence-,$(PNR_UNITS)): equivalence-%:
 	$(call EQUIVALENCE_RECIPE,$*)
 
 # gate-test: the layout build's netlist in one top-level test; gate-xreset: the
-# same netlist started from unknown state through reset
-GATE_TEST := top_two_lane
-GATE_CASE := two_lane
-GATE_MAX_CYCLES := 1500000
+# same netlist started from unknown state through reset. The gate-level case
+# runs a third of the time of top_two_lane, because the netlist simulates far
+# slower than the RTL.
+GATE_TEST := top_gate_two_lane
+GATE_CASE := gate_two_lane
+GATE_GEN := dv/gate/gen_gate.py
+GATE_MAX_CYCLES := 600000
 
 gate-synth:
 	$(GATE_SYNTH_RECIPE)
