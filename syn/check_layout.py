@@ -55,23 +55,26 @@ def read_corners(path):
     return corners
 
 
-def unrouted_nets(path):
-    """Signal nets of two or more pins that carry no wiring in the final DEF."""
+def net_counts(path):
+    """Signal nets of two or more pins in the final DEF, and those of them with no wiring."""
     if not path.is_file():
         raise Miss(f"missing layout {path}")
     text = path.read_text()
     section = re.search(r"^NETS \d+ ;$(.*?)^END NETS$", text, re.MULTILINE | re.DOTALL)
     if not section:
         raise Miss(f"{path} has no NETS section")
+    connecting = 0
     unrouted = 0
     for net in section.group(1).split(";"):
         if not net.strip():
             continue
         pins = net.count("(") - net.count("( *")
-        wired = re.search(r"\+ (ROUTED|FIXED|COVER)\b", net)
-        if pins >= 2 and not wired:
+        if pins < 2:
+            continue
+        connecting += 1
+        if not re.search(r"\+ (ROUTED|FIXED|COVER)\b", net):
             unrouted += 1
-    return unrouted
+    return connecting, unrouted
 
 
 def check(work):
@@ -93,7 +96,7 @@ def check(work):
     area = float(metric(finish, "finish__design__instance__area", finish_path))
     utilization = float(metric(finish, "finish__design__instance__utilization", finish_path))
 
-    unrouted = unrouted_nets(results / "6_final.def")
+    nets, unrouted = net_counts(results / "6_final.def")
 
     corners = read_corners(reports / "6_corners.rpt")
     for output in ("6_final.v", "6_final.def", "6_final.gds"):
@@ -119,6 +122,8 @@ def check(work):
         "tns": corners[("WC", "setup")][1],
         "hold": corners[("BC", "hold")][0],
         "drc": drc,
+        "nets": nets,
+        "wired": nets - unrouted,
         "routed": unrouted == 0 and not any(m.startswith("no 6_final") for m in misses),
     }
     return figures, misses
@@ -140,7 +145,7 @@ def main():
         print(
             "layout: {unit}: cells {cells}, macros {macros}, area {area:.0f} um2, "
             "utilization {utilization:.0%}, WC setup worst {setup:.1f} ps TNS {tns:.1f} ps, "
-            "BC hold worst {hold:.1f} ps, DRC {drc}, {state}".format(
+            "BC hold worst {hold:.1f} ps, DRC {drc}, nets routed {wired} of {nets}, {state}".format(
                 state="routed" if figures["routed"] else "not routed", **figures
             )
         )
