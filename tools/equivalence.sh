@@ -16,7 +16,9 @@ work=$4
 file_list=$5
 shift 5
 platform=${FLOW_HOME:?FLOW_HOME must name the flow scripts folder}/platforms/asap7/lib/NLDM
-budget=${EQCHECK_BUDGET_S:-1800}
+# rb_acq needs about 1,400 s on one thread and ran past 1,800 s on a
+# loaded machine, so the budget leaves room for that.
+budget=${EQCHECK_BUDGET_S:-5400}
 
 for input in "$netlist" "$file_list"; do
   test -f "$input" || { echo "equivalence: no file $input" >&2; exit 1; }
