@@ -3,18 +3,19 @@ Layout
 
 The layout build is ``rb_top_layout`` from ``rtl/rb_layout.f``, the block
 with 2 lanes, 4 L1/E1 and 4 L5/E5 channels. Synthesized whole it holds about
-550,000 cells, well past the 40,000 cells up to which a block is laid out in
-one piece. It is therefore laid out unit by unit. Each unit is synthesized
-alone from the full build's sources at the parameters that the layout build
-gives it, then placed and routed by the stock OpenROAD flow scripts on the
-ASAP7 platform. All units use one flow configuration, ``syn/config.mk``, and
-one constraints file, ``syn/layout.sdc``, both chosen by the unit's name.
-The two lanes of the layout build differ only in their ``LANE`` parameter,
+564,000 cells, well past the 40,000 cells up to which a block is laid out in
+one piece, so it is laid out unit by unit. Each unit is synthesized alone
+from the full build's sources at the parameters that the layout build gives
+it, then placed and routed by the stock OpenROAD flow scripts on the ASAP7
+platform. All units use one flow configuration, ``syn/config.mk``, and one
+constraints file, ``syn/layout.sdc``, both chosen by the unit's name. The
+two lanes of the layout build differ only in their ``LANE`` parameter,
 which no logic reads, so one layout of ``rb_lane`` stands for both.
 
-``make pnr`` runs every unit unattended and ends with a table of the figures
-below. It exits with 1 if any unit misses a check. ``make layout-UNIT``
-lays out one unit and ``make equivalence-UNIT`` checks its routed netlist.
+``make pnr`` runs every unit unattended, two at a time, and ends with one
+line of figures a unit. It exits with 1 if any unit misses a check.
+``make layout-UNIT`` lays out one unit and ``make equivalence-UNIT`` checks
+its routed netlist.
 
 Flow
 ----
@@ -23,8 +24,9 @@ Each unit goes through these steps:
 
 #. Synthesis of the unit at the slow corner with RVT cells and the fakeram
    macros, against ``syn/layout.sdc``, keeping out the cells that the
-   platform keeps out of placement (``DONT_USE_CELLS``). The run fails when
-   the estimate of the layout misses a clock.
+   platform keeps out of placement (``DONT_USE_CELLS``). A unit whose
+   synthesis estimate misses the clock goes on, and its routed timing
+   decides.
 #. The flow, with the netlist given as ``SYNTH_NETLIST_FILES``: floorplan at
    45% core utilization, macro placement with a 2 um halo, power grid,
    placement at a density of 0.60, clock tree, global and detailed route,
@@ -34,13 +36,18 @@ Each unit goes through these steps:
    (``POST_FINAL_REPORT_TCL``), writes the worst slack, the total negative
    slack and the count of failing endpoints for setup and for hold at both
    corners into ``6_corners.rpt``.
-#. ``syn/check_layout.py`` reads the flow's reports and fails on any miss.
-#. The routed netlist is proved equal to the unit's RTL.
+#. ``syn/check_layout.py`` reads the flow's reports and the final DEF, and
+   fails on any miss.
+#. The routed netlist is proved equal to the unit's RTL, with the macros
+   compared at their pins.
 
 Steps run at the slow corner (``CORNER = WC``) and both corners are timed
 (``CORNERS = WC BC``). The macros' Liberty files serve both corners, because
 the fakeram models come in one corner only. ``GDS_ALLOW_EMPTY`` lets the
-macros, which have no layout in the platform, stay empty in the GDS.
+macros, which have no layout in the platform, stay empty in the GDS. Unit
+pins may use every routing track (``PLACE_PINS_ARGS``), because the wider
+units have more pins than every second track of a die sized by its cells
+can take.
 
 Constraints
 -----------
@@ -81,79 +88,117 @@ A unit passes when all of the following hold:
 * the routed netlist is proved equal to the RTL.
 
 A report that is missing, or a line of ``6_corners.rpt`` that the check can't
-read, fails the unit.
+read, fails the unit. An equivalence check that ends without an answer
+within its time budget fails too.
 
 Results
 -------
 
-Each row comes from its ``make layout-UNIT`` target (equivalence from
-``make equivalence-UNIT``). Cells count the standard cells of the routed
-unit, with taps, clock tree and repair buffers, and without fill. Area and
-utilization include the macros. The WNS at WC is 0 ps wherever the worst
-slack is positive, so the table gives the worst slack itself.
+Every figure below was measured on the present RTL by ``make pnr``, each row
+by the unit's own ``make layout-UNIT`` target, which ``make pnr`` calls, and
+the equivalence by ``make equivalence-UNIT``. Parameters are those given to
+the unit's top, and a unit with none is the same in both builds. Cells count
+the standard cells of the routed unit, with taps, clock tree and repair
+buffers, and without fill. Area and utilization include the macros.
 
-=========  =======  ======  ==========  =====  ===================  ===========  ==================  ===  ======  ===========  ======================
-Unit       Cells    Macros  Area (um2)  Util.  WC setup worst (ps)  WC TNS (ps)  BC hold worst (ps)  DRC  Routed  Equivalence  Target
-=========  =======  ======  ==========  =====  ===================  ===========  ==================  ===  ======  ===========  ======================
-rb_intake  61,585   0       8,233       48%    +858.6               0.0          +10.5               0    yes     proved       ``make layout-intake``
-rb_ring    19,289   4       13,348      47%    +693.2               0.0          +6.6                0    yes     proved       ``make layout-ring``
-rb_sched   55,431   3       11,032      54%    +228.1               0.0          +24.9               0    yes     proved       ``make layout-sched``
-rb_lane    93,966   0       12,236      53%    +336.2               0.0          +26.7               0    yes     proved       ``make layout-lane``
-rb_code    82,110   18      57,028      46%    +566.7               0.0          +14.6               0    yes     proved       ``make layout-code``
-rb_comb    119,261  2       17,411      49%    +322.7               0.0          +9.1                0    yes     proved       ``make layout-comb``
-rb_loop    19,684   3       5,857       48%    +455.1               0.0          +29.3               0    yes     proved       ``make layout-loop``
-rb_sync    9,261    5       2,855       48%    +303.1               0.0          +22.1               0    yes     proved       ``make layout-sync``
-rb_acq     134,691  27      81,211      46%    +30.8                0.0          +14.5               0    yes     proved       ``make layout-acq``
-rb_meas    33,768   0       5,183       49%    +105.3               0.0          +20.1               0    yes     proved       ``make layout-meas``
-rb_host    35,469   17      11,388      48%    +602.5               0.0          +20.7               0    yes     proved       ``make layout-host``
-=========  =======  ======  ==========  =====  ===================  ===========  ==================  ===  ======  ===========  ======================
+=========  ======================================================  =======  ======  ==========  ===========  ======================
+Unit       Parameters                                              Cells    Macros  Area (um2)  Utilization  Target
+=========  ======================================================  =======  ======  ==========  ===========  ======================
+rb_intake  none                                                    62,138   0       8,233       48%          ``make layout-intake``
+rb_ring    LANES=2                                                 19,128   4       13,335      47%          ``make layout-ring``
+rb_sched   LANES=2, L1_CHANNELS=4, E5_CHANNELS=4                   55,431   3       11,032      54%          ``make layout-sched``
+rb_lane    none                                                    97,069   0       12,419      53%          ``make layout-lane``
+rb_code    LANES=2, CHANNELS=8                                     82,110   18      57,028      46%          ``make layout-code``
+rb_comb    LANES=2, L1_CHANNELS=4                                  130,968  5       20,164      49%          ``make layout-comb``
+rb_loop    none                                                    20,973   3       6,058       48%          ``make layout-loop``
+rb_sync    none                                                    9,598    5       2,901       48%          ``make layout-sync``
+rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
+rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
+rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=4  35,469   17      11,388      48%          ``make layout-host``
+=========  ======================================================  =======  ======  ==========  ===========  ======================
 
-Every unit routes with no DRC violation and meets setup and hold at both
-corners. ``rb_acq`` is the tightest, with 31 ps of setup slack,
-because its clock tree reaches 27 macros and shows 312 ps of setup skew.
-``rb_loop``, ``rb_sync`` and ``rb_ring`` were laid out before pins were
-allowed on every track, which changes only their pin placement.
+The worst setup slack is given at the slow corner and the worst hold slack
+at the fast corner. The WNS is 0 ps wherever the worst slack is positive, so
+the table gives the worst slack itself. No unit has a failing endpoint at
+either corner for either check.
 
-``rb_meas`` misses the clock by 18 ps in its synthesis estimate (from the
-``ring_status.origin`` port into the epoch register) and meets it with
-105 ps to spare once routed. Unit synthesis for layout therefore goes on
-past a missed estimate, and the routed timing decides. ``rb_sched`` first
-stopped at pin placement, with 8,525 pins for a die sized by its cells,
-which led to pins on every track.
+=========  ===================  ==================  ===  ==================  ===========  ===========================
+Unit       WC setup worst (ps)  BC hold worst (ps)  DRC  Nets routed         Equivalence  Target
+=========  ===================  ==================  ===  ==================  ===========  ===========================
+rb_intake  +858.7               +14.0               0    65,350 of 65,350    proved       ``make equivalence-intake``
+rb_ring    +663.4               +8.4                0    17,720 of 17,720    proved       ``make equivalence-ring``
+rb_sched   +228.1               +24.9               0    57,240 of 57,240    proved       ``make equivalence-sched``
+rb_lane    +299.9               +22.6               0    99,851 of 99,851    proved       ``make equivalence-lane``
+rb_code    +566.7               +14.6               0    77,818 of 77,818    proved       ``make equivalence-code``
+rb_comb    +235.4               +11.9               0    137,941 of 137,941  proved       ``make equivalence-comb``
+rb_loop    +342.2               +22.8               0    20,586 of 20,586    proved       ``make equivalence-loop``
+rb_sync    +188.3               +13.1               0    9,122 of 9,122      proved       ``make equivalence-sync``
+rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
+rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
+rb_host    +602.5               +20.7               0    34,457 of 34,457    proved       ``make equivalence-host``
+=========  ===================  ==================  ===  ==================  ===========  ===========================
+
+Every unit routes every net with no DRC violation, meets setup and hold at
+both corners, and is proved equal to its RTL. The slack columns come from
+``make layout-UNIT`` and the equivalence column from
+``make equivalence-UNIT``. ``rb_meas`` is the tightest, with 105 ps of setup
+slack. It misses the clock by 18 ps in its synthesis estimate (from the
+``ring_status.origin`` port into the epoch register) and meets it once
+routed. ``rb_acq`` follows with 160 ps, because its clock tree reaches 27
+macros and shows 315 ps of setup skew.
+
+The equivalence proof of ``rb_acq`` ran out of its wall budget of 1,800 s
+within ``make pnr``, on a machine loaded with other jobs, and gave no answer.
+``make equivalence-acq``, run again on one thread, proved it in 1,406 s, and
+the default budget is now 5,400 s.
 
 Gate level
 ----------
 
 ``make gate-synth`` synthesizes the whole layout build against
-``syn/rb_top.sdc``. ``make gate-xreset`` runs ``dv/gate/tb_gate_xreset.sv``
-against that netlist with the ASAP7 cell models, every register starting
-unknown. Both resets are held for 16 front-end cycles with all inputs idle
-and known. From 8 front-end cycles after release, for 2,000 core cycles,
-every control output must be known at each falling edge of its clock: the
-AXI4-Lite ready and valid outputs, ``m_axi_awvalid``, ``m_axi_wvalid``,
-``m_axi_bready``, ``irq``, ``pps_out`` and the three gain words. It passes.
+``syn/rb_top.sdc``, with its 150 ps of setup uncertainty. The netlist holds
+564,006 cells, 130,050 of them registers, in 223,663 square microns, and
+meets the core clock with 12 ps to spare by the estimate of the layout. The
+run took 955 s on one thread.
 
-``make gate-test`` runs the top-level test ``top_two_lane`` (dumps to DMA,
-compared with the model's records) against the same netlist, through
-``dv/gate/rb_top.sv``, which stands in for ``rb_top`` at the layout build's
-sizes. The checker modules are not bound, because the netlist has no unit
-modules, so the testbench's own comparison decides.
+``make gate-xreset`` runs ``dv/gate/tb_gate_xreset.sv`` against that
+netlist with the ASAP7 cell models, every register starting unknown. Both
+resets are held for 16 front-end cycles with all inputs idle and known. From
+8 front-end cycles after release, for 2,000 core cycles, every control
+output must be known at each falling edge of its clock: the AXI4-Lite ready
+and valid outputs, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``irq``, ``pps_out`` and the three gain words. It passes, in 36 s.
 
-The gate-level run of ``top_two_lane`` has not passed yet. One run was
-stopped after 41 minutes on a shared machine, in which the simulator had
-used 10 minutes of processor time without reaching the end of the test. The
-same test takes 27 s at RTL. Its outcome is open.
+``make gate-test`` runs one top-level case against the same netlist,
+through ``dv/gate/rb_top.sv``, which stands in for ``rb_top`` at the layout
+build's sizes. The checker modules are not bound, because the netlist has no
+unit modules, so the testbench's own comparison with the model's records
+decides. The case is ``gate_two_lane``, written by ``dv/gate/gen_gate.py``
+from the model. It runs two L1/E1 and two L5/E5 channels (RAM and LFSR
+codes, BPSK and BOC codes, secondary codes), so that chunks of two channels
+wait for the two lanes at once, with two required dumps a channel, over
+245 us of simulated time. That is a third of
+``top_two_lane``, which on the netlist had used 5 minutes of processor
+time without finishing when it was stopped after 30 minutes. The same case
+runs at RTL as the test ``top_gate_two_lane``, while ``top_two_lane`` stays
+an RTL test.
+
+====================  ===================================  ======  ========
+Target                Run                                  Result  Time
+====================  ===================================  ======  ========
+``make gate-synth``   layout build, 564,006 cells          met     955 s
+``make gate-xreset``  2,000 core cycles after reset        passed  36 s
+``make gate-test``    ``gate_two_lane``, 8 dump records    passed  1,772 s
+====================  ===================================  ======  ========
+
+The times are wall times on a machine shared with other jobs.
 
 Run time
 --------
 
 ``make pnr`` lays out two units at a time with two threads each
-(``PNR_JOBS`` and ``PNR_THREADS``), largest first, and ends with the figures
-of every unit. It has not yet been run as one command from end to end. The
-units above were run with one thread each on a machine shared with other
-jobs, at loads of 13 to 50 on 8 cores, so their wall times (4 to 81 minutes
-a unit) are no guide. The flow's steps took between 64 s (``rb_sync``) and
-914 s (``rb_acq``) of processor time a unit, 2,796 s for the eight units
-that finished first, and an equivalence check from under a minute to about
-30 minutes. From these figures ``make pnr`` is expected to take about one
-hour on four otherwise idle threads.
+(``PNR_JOBS`` and ``PNR_THREADS``), largest first. It ran from end to end as
+one command in 6,245 s, at loads of 7 to 31 on 8 cores, and exited with 1
+for the one equivalence check that ran out of its budget (see above).
+Synthesis and layout of one unit took from 87 s (``rb_sync``) to 2,508 s
+(``rb_code``) of wall time, the longest while the machine was most loaded.

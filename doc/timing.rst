@@ -331,36 +331,47 @@ Layout against the estimate
 ---------------------------
 
 Each unit of the layout build was synthesized alone against
-``syn/layout.sdc`` and then placed and routed (see the layout document). The
-table compares the synthesis estimate of the worst core-clock slack with the
-setup slack at the slow corner after routing, timed on extracted wires, and
-gives the setup skew of the routed clock tree.
+``syn/layout.sdc`` and then placed and routed by ``make layout-UNIT`` (see
+the layout document). The table compares the synthesis estimate of the
+worst core-clock slack (from the unit's synthesis log) with the setup slack
+at the slow corner after routing, timed on extracted wires, and gives the
+setup skew of the routed clock tree. The column "Layout adds" is the
+estimate less the routed slack, so a negative figure means that the routed
+unit has more slack than synthesis foresaw. All figures are of the present
+RTL.
 
-=========  =============  ===============  ===============
-Unit       Estimate (ps)  Routed, WC (ps)  Setup skew (ps)
-=========  =============  ===============  ===============
-rb_intake  +156           +858.6           16
-rb_ring    +222           +693.2           23
-rb_sched   +26            +228.1           194
-rb_lane    +6             +336.2           25
-rb_code    +26            +566.7           47
-rb_comb    +11            +322.7           31
-rb_loop    +18            +455.1           101
-rb_sync    +30            +303.1           98
-rb_acq     +12            +30.8            312
-rb_meas    -18            +105.3           21
-rb_host    +12            +602.5           172
-=========  =============  ===============  ===============
+=========  =============  ===============  ================  ===============
+Unit       Estimate (ps)  Routed, WC (ps)  Layout adds (ps)  Setup skew (ps)
+=========  =============  ===============  ================  ===============
+rb_intake  +297           +858.7           -562              21
+rb_ring    +222           +663.4           -441              18
+rb_sched   +26            +228.1           -202              194
+rb_lane    +6             +299.9           -294              24
+rb_code    +26            +566.7           -541              47
+rb_comb    +1             +235.4           -234              32
+rb_loop    +9             +342.2           -333              105
+rb_sync    +1             +188.3           -187              80
+rb_acq     +125           +160.2           -35               315
+rb_meas    -18            +105.3           -123              21
+rb_host    +12            +602.5           -590              172
+=========  =============  ===============  ================  ===============
 
-In every unit the routed slack is larger than the estimate, by 19 to 702 ps,
-so the layout adds no delay beyond what synthesis foresees at unit size. The
-estimate is pessimistic, and repair after placement and routing recovers
-more than the wires and clock tree cost. The routed clock trees show setup
-skews of 172 to 312 ps where a tree reaches many macros (``rb_host``,
-``rb_sched``, ``rb_acq``) and about 100 ps or less elsewhere. A die of the
-whole block will have longer clock trees than any unit, so ``syn/rb_top.sdc``
-holds back 150 ps of setup uncertainty on ``core_clk``, and ``make synth``
-must meet the clock with it.
+In every unit the routed slack is larger than the estimate, by 35 ps
+(``rb_acq``) to 590 ps (``rb_host``), so at unit size the layout adds no
+delay beyond what synthesis foresees. The estimate already counts wires,
+the clock tree and port buffers, and repair after placement and routing
+recovers more than they cost. The 150 ps of setup uncertainty that
+``syn/rb_top.sdc`` holds back therefore covers what the layout adds at unit
+size, and none of it is used there.
+
+The units do not measure two things that a die of the whole block adds. The
+wires between units are budgeted here as 30% of the period at each port,
+not routed, and the clock tree of the whole die will be longer than any
+unit's. The routed trees show setup skews of 172 to 315 ps where a tree
+reaches many macros (``rb_host``, ``rb_sched``, ``rb_acq``) and about
+100 ps or less elsewhere. ``rb_acq``, with the largest skew, gains only
+35 ps over its estimate. The 150 ps stays held back for these, and
+``make synth`` must meet the clock with it.
 
 ``make synth`` was run on the full build with the 150 ps held back (the
 figures of the results table above come from earlier runs). Synthesis
