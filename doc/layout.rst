@@ -179,9 +179,12 @@ codes, BPSK and BOC codes, secondary codes), so that chunks of two channels
 wait for the two lanes at once, with two required dumps a channel, over
 245 us of simulated time. That is a third of
 ``top_two_lane``, which on the netlist had used 5 minutes of processor
-time without finishing when it was stopped after 30 minutes. The same case
-runs at RTL as the test ``top_gate_two_lane``, while ``top_two_lane`` stays
-an RTL test.
+time without finishing when it was stopped after 30 minutes on a loaded
+machine. The same case runs at RTL as the test ``top_gate_two_lane``.
+``top_two_lane`` itself stays an RTL test, and it also passes on the
+netlist when ``make gate-test`` is given ``GATE_TEST=top_two_lane``,
+``GATE_CASE=two_lane``, ``GATE_GEN=dv/tests/top/gen_top.py`` and
+``GATE_MAX_CYCLES=1500000``.
 
 ====================  ===================================  ======  ========
 Target                Run                                  Result  Time
@@ -189,9 +192,11 @@ Target                Run                                  Result  Time
 ``make gate-synth``   layout build, 564,006 cells          met     955 s
 ``make gate-xreset``  2,000 core cycles after reset        passed  36 s
 ``make gate-test``    ``gate_two_lane``, 8 dump records    passed  1,772 s
+``make gate-test``    ``top_two_lane``, 57 dump records    passed  1,299 s
 ====================  ===================================  ======  ========
 
-The times are wall times on a machine shared with other jobs.
+The times are wall times on a machine shared with other jobs, whose load
+fell from about 20 to under 10 between the two ``make gate-test`` runs.
 
 Run time
 --------
