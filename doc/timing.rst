@@ -89,14 +89,15 @@ rb_top_layout   246,538     67,760     20 x 256x256, 6 x 64x256,            +14 
 ==============  ==========  =========  ===================================  ===========  ===============
 
 Every unit meets 2,444 ps alone, and so do the full build and the layout
-build. The rows of ``rb_sched``, ``rb_lane``, ``rb_comb``, ``rb_host`` and
-the full build come from runs after the changes described under worst paths.
-The other rows, and the layout build, were measured before them. The
-``rb_loop`` row was measured after the subcarrier-delay loop, aiding and the
-loop registers were added, and the layout build has not been synthesized
-since. The full build, with the acquisition engine, was last synthesized
-after the set-up and spectrum changes below. It has an area of 299,450
-square microns, and it meets the clock with 150 ps held back by 1 ps.
+build. The unit rows and the full-build row of this table come from earlier
+runs (the full build then met the clock with 150 ps held back by 1 ps), and
+the layout-build row from a run before the layout build gained the
+acquisition engine. On the present RTL, ``make synth`` meets the core clock
+on the full build with 150 ps held back and 37 ps to spare (see the end of
+the layout section), ``make gate-synth`` meets it on the layout build with
+150 ps held back and 12 ps to spare (564,006 cells, 130,050 registers), and
+the synthesis estimate of each unit alone is given beside its routed slack
+in the layout section.
 
 Worst paths
 -----------
@@ -319,13 +320,14 @@ Instance                                           Macro                Count
 Remaining margins
 -----------------
 
-The full build meets the core clock by 1 ps, so ``make synth`` passes. With
-100 ps of setup uncertainty on the core clock it meets it by 10 ps, and with
-150 ps by 1 ps, so every core-clock path has at least 150 ps to spare by the
-estimate. The latest path with 150 ps held back is a single 32-bit add of
-the lane set-up (three times the code rate), so any further gain would come
-from splitting plain adds. Hold was not timed,
-because synthesis does not time it, and no layout was run for these figures.
+On the present RTL the full build meets the core clock with 150 ps of setup
+uncertainty held back and 37 ps to spare (``make synth``), so every
+core-clock path has at least 187 ps to spare by the estimate. The latest
+path then runs through a twiddle product of the acquisition transform. An
+earlier run, in which the full build met the clock by 1 ps with 150 ps held
+back, had its latest path in a single 32-bit add of the lane set-up (three
+times the code rate). Hold was not timed in these runs, because synthesis
+does not time it. The layouts of the units time it at the fast corner.
 
 Layout against the estimate
 ---------------------------
