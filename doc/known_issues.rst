@@ -143,6 +143,18 @@ Weaknesses
        mixes channels and padding, ``pick:prove`` proves the whole tree at
        16 channels, and the formal section of the verification document
        gives the argument for the rest (``make formal``)
+   * - setup uncertainty for the whole die
+     - the 150 ps that ``make synth`` holds back was checked against the
+       layouts of the units alone (``make pnr``), where the routed slack
+       exceeds the estimate in every unit. Wires between units, budgeted as
+       30% of the period at each port, and the clock tree of a whole die
+       are not laid out
+   * - gate-level checks
+     - the netlist has no unit modules, so no checker or probe is bound in
+       ``make gate-test``, and the testbench's comparison with the model
+       alone decides. The case ``gate_two_lane`` is built so that chunks of
+       two channels wait for both lanes at once, but the run does not check
+       that the second lane took chunks
    * - coverage reach
      - ``make coverage`` counts a ranked subset of the tests, and the one-lane
        top is its only top-level build, so code that only another size
@@ -160,30 +172,6 @@ Weaknesses
 Checks not yet run
 ------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Reason
-   * - coverage in CI
-     - ``make coverage`` measures 99.0% of the RTL's lines and 97.7% of its
-       branches over the tests that pass in its Verilator builds, but it is
-       not in CI and fails as it stands. One run took 71 minutes with three
-       jobs on a shared machine, far past the CI aim; 36 of 186 tests fail
-       in the Verilator build while they pass in the simulator (combiner
-       and loop, synchronization, transform, code generator and six lane
-       unit tests, and the two outage tests over their time limit), with
-       the causes not yet found beyond the combiner's testbench; and the
-       cover point ``c_core_reset_in_dma`` (a core reset while a DMA beat is
-       offered) is hit by no test
-   * - layout, equivalence and gate level on the present RTL
-     - every unit of the two-lane build was laid out and proved equal to
-       its RTL (``doc/layout.rst``), but from the RTL as it stood before
-       this release's changes to the synchronization, combiner, loop and
-       intake units; those runs have not been repeated. ``make pnr`` has
-       not been run as one command from end to end (about an hour on four
-       idle threads by the measured processor times)
-   * - gate-level top-level test
-     - ``make gate-test`` (``top_two_lane`` on the layout build's netlist)
-       has not passed: its one run was stopped unfinished after 41 minutes
-       on a shared machine. ``make gate-xreset`` passes
+None listed. ``make pnr``, ``make equivalence``, ``make gate-synth``,
+``make gate-test`` and ``make gate-xreset`` stay outside CI, and their
+latest results are in the layout document.
