@@ -803,14 +803,12 @@ The figures cover every file under ``rtl/`` except these, which
 Results
 ~~~~~~~
 
-The run was measured with ``COVERAGE_JOBS=4`` on a shared eight-core
-machine under a load of 15 to 25, from a clean model folder, so every model
-was compiled. The times for eight and two cores are estimates from these
-figures. On eight cores the run is bound by its longest path, the build of
-the one-lane top followed by ``top_track_sync`` (280 s of processor time).
-That build took between 317 and 727 s of wall time with two compile jobs on
-this machine, most of it in one large file of the testbench. On two cores
-the run is bound by its processor time.
+The figures are those of the coverage step of ``.ci/run`` on a clean clone
+on an eight-core machine, with every model compiled from scratch. The run is
+bound by its longest path, the build of the one-lane top (about 520 s with
+four compile jobs, most of it in one large file of the testbench) followed
+by its longest counted test. On two cores it would be bound by its
+processor time, about 20 minutes by that figure; it was not measured there.
 
 .. list-table::
    :header-rows: 1
@@ -820,25 +818,22 @@ the run is bound by its processor time.
    * - tests counted
      - 46, every one passing
    * - RTL lines
-     - 5,954 of 6,051 (98.4%)
+     - 5,963 of 6,051 (98.5%)
    * - RTL branches
-     - 2,575 of 2,698 (95.4%)
+     - 2,587 of 2,698 (95.9%)
    * - cover points
-     - all 47 hit
+     - all 45 hit
    * - processor time
-     - 3,031 s, of which 2,302 s build the twelve models
-   * - wall time, four jobs, shared machine
-     - 17 min 22 s
+     - 2,350 s
    * - wall time, eight cores
-     - about 10 min (estimate)
-   * - wall time, two cores
-     - about 26 min (estimate)
+     - 523 s
 
 Every test with a testbench top that passes in the coverage build reached
-98.5% of the lines and 95.7% of the branches together, so the tests left
-out for time add 0.1 and 0.3 points. The library unit has the lowest line
-figure (88.4%) because ten of its eleven missed lines are the RAM wrapper's
-macro-shape function (``rb_ram_sp.sv``), which runs at elaboration only.
+98.6% of the lines and 96.1% of the branches together in the ranking run,
+so the tests left out add about 0.1 and 0.2 points. The library unit has the
+lowest line figure (88.4%) because ten of its eleven missed lines are the
+RAM wrapper's macro-shape function (``rb_ram_sp.sv``), which runs at
+elaboration only.
 ``build/coverage/missed.txt`` lists the lines and branches that no counted
 test reached.
 
