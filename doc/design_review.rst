@@ -169,8 +169,9 @@ First review
      - Those runs use a compiled build, loop trials are interleaved over
        the channel slots, and every test has a wall-time budget.
      - ``top_full_load`` runs the 10 ms full-load case (4.1 million core
-       cycles) in the simulator's compiled build in about two minutes, so
-       it stays in ``make test``. The dump-level runs use a Verilator build
+       cycles) in the simulator's compiled build within its 1,200 s limit
+       (376 s in the clean-clone CI run), so it stays in
+       ``make test``. The dump-level runs use a Verilator build
        of the combiner and loop (about a minute to build, shared by the
        runs) with one trial on each channel slot, each under a run budget:
        jitter 36 s, pull-in 40 s, outages 88 s, BPSK check 20 s, lobe runs

@@ -33,7 +33,7 @@ BUILD_LIMIT_S = 3600
 # Builds left out, with the reason printed in the run.
 BUILDS_LEFT_OUT = {
     "dv/tb/tb_top_load.f": "the full-size build compiles for over ten minutes; each of its "
-    "units is compiled and run in the two-lane build and in the unit testbenches",
+    "units is compiled and run in the one-lane build and in the unit testbenches",
 }
 
 
