@@ -13,4 +13,5 @@ rb_reg_if.sv
 rb_ring_rd_if.sv
 rb_ring_status_if.sv
 rb_sec_rd_if.sv
+rb_sym_if.sv
 rb_writeback_if.sv

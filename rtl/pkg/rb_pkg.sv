@@ -241,6 +241,33 @@ package rb_pkg;
     logic [LFSR_W-1:0] a;
   } lfsr_state_t;
 
+  // symbol synchronization settings of a channel, part of its configuration
+  localparam int unsigned SYM_LEN_W = 5;
+  localparam int unsigned SYM_WIN_W = 4;
+  localparam int unsigned SEC_WIN_W = 4;
+  localparam int unsigned SEC_WIN_UNIT = 16;
+  localparam int unsigned SEC_WIN_MAX = 256;
+  localparam int unsigned SEC_WIN_COUNT_W = 9;
+  localparam int unsigned SYM_SUM_W = 24;
+  localparam int unsigned SYNC_TOL_W = 8;
+
+  typedef enum logic [1:0] {
+    SYM_OFF       = 2'd0,
+    SYM_HISTOGRAM = 2'd1,
+    SYM_SECONDARY = 2'd2
+  } sym_mode_t;
+
+  // CFG3 bits 31:14
+  typedef struct packed {
+    logic [2:0]           pad;
+    logic [SYM_LEN_W-1:0] len1;
+    logic                 sec_search;
+    logic                 out;
+    logic                 lobes;
+    logic [SYM_LEN_W-1:0] len0;
+    sym_mode_t            mode;
+  } sym_cfg_t;
+
   // channel configuration, written only by commits (context words 0 and 1);
   // register CFGk holds bits 32k+31..32k, and no field crosses a register
   typedef struct packed {
@@ -253,7 +280,7 @@ package rb_pkg;
 
   typedef struct packed {
     sec_cfg_t [N_CODES-1:0]    sec;
-    logic [17:0]               pad_slot_d;
+    sym_cfg_t                  sym;
     logic [SLOT_W-1:0]         data_slot1;
     logic [1:0]                pad_slot_c;
     logic [SLOT_W-1:0]         data_slot0;
@@ -262,9 +289,9 @@ package rb_pkg;
     logic [1:0]                pad_slot_a;
     logic [SLOT_W-1:0]         pilot_slot0;
     logic [LOBE_RATIO_W-1:0]   lobe_ratio;
-    logic [3:0]                pad_vel;
+    logic [SEC_WIN_W-1:0]      sec_win;
     logic [TAP_OFF_W-1:0]      vel_off;
-    logic [3:0]                pad_el;
+    logic [SYM_WIN_W-1:0]      bit_win;
     logic [TAP_OFF_W-1:0]      el_off;
     logic [1:0]                pad_mode;
     logic [CHIP_IDX_W-1:0]     code_len;
@@ -435,6 +462,11 @@ package rb_pkg;
     logic [N_LOBES-1:0]                saturated;
     logic                              overrun;
     logic                              sync_applied;
+    sym_cfg_t                          sym;
+    logic [SYM_WIN_W-1:0]              bit_win;
+    logic [SEC_WIN_W-1:0]              sec_win;
+    logic                              data_en;
+    logic [N_LOBES-1:0]                data_sec;
     logic [LOBE_RATIO_W-1:0]           lobe_ratio;
     logic [EPOCH_W-1:0]                int_len;
     logic [SEC_IDX_W-1:0]              sec_base;
@@ -575,34 +607,43 @@ package rb_pkg;
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
   // sym_p0: lobe 0's own term of the split prompt (sym_p for a single lobe),
-  // shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len and the lobe 0
-  // pilot secondary code (base, length, index of the integrated epoch) from the dump
+  // sym_dp0, sym_dp1: each lobe's own term of the split data prompt (sym_dp and 0 for a
+  // single lobe), shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len,
+  // the synchronization settings, the lobe 0 pilot secondary code (base, length, index of
+  // the integrated epoch) and each lobe's data index from the dump
   typedef struct packed {
-    logic [CH_W-1:0]          ch;
-    logic [GEN_W-1:0]         gen;
-    logic [CHUNK_W-1:0]       chunk;
-    logic [CHUNK_LOG2-1:0]    offset;
-    logic                     split;
-    logic                     sync_applied;
-    logic [EPOCH_W-1:0]       int_len;
-    logic [SEC_IDX_W-1:0]     sec_base;
-    logic [SEC_LEN_W-1:0]     sec_len;
-    logic [SEC_IDX_W-1:0]     sec_idx;
-    logic                     null_disc;
-    logic                     prev_valid;
-    logic                     code_lock;
-    logic                     phase_lock;
-    logic [CN0_W-1:0]         cn0;
-    logic signed [DISC_W-1:0] sym_p0;
-    logic signed [DISC_W-1:0] sym_dp;
-    logic signed [DISC_W-1:0] sym_p;
-    logic signed [DISC_W-1:0] sp_disc;
-    logic signed [DISC_W-1:0] sc_disc;
-    logic signed [DISC_W-1:0] code_disc;
-    logic signed [DISC_W-1:0] fll_disc;
-    logic signed [DISC_W-1:0] pll_disc;
-    nco_ctl_t                 ctl;
-    loop_cfg_t                cfg;
+    logic [CH_W-1:0]                   ch;
+    logic [GEN_W-1:0]                  gen;
+    logic [CHUNK_W-1:0]                chunk;
+    logic [CHUNK_LOG2-1:0]             offset;
+    logic                              split;
+    logic                              sync_applied;
+    sym_cfg_t                          sym;
+    logic [SYM_WIN_W-1:0]              bit_win;
+    logic [SEC_WIN_W-1:0]              sec_win;
+    logic                              data_en;
+    logic [N_LOBES-1:0][SEC_IDX_W-1:0] data_idx;
+    logic [EPOCH_W-1:0]                int_len;
+    logic [SEC_IDX_W-1:0]              sec_base;
+    logic [SEC_LEN_W-1:0]              sec_len;
+    logic [SEC_IDX_W-1:0]              sec_idx;
+    logic                              null_disc;
+    logic                              prev_valid;
+    logic                              code_lock;
+    logic                              phase_lock;
+    logic [CN0_W-1:0]                  cn0;
+    logic signed [DISC_W-1:0]          sym_dp1;
+    logic signed [DISC_W-1:0]          sym_dp0;
+    logic signed [DISC_W-1:0]          sym_p0;
+    logic signed [DISC_W-1:0]          sym_dp;
+    logic signed [DISC_W-1:0]          sym_p;
+    logic signed [DISC_W-1:0]          sp_disc;
+    logic signed [DISC_W-1:0]          sc_disc;
+    logic signed [DISC_W-1:0]          code_disc;
+    logic signed [DISC_W-1:0]          fll_disc;
+    logic signed [DISC_W-1:0]          pll_disc;
+    nco_ctl_t                          ctl;
+    loop_cfg_t                         cfg;
   } disc_t;
 
   // combiner operands, rotated lobe values at the scale of the sums
@@ -616,6 +657,19 @@ package rb_pkg;
     logic signed [COMB_OP_W-1:0] q;
     logic signed [COMB_OP_W-1:0] i;
   } comb_op_t;
+
+  // symbol link from synchronization to the decoder, one item a cycle at most;
+  // a flush item carries only ch and gen
+  typedef struct packed {
+    logic                        flush;
+    logic [CH_W-1:0]             ch;
+    logic [GEN_W-1:0]            gen;
+    logic                        lobe;
+    logic                        polarity;
+    logic [SEC_IDX_W-1:0]        sec_idx;
+    logic [SCOUNT_W-1:0]         index;
+    logic signed [SYM_SUM_W-1:0] value;
+  } sym_item_t;
 
   // loop to scheduler
   typedef struct packed {
@@ -715,7 +769,8 @@ package rb_pkg;
     CFG_ERR_BUSY         = 4'd7,
     CFG_ERR_START_WINDOW = 4'd8,
     CFG_ERR_E5_MODE      = 4'd9,
-    CFG_ERR_STREAM       = 4'd10
+    CFG_ERR_STREAM       = 4'd10,
+    CFG_ERR_SYNC         = 4'd11
   } cfg_err_t;
 
   // interrupt causes
