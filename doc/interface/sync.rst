@@ -3,12 +3,16 @@ Synchronization unit
 
 The synchronization unit (``rb_sync``) is placed on the update path between
 the loop unit and the scheduler. It watches every discriminator set that the
-loop takes, pairs it with the loop's update for that set, finds the data bit
-edges of each channel from the signs of its prompt, moves the lane's epoch
-count so that longer integrations start on bit edges, finds the secondary
-phase of the channel's code 0 and moves the lane's secondary index onto it,
-and writes the channel's bit-aligned soft symbols and its synchronization events
-as symbol records. Updates pass through it in order, one for one.
+loop takes and pairs it with the loop's update for that set. For each channel
+it finds the data symbol edges, either from the signs of the prompt (bit
+synchronization by histogram) or from the secondary phase of the channel's
+code 0, moves the lane's epoch count so that integrations start on symbol
+edges, and forms soft symbols of one stream, or of two for a split channel
+whose lobes carry separate messages. Code 0's secondary phase is found by a
+search engine shared by all channels, which scores every hypothesis against a
+stored window of prompt signs. Symbols leave as symbol records to the host
+and on the symbol link to the decoder. Updates pass through the unit in order,
+one for one.
 
 Ports
 ~~~~~
@@ -34,19 +38,83 @@ Ports
      - NCO updates to the scheduler (``rb_nco_update_if``)
    * - ``record``
      - out
-     - symbol records to the host DMA (``rb_record_if``), ring ``RING_SYM``
+     - symbol and event records to the host DMA (``rb_record_if``), ring
+       ``RING_SYM``
    * - ``sec_rd``
      - out
      - word reads of the secondary memory in ``rb_code``
        (``rb_sec_rd_if``)
-   * - ``bit_epochs``, ``bit_win``, ``symbols_on``, ``sec_on``
+   * - ``symbols``
+     - out
+     - the symbol link (``rb_sym_if``, modport ``source``)
+   * - ``tol_signed``, ``tol_magnitude``
      - in
-     - settings from the combiner register ``SYNC_BIT``
+     - search tolerances from the combiner register ``SYNC_SEARCH``
 
-Registers
-~~~~~~~~~
+The parameter ``CHANNELS`` is the number of channels of the build (80 in the
+full build, 8 in the layout build).
 
-The settings lie in the combiner's register range.
+Settings
+~~~~~~~~
+
+Every synchronization setting belongs to the channel. The fields lie in the
+channel configuration, take effect through a commit at a chunk boundary, and
+reach the unit with each discriminator set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - CFG3
+     - 15:14
+     - ``sym.mode``
+     - symbol timing: 0 off, 1 by histogram (``SYM_HISTOGRAM``), 2 from code
+       0's secondary phase (``SYM_SECONDARY``); 3 is refused at commit
+   * - CFG3
+     - 20:16
+     - ``sym.len0``
+     - symbol length ``N0`` of stream 0 in primary epochs, 1 to 31, 0 for 32
+   * - CFG3
+     - 21
+     - ``sym.lobes``
+     - the lobes of a split channel carry separate messages, so stream 1
+       exists
+   * - CFG3
+     - 22
+     - ``sym.out``
+     - write symbol records
+   * - CFG3
+     - 23
+     - ``sym.sec_search``
+     - search the secondary phase of code 0
+   * - CFG3
+     - 28:24
+     - ``sym.len1``
+     - symbol length ``N1`` of stream 1, coded as ``len0``
+   * - CFG1
+     - 15:12
+     - ``bit_win``
+     - sign changes ``Wb`` that a histogram bin needs to win, 1 to 15 (0 is
+       taken as 1)
+   * - CFG1
+     - 31:28
+     - ``sec_win``
+     - search window ``W = 16 * sec_win`` dumps, 0 for 256
+
+A stream is a channel and a lobe. Stream 0 exists for every channel. Stream 1
+exists when ``split`` = 1, ``sym.lobes`` = 1 and ``sym.mode`` is
+``SYM_SECONDARY``; stream 0 is then lobe 0's message and stream 1 lobe 1's.
+Otherwise a split channel has one stream from the coherent data prompt, as a
+split BOC(1,1) channel needs.
+
+With ``sym.mode`` other than 0 a commit is refused with ``CFG_ERR_SYNC`` when
+``int_len`` does not divide ``N0``, or, where stream 1 exists, ``N1``. So a
+dump never spans two symbols once its boundaries lie on the symbol grid.
+
+The search tolerances are global, in the combiner's register range.
 
 .. list-table::
    :header-rows: 1
@@ -57,29 +125,18 @@ The settings lie in the combiner's register range.
      - Reset
      - Meaning
    * - ``0x04004``
-     - 5:0
-     - ``bit_epochs``
-     - 0
-     - dumps per data bit ``N``; bit synchronization is off below 2, and
-       values above 32 are taken as 32
+     - 7:0
+     - ``tol_signed``
+     - 64
+     - tolerance of a signed search, in 1/256 of the window
    * - ``0x04004``
-     - 12:8
-     - ``bit_win``
-     - 8
-     - sign changes ``W`` that a bin needs to win, 1 to 31 (0 is taken as 1)
-   * - ``0x04004``
-     - 16
-     - ``symbols_on``
-     - 0
-     - write symbol records
-   * - ``0x04004``
-     - 17
-     - ``sec_on``
-     - 0
-     - search the secondary-code phase of code 0 of every channel
+     - 15:8
+     - ``tol_magnitude``
+     - 80
+     - tolerance of a search on magnitude, in 1/256 of the window
 
-Other bits of ``SYNC_BIT`` read as zero. The settings are sampled for each
-update when the unit takes it.
+Other bits of ``SYNC_SEARCH`` read as zero. A search takes the tolerances when
+it starts.
 
 Two fields of each secondary-code register of the channel configuration
 (CFG4 to CFG7, code ``j`` in CFG4 + ``j``) set the relation of a code to
@@ -112,65 +169,57 @@ next, so the unit pairs updates with requests as follows. A discriminator set
 is taken when ``disc.valid`` and ``disc.ready`` are both high. An update from
 the loop answers the set taken since the previous update, if there is one,
 and otherwise a start initialization. An update that answers a start
-initialization clears the channel's state and stores the update's generation.
-A set whose generation differs from the stored one, or of a channel that has
-had no start initialization since reset, changes nothing. Every update leaves
-towards the scheduler unchanged, except for a move (below), which changes
-only its ``sync_toggle``, ``epoch_delta`` and ``sec_delta``.
+initialization clears the channel's state, stores the update's generation,
+drops the channel's search request and search result, and sends a flush item
+on the link. A set whose generation differs from the stored one, or of a
+channel that has had no start initialization since reset, changes nothing.
+Every update leaves towards the scheduler unchanged, except for a move
+(below), which changes only its ``sync_toggle``, ``epoch_delta`` and
+``sec_delta``.
 
-Bit synchronization
-~~~~~~~~~~~~~~~~~~~
+The steps below apply to a paired set of the channel's generation, in the
+order given. ``L`` is the set's ``int_len`` (0 taken as 1), ``K`` its
+``sec_len`` (code 0's secondary length), ``x`` its ``sec_idx`` (code 0's
+index of the integrated epoch, the last one for ``L`` above 1), and ``b`` its
+boundary index ``chunk * 1024 + offset``.
 
-Bit synchronization assumes one primary epoch per integration
-(``int_len`` = 1), so each dump is one epoch of the data bit. Per channel the
-unit keeps a position ``pos`` in the bit (0 to ``N - 1``), the previous
-prompt sign, and a histogram of 32 bins of 5 bits with their total ``T``
-(8 bits). The sign of a dump is 1 when ``sym_p`` is negative.
+Settings change
+~~~~~~~~~~~~~~~
 
-For every paired set of the channel's generation, while the channel is not
-locked and ``N`` is at least 2, a set with ``int_len`` other than 1 only drops
-the previous sign. Otherwise the steps below use ``pos``, or 0 when ``pos`` is
-``N`` or more (after ``N`` was lowered):
+The unit keeps a copy of the synchronization fields (``sym``, ``bit_win`` and
+``sec_win``) of each channel. The first set after a start initialization
+stores them. A later set whose fields differ from the copy clears the
+channel's state as a start initialization does, keeping the generation,
+``seq`` and a pending move (the lane may not have applied it yet), drops the channel's search request and result, stores the new
+fields, and sends a flush item on the link. The set then continues as the
+first set of the run. A commit that leaves these fields unchanged changes
+nothing here.
 
-1. If a previous sign exists and differs from this one, ``h[pos]`` rises by
-   one, saturating at 31, and ``T`` rises by one, saturating at 255.
-2. The bin wins when, after step 1, ``h[pos] >= W`` and ``2 * h[pos] > T``.
-   The channel is then locked, this dump is the first of a bit (``pos``
-   becomes 1, the bit position of its boundary), and an event record is
-   written.
-3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` to 0, and the
-   sign is stored as the previous sign.
+Moves
+~~~~~
 
-Once locked, the histogram is no longer updated. The unit sums ``sym_p`` and
-``sym_dp`` over the dumps of each bit, starting with the dump that won, and
-follows the bit position of every boundary. For a paired set of a locked
-channel, with ``L = int_len`` (0 taken as 1):
+A move, of the epoch count or of code 0's secondary index, is pending from
+the update that carries it until the first set of the channel's generation
+with ``sync_applied`` set. That set ends the pending move before anything
+else is decided for it. While a move is pending the unit makes no other move,
+applies no search result and forms no symbol, because a second inversion of
+``sync_toggle`` before the lane applies the first would cancel both.
 
-1. ``E = L - delta`` when a move is pending and the set has
-   ``sync_applied`` set, else ``E = L``. The boundary's bit position is
-   ``p = (pos + E) mod N`` and becomes ``pos``. A set with
-   ``sync_applied`` ends the pending move (see moves and their deltas).
-2. The sums take the set's ``sym_p`` and ``sym_dp``.
-3. If ``p`` = 0 the boundary is a bit edge. A symbol record with the sums is
-   written when ``symbols_on`` is 1 (and only then does ``seq`` advance), and
-   the sums restart.
-4. Otherwise, if ``L`` is greater than 1, no move is pending and
-   ``r = p mod min(L, N)`` is not 0, the unit moves the epoch count: the
-   update leaves with ``sync_toggle`` inverted and ``epoch_delta = r``, the
-   move is pending with ``delta = r``, and the sums restart.
+An update that carries a move has every other delta at zero: ``sec_delta`` of
+every code for an epoch move, and ``epoch_delta`` and ``sec_delta[1]`` to
+``sec_delta[3]`` for a secondary lock. The loop passes the previous dump's
+deltas on unchanged, so without this an epoch move after a secondary lock
+would repeat the secondary move, and the other way round. An update that
+carries no move leaves every delta as the loop sent it.
 
-The lane applies the move at the start of the chunk after the boundary, when
-its epoch count is 0 (a chunk is shorter than any epoch), so the next
-boundary comes ``L - r`` epochs later and lies on the grid of ``min(L, N)``
-epochs that starts at a bit edge. Every later boundary stays on that grid
-when ``N`` is a multiple of ``L`` or ``L`` a multiple of ``N``, which is the
-configuration the unit supports. Software lengthens a locked channel's
-integrations by a commit of ``int_len``. A start initialization clears a
-pending move with the rest of the state, and the update that carried the
-move, being of the old generation, is dropped by the scheduler.
+The lane applies a move at the start of the chunk after the update, when its
+epoch count is 0 (a chunk is shorter than any epoch), discards the partial
+sums and marks the next dump ``sync_applied``. An epoch move with
+``epoch_delta = r`` puts the next boundary ``L - r`` epochs after the one
+that carried the move.
 
-Secondary-code synchronization
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Secondary-code search
+~~~~~~~~~~~~~~~~~~~~~
 
 Every code of a channel that carries a secondary code is brought onto the
 signal's secondary phase. The unit searches one code, code 0 (the code on the
@@ -184,7 +233,7 @@ channel.
    :header-rows: 1
 
    * - Signal and mode
-     - Searched code (code 0)
+     - Code 0
      - Search
      - Codes that follow, offset 0
    * - Galileo E5, full-band AltBOC
@@ -203,6 +252,10 @@ channel.
      - Q5
      - signed
      - I5 (1)
+   * - GPS L1C, BeiDou B1C
+     - the pilot with its 1,800-chip overlay
+     - signed
+     - none
    * - BeiDou B2a
      - B2a pilot
      - signed
@@ -216,74 +269,99 @@ channel.
      - magnitude
      - none
 
-The search works on ``sym_p0``, lobe 0's own term of the prompt, which
-equals ``sym_p`` for a single-lobe channel. The coherent prompt of a split
-channel would not do, because before the lock lobe 1's pilot is wiped off
-its phase with a code of its own (E5b-Q beside E5a-Q), and the two lobes
-cancel on about half of the epochs.
+The channel is searching while ``sym.sec_search`` = 1, it has no secondary
+lock and ``K`` is at least 2. The search is signed when the channel's
+``pll_type`` is ``PLL_FOUR_QUAD``, since the pilot's wiped prompt is then
+positive once its secondary code is aligned. It works on magnitude when
+``pll_type`` is ``PLL_COSTAS``, because the prompt's sign is then either
+ambiguous by half a carrier cycle or carries the data bit.
 
-The search is signed when the channel's ``pll_type`` is ``PLL_FOUR_QUAD``,
-since the pilot's wiped prompt is then positive once its secondary code is
-aligned. It works on the correlation magnitude when ``pll_type`` is
-``PLL_COSTAS``, because the prompt's sign is then either ambiguous by half a
-carrier cycle or carries the data bit. The sign is left to the PLL or the bit
-decision. A data-only channel must be tracked with a Costas PLL.
+Window
+^^^^^^
 
-Search of code 0
-^^^^^^^^^^^^^^^^
+The search works on ``sym_p0``, lobe 0's own term of the prompt, which equals
+``sym_p`` for a single-lobe channel. The coherent prompt of a split channel
+would not do, because before the lock lobe 1's pilot is wiped with a code of
+its own, and the two lobes cancel on about half of the epochs.
 
-The discriminator set carries code 0's ``sec_base`` and ``sec_len`` (``K``)
-and the lane's index ``x`` of the integrated epoch (``sec_idx``). The search
-applies to a paired set of the channel's generation when ``sec_on`` is 1, the
-channel is not yet secondary-locked, no move is pending (see below),
-``int_len`` is 1, ``K`` is at least 2 and ``x < K``. Such a set does not enter
-bit synchronization.
+Per channel the unit keeps two window buffers of 256 sign bits, the number
+``n`` of signs in the open window, the index ``x0`` of its first set, the
+index ``xn`` expected next, and which buffer is open. A set of a searching
+channel with no move pending is a window set when ``L`` = 1 and ``x < K``.
+For any other set of a searching channel ``n`` becomes 0. For a window set:
 
-Per channel the unit keeps a hypothesis ``h`` (11 bits), a dump count ``n``,
-a window score ``A``, and a segment's agreement count ``a`` and dump count
-``m`` (12 bits each), all 0 after a start. For each set of the search:
+1. If ``n`` is not 0 and ``x`` differs from ``xn``, ``n`` becomes 0.
+2. If ``n`` is 0, ``x0 = x``.
+3. Sign bit ``n`` of the open buffer is 1 when ``sym_p0`` is negative, else
+   0. ``n`` rises by one and ``xn = x + 1``, less ``K`` when it reaches
+   ``K``.
+4. When ``n`` reaches ``W`` the window is complete. The channel's search
+   request becomes (generation, buffer, ``x0``, ``sec_base``, ``K``,
+   signed or magnitude, ``W``), replacing a request of the channel not yet
+   taken by the engine. The other buffer opens and ``n`` becomes 0.
 
-1. ``y = x + h``, less ``K`` when it reaches ``K``. The unit reads chip
-   ``c_x`` at bit ``sec_base + x`` and chip ``c_y`` at bit ``sec_base + y``
-   of the channel's secondary memory.
-2. The set agrees when ``s xor c_x`` equals ``c_y``, where ``s`` is 1 for a
-   negative ``sym_p0``. This undoes the lane's wipeoff with the chip at its
-   own index and compares with the chip that hypothesis ``h`` predicts.
-3. When ``y`` is 0 and ``m`` is not 0, the segment closes. ``A`` rises by
-   ``f(a, m)``, and ``a`` and ``m`` restart from 0.
-4. ``a`` rises by one for an agreeing set, and ``m`` and ``n`` rise by one.
-5. When ``n`` reaches ``K`` the window closes with the score
-   ``S = A + f(a, m)``. If ``S >= K - t`` the channel is
-   secondary-locked, the update leaves with ``sync_toggle`` inverted and
-   ``sec_delta[0] = h``, a move is pending with ``delta = 0``, and an event
-   record is written. Otherwise ``h`` advances by one (to 0 after ``K - 1``),
-   and ``n``, ``A``, ``a`` and ``m`` restart from 0.
+A window set, and every other set of a searching channel, forms no symbol and
+takes no part in bit synchronization.
 
-``f(a, m)`` is ``a`` for a signed search and the larger of ``a`` and
-``m - a`` for a search on magnitude. The tolerance ``t`` is ``K >> 3`` for a
-signed search and ``K >> 4`` on magnitude. A segment holds the sets of one
-predicted code period, and on magnitude each segment counts with the sign
-that fits it best. The data bit of the standard data-only signals spans
-exactly one secondary period, so under the right hypothesis no segment holds
-a bit edge, and a noise-free window scores ``K`` whatever the bits are. For a
-signed search the score is the plain agreement count of the window.
+Scores
+^^^^^^
 
-Each hypothesis takes ``K`` dumps, so the search ends within ``K^2`` dumps
-(625 ms for a 25-chip code at 1 ms, 10 s for the 100-chip E5 pilots). The work
-per dump is two word reads and one comparison, whatever the length. Any
-length up to the 2,048 bits of the memory is handled, but codes of more than
-about 100 chips take longer than a second per hypothesis, so the 1,800-chip
-pilots of GPS L1C and BeiDou B1C are better started at their index from the
-receiver time. A wrong hypothesis must score less than ``K - t``, or it can
-win before the right one. For a signed search this means that the code
-differs from each of its other cyclic shifts in more than ``t`` chips, which
-holds for the standard secondary codes. On magnitude every split of the
-window into two segments counts (a window of consecutive epochs has at most
-two), each segment taken with its better sign, because a data bit can change
-at the true period start. The smaller tolerance keeps the 10, 20 and 25-chip
-standard codes clear of that (their worst wrong scores are 9, 15 and 20). A
-code of 5 chips or fewer cannot be searched on magnitude at all, so such a
-code (E5b-I, B2a data) is synchronized by following code 0.
+The engine takes one request at a time, in an order that is not specified,
+and every request is taken within ``CHANNELS`` searches. ``c(i)`` is the chip
+at bit ``sec_base + (i mod K)`` of the channel's secondary memory, read when
+the engine takes the request, and ``s_i`` the window's sign bit ``i``. The
+lane wiped sign ``i`` with ``c(x0 + i)``, so ``r_i = s_i xor c(x0 + i)`` is
+the received sign. Hypothesis ``h`` (0 to ``K - 1``) says that the true chip
+of that epoch is ``c(x0 + i + h)``. Its score is
+
+* signed: the number of ``i`` from 0 to ``W - 1`` with
+  ``r_i = c(x0 + i + h)``;
+* on magnitude: the number of ``i`` from 1 to ``W - 1`` with
+  ``r_i xor r_(i-1) = c(x0 + i + h) xor c(x0 + i - 1 + h)``.
+
+The differential form is blind to the data bit, which changes the sign of a
+whole run of epochs, and to the half-cycle ambiguity of a Costas loop. The
+best score is the largest, ``h*`` the smallest hypothesis that reaches it,
+and the second score the largest among the other hypotheses. With
+``T = W - ((W * tol) >> 8)``, where ``tol`` is ``tol_signed`` or
+``tol_magnitude``, the window locks when the best score is at least ``T`` and
+the second score is below ``T``. A locked window leaves a search result
+(generation, ``h*``, best and second score) for the channel. A window that
+does not lock leaves nothing, and the next complete window is searched.
+
+A wrong hypothesis of a signed search must score below ``T``, so the
+tolerance must stay below the share of chips in which the code differs from
+each of its other cyclic shifts over the window. On magnitude the score of
+the right hypothesis loses one count for each data bit change in the window,
+and a sign error costs two counts.
+
+A start initialization or a settings change of the channel drops its request
+and its result, and a search of the channel that is under way then leaves no
+result. The tolerance of a search and the chips it reads are taken when the
+engine takes the request, so the secondary memory of a running channel must
+not be written while it searches.
+
+Lock
+^^^^
+
+A set of a searching channel with no move pending, for which a search result
+of the channel's generation exists, applies the result instead of the window
+steps. The channel is secondary-locked, the update leaves with
+``sync_toggle`` inverted and ``sec_delta[0] = h*``, a move is pending, the
+result is consumed, ``n`` becomes 0, and an event record is written. The
+relation between the lane's index and the signal does not change while the
+lane's index runs on, so ``h*`` applies whatever number of dumps passed since
+the window ended.
+
+Search time
+^^^^^^^^^^^
+
+A search reads the channel's window and its eight words of secondary memory
+and then takes ``W + K`` cycles plus a pipeline latency of at most 16
+cycles, about 5.7 us at ``W`` = 256 and ``K`` = 2,048, so 80 queued
+channels drain in about 0.46 ms. A lock therefore follows its window by the
+queue time and one set. The search needs ``W`` dumps a window, for example
+256 ms at 1 ms epochs and 2.56 s at 10 ms.
 
 Codes that follow
 ^^^^^^^^^^^^^^^^^
@@ -303,70 +381,152 @@ relation holds at every later epoch when ``sec[j].len`` divides
 ``sec[0].len``, as it does for every standard signal. ``follow`` and
 ``offset`` of code 0 are ignored.
 
-Moves and their deltas
-^^^^^^^^^^^^^^^^^^^^^^
+Symbol timing by histogram
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A move, of the epoch count or of code 0's secondary index, is pending from
-the update that carries it until the first set of the channel's generation
-with ``sync_applied`` set. That set ends the pending move before anything
-else is decided for it. While a move is pending the unit makes no other move
-and no search takes place, because a second inversion of ``sync_toggle``
-before the lane applies the first would cancel both.
+With ``sym.mode`` = ``SYM_HISTOGRAM`` the bit edges of stream 0 come from the
+signs of the prompt (GPS C/A, BeiDou B1I and other data-only channels, after
+their secondary lock where code 0 has a secondary code). ``N = N0``, and bit
+synchronization is off when ``N`` is 1. It assumes one primary epoch per
+integration (``L`` = 1) until it locks. Per channel the unit keeps a position
+``pos`` in the bit (0 to ``N - 1``), the previous prompt sign, and a
+histogram of 32 bins of 5 bits with their total ``T`` (8 bits). The sign of a
+dump is 1 when ``sym_p`` is negative.
 
-An update that carries a move has every other delta at zero: ``sec_delta`` of
-every code for an epoch move, and ``epoch_delta`` and ``sec_delta[1]`` to
-``sec_delta[3]`` for a secondary lock. The loop passes the previous dump's
-deltas on unchanged, so without this an epoch move after a secondary lock
-would repeat the secondary move, and the other way round. An update that
-carries no move leaves every delta as the loop sent it.
+For every set of a channel that is not searching, while the channel is not
+bit-locked and ``N`` is at least 2, a set with ``L`` other than 1 only drops
+the previous sign. Otherwise the steps below use ``pos``:
 
-Secondary memory reads
-^^^^^^^^^^^^^^^^^^^^^^
+1. If a previous sign exists and differs from this one, ``h[pos]`` rises by
+   one, saturating at 31, and ``T`` rises by one, saturating at 255.
+2. The bin wins when, after step 1, ``h[pos] >= Wb`` and ``2 * h[pos] > T``.
+   The channel is then bit-locked, this dump is the first of a bit (``pos``
+   becomes 1, the bit position of its boundary), and an event record is
+   written.
+3. Otherwise ``pos`` advances by one, wrapping from ``N - 1`` to 0, and the
+   sign is stored as the previous sign.
 
-The reads go through ``sec_rd``. The unit presents the channel and the word
-(bits 10 to 8 of the bit address), and ``rb_code`` takes the read in a cycle
-in which no lane, acquisition port or host write uses the secondary memory
-and returns the 256-bit word two cycles later. The bit is selected by bits 7
-to 0 of the address. The read at ``x`` is presented first, and the read at
-``y`` from the cycle after it is taken.
+Once locked, the histogram is no longer updated. The unit sums ``sym_p`` and
+``sym_dp`` over the dumps of each bit, starting with the dump that won, and
+follows the bit position of every boundary. For a set of a bit-locked
+channel:
 
-Where requests meet
-^^^^^^^^^^^^^^^^^^^
+1. ``E = L - delta`` when a move is pending and the set has
+   ``sync_applied`` set, else ``E = L``. The boundary's bit position is
+   ``p = (pos + E) mod N`` and becomes ``pos``. A set with
+   ``sync_applied`` ends the pending move.
+2. The sums take the set's ``sym_p`` and ``sym_dp``.
+3. If ``p`` = 0 the boundary is a bit edge, the symbol is complete (see
+   symbols) and the sums restart.
+4. Otherwise, if ``L`` is greater than 1, no move is pending and
+   ``r = p mod L`` is not 0, the unit moves the epoch count: the update
+   leaves with ``sync_toggle`` inverted and ``epoch_delta = r``, the move is
+   pending with ``delta = r``, and the sums restart.
+
+Software lengthens a locked channel's integrations by a commit of ``int_len``,
+which must divide ``N``.
+
+Symbol timing from the secondary phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``sym.mode`` = ``SYM_SECONDARY`` the symbol edges come from code 0's
+secondary phase (Galileo E1-B and E5, GPS L5 and L1C, BeiDou B1C and B2a).
+The channel is aligned once it has a secondary lock, or from its first set
+when ``sym.sec_search`` = 0, because software then starts code 0 at its
+index. No histogram runs on a pilot channel, whose wiped prompt has no sign
+changes.
+
+The data code follows code 0, so its index is known at every epoch. The set
+carries each lobe's data index ``d_l`` (``data_idx``), the index of the
+integrated epoch in lobe ``l``'s data code, or code 0's index where that data
+code has no secondary code. Stream ``s`` uses lobe ``s``'s data index and its
+own length ``N_s``. A boundary lies on a symbol edge of stream ``s`` when
+``p_s = (d_s + 1) mod N_s`` is 0, so every dump is a symbol when ``N_s`` is 1.
+``N_s`` must divide the data code's length where that code has a secondary
+code, and code 0's length otherwise.
+
+For every set of an aligned channel that is not searching:
+
+1. A set that ends a pending move adds nothing to the sums. A set that meets
+   a pending move without ending it does nothing.
+2. ``r = p_0 mod L``. If ``r`` is not 0 and no move is pending, the boundary
+   is off the grid. The unit moves the epoch count with ``epoch_delta = r``,
+   the move is pending with ``delta = r``, and every open symbol is dropped.
+   Nothing else is done for the set.
+3. Otherwise, for each stream: an open symbol's sums take the set's values,
+   and when ``p_s`` is 0 the open symbol is complete (see symbols) and a new
+   symbol opens at ``b``.
+
+A symbol is open from an edge until the next, and a stream has no open symbol
+after a start, a settings change, a lock or a move. So the first symbol of a
+stream after any of these is the first whole one.
+
+Symbols
+~~~~~~~
+
+Per stream the unit sums, over the dumps of a symbol, the pilot value
+``sym_p`` (stream 0 only) and the stream's data value: ``sym_dp`` for
+stream 0 of a channel with one stream, ``sym_dp0`` for stream 0 and
+``sym_dp1`` for stream 1 of a channel with two. Sums are 24 bits and wrap.
+A symbol's soft value is its data sum when the set's ``data_en`` is 1, and
+its pilot sum otherwise (a data-only channel). A symbol's first sample is
+the boundary sample ``b`` of the channel's set before the symbol's first set:
+the edge in secondary mode and after the first bit in histogram mode, and
+for the bit that starts with the winning set, the boundary of the set before
+it.
+
+Every complete symbol is sent on the symbol link, and also written as a
+symbol record when ``sym.out`` is 1 (``seq`` advances only then). Its
+polarity is known when ``sym.mode`` is ``SYM_SECONDARY`` and ``pll_type`` is
+``PLL_FOUR_QUAD``, because the pilot then fixes the carrier phase.
+
+Symbol link
+~~~~~~~~~~~
+
+``symbols`` carries one item in a cycle at most, with no ready, so the link
+never stalls the unit. The decoder takes every item.
 
 .. list-table::
    :header-rows: 1
 
-   * - Requests
-     - Outcome
-   * - a window would close with a lock while an epoch move is pending
-     - cannot happen, because no search takes place while a move is pending
-   * - an epoch move falls due while the secondary move is pending
-     - no move is made, and the bit position follows as for a set without
-       a move
-   * - a set with ``sync_applied`` that meets the other search conditions
-     - the pending move ends first, so the set is searched
-   * - a start initialization while a search is under way
-     - the search state is cleared with the rest, sets of the old generation
-       change nothing, and the update of a lock that meets the start is
-       dropped by the scheduler as stale
-   * - ``sec_on`` cleared during a search
-     - sets go to bit synchronization and the search state is kept, so the
-       window resumes when ``sec_on`` is set again
-   * - a set with ``int_len`` other than 1 during a search
-     - it is neither searched nor counted, and goes to bit synchronization
-   * - a host write to the secondary memory of a channel being searched
-     - the read sees the old or the new bit and the outcome of the search is
-       not specified, so the memory of a running channel must not be written
-   * - the secondary memory is busy when a read is presented
-     - the unit waits, and the loop's next update waits behind it
+   * - Field
+     - Width
+     - Meaning
+   * - ``flush``
+     - 1
+     - a flush item: only ``ch`` and ``gen`` are valid and the rest is zero
+   * - ``ch``, ``gen``
+     - 7, 2
+     - channel and its generation
+   * - ``lobe``
+     - 1
+     - stream, 0 or 1
+   * - ``polarity``
+     - 1
+     - the symbol's polarity is known
+   * - ``sec_idx``
+     - 11
+     - code 0's secondary index of the symbol's last epoch, the ``sec_idx``
+       of the set that completed it
+   * - ``index``
+     - 42
+     - stream sample index of the symbol's first sample
+   * - ``value``
+     - 24
+     - soft value, signed
 
-Symbol records
-~~~~~~~~~~~~~~
+A flush item is sent at every start initialization and every settings change
+of the channel. Items of one channel leave in the order of its sets, and the
+items of one update leave in this order: the flush item, stream 0's symbol,
+stream 1's symbol.
 
-A symbol record is two beats on ring ``RING_SYM``. The header carries
-``rec_type`` 3, ``length_beats`` 2, the channel, the generation and the
-channel's ``seq``, which counts the channel's symbol records of both kinds
-from 0 after each start initialization.
+Records
+~~~~~~~
+
+A symbol record and an event record are two beats on ring ``RING_SYM``. The
+header carries ``rec_type`` 3, ``length_beats`` 2, the channel, the
+generation and the channel's ``seq``, which counts the channel's records of
+both kinds from 0 after each start initialization.
 
 .. list-table::
    :header-rows: 1
@@ -374,62 +534,94 @@ from 0 after each start initialization.
    * - Beat
      - Bits
      - Symbol record (flags bit 0 = 0)
-     - Event record (flags bit 0 = 1)
+     - Bit-lock event (flags bit 0 = 1)
    * - 0
      - 63:0
      - header
      - header
    * - 0
      - 105:64
-     - stream sample index of the last dump's boundary, ``chunk * 1024 +
-       offset``
-     - the same, of the winning dump
+     - ``b`` of the set that completed the symbol
+     - ``b`` of the winning set
    * - 1
      - 23:0
-     - pilot soft symbol, the sum of ``sym_p``
+     - pilot sum (zero on stream 1)
      - ``pos`` of the winning bin (bits 4:0)
    * - 1
      - 47:24
-     - data soft symbol, the sum of ``sym_dp``
+     - data sum of the stream
      - ``h[pos]`` (bits 28:24)
    * - 1
      - 55:48
-     - ``N``
+     - ``N`` of the stream
      - ``T``
+   * - 1
+     - 66:56
+     - link ``sec_idx``
+     - zero
+   * - 1
+     - 67
+     - link ``polarity``
+     - zero
+   * - 1
+     - 111:70
+     - link ``index``
+     - zero
 
-A secondary-lock event has flags bits 0 and 2 set and carries ``h`` in beat 1
-bits 10:0, the window's score ``S`` in bits 27:16 and ``sec_len`` in bits
-43:32. Flags bit 1 is 1
-in every record of a bit-locked channel. All other bits are zero. An event
-record is always written, whatever ``symbols_on`` says.
+A secondary-lock event has flags bits 0 and 2 set and carries ``h*`` in beat
+1 bits 10:0, the best score in bits 27:16, ``K`` in bits 43:32, the second
+score in bits 59:48 and ``W`` in bits 72:64. Flags bit 1 is 1 in a record
+whose channel, after the set, is bit-locked (histogram mode) or aligned
+(secondary mode), and flags bit 3 is the record's stream.
+All other bits are zero. An event record is always written, whatever
+``sym.out`` says. The records of one update leave in the order event record,
+stream 0's symbol, stream 1's symbol.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a window completes while the channel's previous request waits
+     - the new request replaces it
+   * - a window completes while the engine searches the channel's previous
+       window
+     - the search goes on with the copy it took, and the new request waits
+   * - a result exists while a move is pending
+     - it waits for the set that follows the move's end
+   * - a start initialization meets a queued request, a search under way or
+       a result
+     - all three are dropped, and a lock's update that meets the start is
+       dropped by the scheduler as stale
+   * - an epoch move falls due while a move is pending
+     - no move is made
+   * - a set with ``sync_applied`` that meets the window conditions
+     - the pending move ends first, so the set is a window set
+   * - a host write to the secondary memory of a channel being searched
+     - the search sees the old or the new bit and its outcome is not
+       specified
+   * - the secondary memory is busy when the engine reads
+     - the engine waits, and no update waits for it
+   * - a symbol completes on both streams and an event in one update
+     - the records and link items leave in the order given above
 
 Order and timing
 ~~~~~~~~~~~~~~~~
 
 The unit takes an update from the loop when it holds none, and offers it to
-the scheduler together with its record, if it has one. It takes the next
-update only after the scheduler, and the record port when there is a record,
-have accepted. When both accept at once, the cycles are as follows.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Update
-     - Offered after the take
-     - Cycles per update
-   * - without a search
-     - 4
-     - 5
-   * - with a search, both reads taken when presented
-     - 8
-     - 9
-
-Each cycle in which the secondary memory is busy with a presented read adds
-one cycle to both figures. The loop answers one set per 20 cycles, so the
-unit never limits the rate while its reads wait no more than 11 cycles.
+the scheduler together with its records, if it has any. It takes the next
+update only after the scheduler, and the record port for every record, have
+accepted. An update with no record is offered within 6 cycles of its take,
+and each record adds at most two cycles once the record port accepts. The
+loop answers one set per 20 cycles, so the unit never limits the rate. The
+search engine never delays an update.
 
 Reset
 ~~~~~
 
-A core reset clears every channel's state and drops the update in progress.
-No update is taken and no update or record is offered while ``rst_n`` is low.
+A core reset clears every channel's state, the search requests and results
+and the engine, and drops the update in progress. No update is taken and no
+update, record or link item is offered while ``rst_n`` is low.

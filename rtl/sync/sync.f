@@ -1,1 +1,2 @@
+rb_sync_pkg.sv
 rb_sync.sv
