@@ -353,6 +353,12 @@ relation between the lane's index and the signal does not change while the
 lane's index runs on, so ``h*`` applies whatever number of dumps passed since
 the window ended.
 
+A result applies at the first set of the channel with no move pending that
+the unit takes after the engine wrote it. The engine writes a result within
+the search time below after the window's last set, so when the channel's sets
+are further apart than that, as they are at 1 ms epochs, the result applies
+at the set after the window's last set.
+
 Search time
 ^^^^^^^^^^^
 
