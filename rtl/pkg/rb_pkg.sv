@@ -606,9 +606,10 @@ package rb_pkg;
 
   // sp_disc: lobe-power early-minus-late of the very-early and very-late taps, Q1.15;
   // sym_p, sym_dp: in-phase prompt and data prompt (coherent split prompt for split lobes),
-  // sym_p0: lobe 0's own term of the split prompt (sym_p for a single lobe),
-  // sym_dp0, sym_dp1: each lobe's own term of the split data prompt (sym_dp and 0 for a
-  // single lobe), shifted right by 9 + dump_ms_log2 and saturated; sync_applied, int_len,
+  // shifted right by 9 + dump_ms_log2 and saturated; sym_p0: lobe 0's own term of the
+  // split prompt (sym_p for a single lobe), sym_dp0, sym_dp1: each lobe's own term of the
+  // split data prompt (sym_dp and 0 for a single lobe), shifted right by 10 + dump_ms_log2
+  // and saturated; sync_applied, int_len,
   // the synchronization settings, the lobe 0 pilot secondary code (base, length, index of
   // the integrated epoch) and each lobe's data index from the dump
   typedef struct packed {
