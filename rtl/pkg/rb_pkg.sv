@@ -835,6 +835,12 @@ package rb_pkg;
   // bit within a code word
   localparam int unsigned CODE_BIT_W = 8;
 
+  // jobs a lane holds, one running and one queued
+  localparam int unsigned LANE_JOBS = 2;
+
+  // AXI bursts stay within a 4 KB page
+  localparam int unsigned AXI_PAGE_W = 12;
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage
