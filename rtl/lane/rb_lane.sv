@@ -19,6 +19,7 @@ module rb_lane
 
   localparam int unsigned CREDIT_W = $clog2(RING_CREDITS + 1);
   localparam int unsigned FIFO_PTR_W = $clog2(RING_CREDITS);
+  localparam int unsigned POINTER_W = $clog2(N_SLOTS) + $clog2(JOB_PASSES);
 
   logic live;
 
@@ -132,7 +133,8 @@ module rb_lane
   logic         [         CREDIT_W-1:0]                 fifo_count;
 
   // next pass in job order
-  function automatic logic [1:0] next_pass(input logic slot, input logic pass, input logic split);
+  function automatic logic [POINTER_W-1:0] next_pass(input logic slot, input logic pass,
+                                                     input logic split);
     if (!pass && split) begin
       return {slot, 1'b1};
     end
@@ -547,12 +549,12 @@ module rb_lane
     constants.phi_step[0] = phi_rate;
     constants.phi_step[1] = {phi_rate[RATE_W-2:0], 1'b0};
     constants.phi_step[2] = pass ? setup.phi_rate3_hi : setup.phi_rate3_lo;
-    constants.phi_step[3] = {phi_rate[RATE_W-3:0], 2'b00};
+    constants.phi_step[3] = {phi_rate[RATE_W-SAMPLE_IDX_W-1:0], SAMPLE_IDX_W'(0)};
     constants.frac0 = pass_job.dyn.nco.code_frac;
     constants.code_step[0] = code_rate;
     constants.code_step[1] = {code_rate[RATE_W-2:0], 1'b0};
     constants.code_step[2] = setup.rate3;
-    constants.code_step[3] = {code_rate[RATE_W-3:0], 2'b00};
+    constants.code_step[3] = {code_rate[RATE_W-SAMPLE_IDX_W-1:0], SAMPLE_IDX_W'(0)};
     constants.code_step4_hi = code_rate[RATE_W-1-:SAMPLE_IDX_W];
 
     // tap offsets, two-chip bias

@@ -94,9 +94,9 @@ module rb_lane_dp
         code_carry         <= 1'b0;
         code_hi_part       <= '0;
       end else begin
-        phi_group <= phi_group + pass_phi_step[3];
-        {code_carry, code_lo} <= {1'b0, code_lo} + {1'b0, pass_code_step[3]};
-        code_hi_part <= code_hi_part + {{(Q_HI_W - 2) {1'b0}}, pass_code_step4_hi} +
+        phi_group <= phi_group + pass_phi_step[S-1];
+        {code_carry, code_lo} <= {1'b0, code_lo} + {1'b0, pass_code_step[S-1]};
+        code_hi_part <= code_hi_part + {{(Q_HI_W - SAMPLE_IDX_W) {1'b0}}, pass_code_step4_hi} +
                         {{(Q_HI_W - 1) {1'b0}}, code_carry};
       end
     end
@@ -179,7 +179,7 @@ module rb_lane_dp
   logic [N_BANKS-1:0][WindowSlots-1:0] pilot_chips_pad;
   logic [N_BANKS-1:0][WindowSlots-1:0] data_chips_pad;
 
-  for (genvar window = 0; window < 2; window++) begin : g_window_pad
+  for (genvar window = 0; window < N_BANKS; window++) begin : g_window_pad
     assign pilot_chips_pad[window] = WindowSlots'(pilot_chips[window]);
     assign data_chips_pad[window]  = WindowSlots'(data_chips[window]);
   end
@@ -202,7 +202,7 @@ module rb_lane_dp
           code_4[s][t] <= pilot_chips_pad[stage_bank[3]][rel_3[s][t][WINDOW_IDX_W-1:0]];
           symbol = SYMBOL_W'(frac8_3[s][t]) * SYMBOL_W'(pass_3.sym_per_chip);
           sub_4[s][t]  <= symbol[FRAC_TOP_W];
-          prev_4[s][t] <= rel_3[s][t] < {{(REL_W - 2) {1'b0}}, pass_3.early_limit};
+          prev_4[s][t] <= rel_3[s][t] < {{(REL_W - EARLY_LIMIT_W) {1'b0}}, pass_3.early_limit};
           next_4[s][t] <= rel_3[s][t] >= pass_3.wrap_limit;
         end
       end
@@ -249,8 +249,8 @@ module rb_lane_dp
 
       // epoch wrap position
       wrap_sample_5 <= SAMPLE_IDX_W'(S - 1);
-      wrap_idx_5 <= CHIP_IDX_W'(rel_prompt_4[3] - pass_4.wrap_limit);
-      wrap_frac_5 <= lo_4[3];
+      wrap_idx_5 <= CHIP_IDX_W'(rel_prompt_4[S-1] - pass_4.wrap_limit);
+      wrap_frac_5 <= lo_4[S-1];
       for (int s = S - 2; s >= 0; s--) begin
         if (next_4[s][PROMPT]) begin
           wrap_sample_5 <= SAMPLE_IDX_W'(s);
@@ -262,7 +262,7 @@ module rb_lane_dp
   end
 
   // stage 6: replica products
-  wiped_t                    term_6        [N_TAPS][2][S];
+  wiped_t                    term_6        [N_TAPS][N_PARTS][S];
   logic   [           S-1:0] post_6;
   logic                      wrap_any_6;
   logic   [SAMPLE_IDX_W-1:0] wrap_sample_6;
@@ -294,8 +294,8 @@ module rb_lane_dp
   end
 
   // stage 7: split group sums
-  group_sum_t                    pre_7         [N_TAPS][2];
-  group_sum_t                    post_7        [N_TAPS][2];
+  group_sum_t                    pre_7         [N_TAPS][N_PARTS];
+  group_sum_t                    post_7        [N_TAPS][N_PARTS];
   logic                          any_pre_7;
   logic                          any_post_7;
   logic                          wrap_any_7;
@@ -314,7 +314,7 @@ module rb_lane_dp
       wrap_idx_7 <= wrap_idx_6;
       wrap_frac_7 <= wrap_frac_6;
       for (int t = 0; t < N_TAPS; t++) begin
-        for (int c = 0; c < 2; c++) begin
+        for (int c = 0; c < N_PARTS; c++) begin
           pre_sum  = '0;
           post_sum = '0;
           for (int s = 0; s < S; s++) begin
@@ -333,10 +333,10 @@ module rb_lane_dp
 
   // stage 8: chunk sums
   always_ff @(posedge clk) begin
-    if (!stall && stage_valid[7]) begin
+    if (!stall && stage_valid[LAST_STAGE]) begin
       for (int t = 0; t < N_TAPS; t++) begin
-        for (int c = 0; c < 2; c++) begin
-          if (stage_first[7]) begin
+        for (int c = 0; c < N_PARTS; c++) begin
+          if (stage_first[LAST_STAGE]) begin
             out_result.pre[t][c]  <= CHUNK_SUM_W'(pre_7[t][c]);
             out_result.post[t][c] <= CHUNK_SUM_W'(post_7[t][c]);
           end else begin
@@ -346,20 +346,22 @@ module rb_lane_dp
         end
       end
 
-      if (stage_first[7]) begin
-        out_result.overrun_pre <= stage_overrun[7] && any_pre_7;
-        out_result.overrun_post <= stage_overrun[7] && any_post_7;
-        out_result.overrun_any <= stage_overrun[7];
+      if (stage_first[LAST_STAGE]) begin
+        out_result.overrun_pre <= stage_overrun[LAST_STAGE] && any_pre_7;
+        out_result.overrun_post <= stage_overrun[LAST_STAGE] && any_post_7;
+        out_result.overrun_any <= stage_overrun[LAST_STAGE];
         out_result.wrap_seen <= 1'b0;
       end else begin
-        out_result.overrun_pre  <= out_result.overrun_pre || (stage_overrun[7] && any_pre_7);
-        out_result.overrun_post <= out_result.overrun_post || (stage_overrun[7] && any_post_7);
-        out_result.overrun_any  <= out_result.overrun_any || stage_overrun[7];
+        out_result.overrun_pre <= out_result.overrun_pre ||
+            (stage_overrun[LAST_STAGE] && any_pre_7);
+        out_result.overrun_post <= out_result.overrun_post ||
+            (stage_overrun[LAST_STAGE] && any_post_7);
+        out_result.overrun_any <= out_result.overrun_any || stage_overrun[LAST_STAGE];
       end
 
-      if (wrap_any_7 && (stage_first[7] || !out_result.wrap_seen)) begin
+      if (wrap_any_7 && (stage_first[LAST_STAGE] || !out_result.wrap_seen)) begin
         out_result.wrap_seen <= 1'b1;
-        out_result.wrap_offset <= {stage_group[7], wrap_sample_7};
+        out_result.wrap_offset <= {stage_group[LAST_STAGE], wrap_sample_7};
         out_result.wrap_idx <= wrap_idx_7;
         out_result.wrap_frac <= wrap_frac_7;
       end
@@ -371,9 +373,9 @@ module rb_lane_dp
       out_valid <= 1'b0;
       out_bank  <= 1'b0;
     end else if (!stall) begin
-      out_valid <= stage_valid[7] && stage_last[7];
-      if (stage_valid[7] && stage_last[7]) begin
-        out_bank <= stage_bank[7];
+      out_valid <= stage_valid[LAST_STAGE] && stage_last[LAST_STAGE];
+      if (stage_valid[LAST_STAGE] && stage_last[LAST_STAGE]) begin
+        out_bank <= stage_bank[LAST_STAGE];
       end
     end
   end

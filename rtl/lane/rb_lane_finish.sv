@@ -15,8 +15,8 @@ module rb_lane_finish
     output logic         boundary
 );
 
-  localparam logic signed [SUM_W:0] SUM_MAX = 33'sh0_7FFF_FFFF;
-  localparam logic signed [SUM_W:0] SUM_MIN = 33'sh1_8000_0000;
+  localparam logic signed [SUM_W:0] SUM_MAX = (SUM_W + 1)'({(SUM_W - 1) {1'b1}});
+  localparam logic signed [SUM_W:0] SUM_MIN = -SUM_MAX - 1;
 
   pass_result_t               result          [N_LOBES];
   lobe_sums_t                 sums_in;
@@ -50,7 +50,7 @@ module rb_lane_finish
     clamped = '0;
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       for (int tap = 0; tap < N_TAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
+        for (int part = 0; part < N_PARTS; part++) begin
           total = (part == 0) ? $signed({sums_in[lobe][tap].i[SUM_W-1], sums_in[lobe][tap].i}) :
               $signed({sums_in[lobe][tap].q[SUM_W-1], sums_in[lobe][tap].q});
           total = total + (SUM_W + 1)'($signed(result[lobe].pre[tap][part]));

@@ -29,7 +29,7 @@ package rb_lane_pkg;
   localparam int unsigned PRODUCT_W = 2 * MUL_W;
 
   // slots, banks and indices
-  localparam int unsigned N_SLOTS = 2;
+  localparam int unsigned N_SLOTS = LANE_JOBS;
   localparam int unsigned N_BANKS = 2;
   localparam int unsigned JOB_PASSES = 2;
   localparam int unsigned CODE_IDX_W = 2;
@@ -39,6 +39,9 @@ package rb_lane_pkg;
   localparam int unsigned EARLY_LIMIT_W = 2;
   localparam int unsigned FRAC_TOP_W = 8;
   localparam int unsigned SYMBOL_W = FRAC_TOP_W + SYM_PER_CHIP_W;
+
+  // in-phase and quadrature parts of a sum
+  localparam int unsigned N_PARTS = 2;
 
   // verilator lint_on UNUSEDPARAM
 
@@ -88,7 +91,7 @@ package rb_lane_pkg;
 
   // one pass's correlation result
   typedef logic signed [CHUNK_SUM_W-1:0] chunk_sum_t;
-  typedef chunk_sum_t [N_TAPS-1:0][1:0] pass_sums_t;
+  typedef chunk_sum_t [N_TAPS-1:0][N_PARTS-1:0] pass_sums_t;
 
   typedef struct packed {
     pass_sums_t             pre;

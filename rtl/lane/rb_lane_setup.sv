@@ -86,7 +86,7 @@ module rb_lane_setup
       end
       SETUP_STEP_W'(4): begin
         mul_a = lobe_ratio;
-        mul_b = {2'b00, idx};
+        mul_b = MUL_W'(idx);
       end
       SETUP_STEP_W'(5), SETUP_STEP_W'(10): begin
         mul_a = chunk[MUL_W-1:0];
@@ -125,6 +125,21 @@ module rb_lane_setup
     product <= mul_a_q * mul_b_q;
   end
 
+  // fixed-point positions
+  // an IF rate has IfFracW more fraction bits than a phase rate, and a chunk moves a phase by
+  // CHUNK_SAMPLES times its rate
+  localparam int unsigned HalfW = PHASE_W / 2;
+  localparam int unsigned ChunkFracW = RATE_W - CHUNK_LOG2;
+  localparam int unsigned IfFracW = IF_RATE_W - PHASE_W;
+  localparam int unsigned LobeMidShift = MUL_W - LOBE_RATIO_FRAC;
+  localparam int unsigned LobeHighShift = CHIP_FRAC_W - LOBE_RATIO_FRAC;
+  localparam int unsigned OffsetLowShift = IfFracW - CHUNK_LOG2;
+  localparam int unsigned OffsetMidShift = MUL_W - OffsetLowShift;
+  localparam int unsigned OffsetHighShift = PRODUCT_W - OffsetLowShift;
+
+  // guard bits of the signed wrap sums
+  localparam int unsigned GuardW = 2;
+
   // product accumulation
   logic [PHASE_W-1:0] lobe_rate;
   logic [PHASE_W-1:0] lobe_phase;
@@ -134,17 +149,17 @@ module rb_lane_setup
   always_ff @(posedge clk) begin
     if (busy) begin
       unique case (step)
-        SETUP_STEP_W'(2): lobe_rate <= {11'd0, product[31:11]};
-        SETUP_STEP_W'(3): lobe_rate <= lobe_rate + {product[26:0], 5'd0};
-        SETUP_STEP_W'(4): lobe_phase <= {11'd0, product[31:11]};
-        SETUP_STEP_W'(5): lobe_phase <= lobe_phase + {product[26:0], 5'd0};
-        SETUP_STEP_W'(6): lobe_phase <= lobe_phase + {product[10:0], 21'd0};
-        SETUP_STEP_W'(7): offset_lo <= {6'd0, product[31:6]};
-        SETUP_STEP_W'(8), SETUP_STEP_W'(9): offset_lo <= offset_lo + {product[21:0], 10'd0};
-        SETUP_STEP_W'(10), SETUP_STEP_W'(11): offset_lo <= offset_lo + {product[5:0], 26'd0};
-        SETUP_STEP_W'(12): offset_hi <= {6'd0, product[31:6]};
-        SETUP_STEP_W'(13), SETUP_STEP_W'(14): offset_hi <= offset_hi + {product[21:0], 10'd0};
-        SETUP_STEP_W'(15), SETUP_STEP_W'(16): offset_hi <= offset_hi + {product[5:0], 26'd0};
+        SETUP_STEP_W'(2): lobe_rate <= product >> LOBE_RATIO_FRAC;
+        SETUP_STEP_W'(3): lobe_rate <= lobe_rate + (product << LobeMidShift);
+        SETUP_STEP_W'(4): lobe_phase <= product >> LOBE_RATIO_FRAC;
+        SETUP_STEP_W'(5): lobe_phase <= lobe_phase + (product << LobeMidShift);
+        SETUP_STEP_W'(6): lobe_phase <= lobe_phase + (product << LobeHighShift);
+        SETUP_STEP_W'(7): offset_lo <= product >> OffsetLowShift;
+        SETUP_STEP_W'(8), SETUP_STEP_W'(9): offset_lo <= offset_lo + (product << OffsetMidShift);
+        SETUP_STEP_W'(10), SETUP_STEP_W'(11): offset_lo <= offset_lo + (product << OffsetHighShift);
+        SETUP_STEP_W'(12): offset_hi <= product >> OffsetLowShift;
+        SETUP_STEP_W'(13), SETUP_STEP_W'(14): offset_hi <= offset_hi + (product << OffsetMidShift);
+        SETUP_STEP_W'(15), SETUP_STEP_W'(16): offset_hi <= offset_hi + (product << OffsetHighShift);
         default: ;
       endcase
     end
@@ -162,12 +177,16 @@ module rb_lane_setup
   always_ff @(posedge clk) begin
     if (busy) begin
       if (step == SETUP_STEP_W'(15)) begin
-        {rate_lo_carry, rate_lo[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_lo[31:16]};
-        {rate_hi_carry, rate_hi[15:0]} <= {1'b0, carr_rate[15:0]} + {1'b0, job.if_rate_hi[31:16]};
+        {rate_lo_carry, rate_lo[HalfW-1:0]} <= {1'b0, carr_rate[HalfW-1:0]} +
+            {1'b0, job.if_rate_lo[IfFracW+:HalfW]};
+        {rate_hi_carry, rate_hi[HalfW-1:0]} <= {1'b0, carr_rate[HalfW-1:0]} +
+            {1'b0, job.if_rate_hi[IfFracW+:HalfW]};
       end
       if (step == SETUP_STEP_W'(16)) begin
-        rate_lo[31:16] <= carr_rate[31:16] + job.if_rate_lo[47:32] + 16'(rate_lo_carry);
-        rate_hi[31:16] <= carr_rate[31:16] + job.if_rate_hi[47:32] + 16'(rate_hi_carry);
+        rate_lo[PHASE_W-1:HalfW] <= carr_rate[RATE_W-1:HalfW] + job.if_rate_lo[IF_RATE_W-1-:HalfW] +
+            HalfW'(rate_lo_carry);
+        rate_hi[PHASE_W-1:HalfW] <= carr_rate[RATE_W-1:HalfW] + job.if_rate_hi[IF_RATE_W-1-:HalfW] +
+            HalfW'(rate_hi_carry);
       end
       if (step == SETUP_STEP_W'(17)) begin
         base_lo <= theta + offset_lo;
@@ -180,57 +199,62 @@ module rb_lane_setup
         result.phi_rate_hi <= rate_hi + lobe_rate;
       end
       if (step == SETUP_STEP_W'(19)) begin
-        result.phi_rate3_lo <= {result.phi_rate_lo[30:0], 1'b0} + result.phi_rate_lo;
-        result.phi_rate3_hi <= {result.phi_rate_hi[30:0], 1'b0} + result.phi_rate_hi;
+        result.phi_rate3_lo <= {result.phi_rate_lo[PHASE_W-2:0], 1'b0} + result.phi_rate_lo;
+        result.phi_rate3_hi <= {result.phi_rate_hi[PHASE_W-2:0], 1'b0} + result.phi_rate_hi;
       end
     end
   end
 
   // state after the chunk
-  logic                                        frac_carry;
-  logic                                        theta_carry;
-  logic                                        cycles_carry;
-  logic        [  CHIP_IDX_W:0]                idx_sum;
-  logic signed [CHIP_IDX_W+1:0]                idx_less_len;
-  logic signed [   EPOCH_W+1:0]                epoch_sum;
+  logic                                                      frac_carry;
+  logic                                                      theta_carry;
+  logic                                                      cycles_carry;
+  logic        [         CHIP_IDX_W:0]                       idx_sum;
+  logic signed [CHIP_IDX_W+GuardW-1:0]                       idx_less_len;
+  logic signed [   EPOCH_W+GuardW-1:0]                       epoch_sum;
   // verilator lint_off UNUSEDSIGNAL
   // a sum below zero plus int_len is always in range
-  logic signed [   EPOCH_W+1:0]                epoch_less;
+  logic signed [   EPOCH_W+GuardW-1:0]                       epoch_less;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [   EPOCH_W+1:0]                epoch_more;
-  logic        [     EPOCH_W:0]                epoch_next;
-  logic        [   N_CODES-1:0][SEC_IDX_W+1:0] sec_sum;
-  logic        [   N_CODES-1:0][  SEC_IDX_W:0] sec_next;
+  logic signed [   EPOCH_W+GuardW-1:0]                       epoch_more;
+  logic        [            EPOCH_W:0]                       epoch_next;
+  logic        [          N_CODES-1:0][SEC_IDX_W+GuardW-1:0] sec_sum;
+  logic        [          N_CODES-1:0][         SEC_IDX_W:0] sec_next;
 
   always_ff @(posedge clk) begin
     if (busy) begin
       unique case (step)
         SETUP_STEP_W'(0): begin
-          result.rate3 <= {code_rate[30:0], 1'b0} + code_rate;
-          {frac_carry, result.frac_end} <= {1'b0, frac} + {1'b0, code_rate[21:0], 10'd0};
-          {theta_carry, result.theta_end} <= {1'b0, theta} + {1'b0, carr_rate[21:0], 10'd0};
+          result.rate3 <= {code_rate[RATE_W-2:0], 1'b0} + code_rate;
+          {frac_carry, result.frac_end} <= {1'b0, frac} +
+              {1'b0, code_rate[ChunkFracW-1:0], CHUNK_LOG2'(0)};
+          {theta_carry, result.theta_end} <= {1'b0, theta} +
+              {1'b0, carr_rate[ChunkFracW-1:0], CHUNK_LOG2'(0)};
           result.aligned <= job.ctl.sync_toggle != job.dyn.nco.sync_toggle;
           epoch_sum <= $signed(
-              {2'b00, job.dyn.nco.epoch}
+              {GuardW'(0), job.dyn.nco.epoch}
           ) + $signed(
-              {{2{job.ctl.epoch_delta[EPOCH_W-1]}}, job.ctl.epoch_delta}
+              {{GuardW{job.ctl.epoch_delta[EPOCH_W-1]}}, job.ctl.epoch_delta}
           );
           for (int j = 0; j < N_CODES; j++) begin
-            sec_sum[j] <= {2'b00, job.dyn.nco.sec_idx[j]} +
+            sec_sum[j] <= {GuardW'(0), job.dyn.nco.sec_idx[j]} +
                         {job.ctl.sec_delta[j][SEC_LEN_W-1], job.ctl.sec_delta[j]};
           end
         end
         SETUP_STEP_W'(1): begin
-          idx_sum <= {1'b0, idx} + {5'd0, code_rate[31:22]} + {{CHIP_IDX_W{1'b0}}, frac_carry};
-          {cycles_carry, result.cycles_end[15:0]} <= {1'b0, job.dyn.nco.carr_cycles[15:0]} +
-              {1'b0, {6{carr_rate[31]}}, carr_rate[31:22]} + 17'(theta_carry);
-          epoch_less <= epoch_sum + $signed({2'b00, int_len});
-          epoch_more <= epoch_sum - $signed({2'b00, int_len});
+          idx_sum <= {1'b0, idx} + (CHIP_IDX_W + 1)'(code_rate[RATE_W-1:ChunkFracW]) +
+              {{CHIP_IDX_W{1'b0}}, frac_carry};
+          {cycles_carry, result.cycles_end[HalfW-1:0]} <=
+              {1'b0, job.dyn.nco.carr_cycles[HalfW-1:0]} +
+              {1'b0, {(HalfW - CHUNK_LOG2) {carr_rate[RATE_W-1]}}, carr_rate[RATE_W-1:ChunkFracW]} +
+              (HalfW + 1)'(theta_carry);
+          epoch_less <= epoch_sum + $signed({GuardW'(0), int_len});
+          epoch_more <= epoch_sum - $signed({GuardW'(0), int_len});
         end
         SETUP_STEP_W'(2): begin
-          result.cycles_end[31:16] <= job.dyn.nco.carr_cycles[31:16] + {16{carr_rate[31]}} +
-              16'(cycles_carry);
-          idx_less_len <= $signed({1'b0, idx_sum}) - $signed({2'b00, code_len});
+          result.cycles_end[CYCLES_W-1:HalfW] <= job.dyn.nco.carr_cycles[CYCLES_W-1:HalfW] +
+              {HalfW{carr_rate[RATE_W-1]}} + HalfW'(cycles_carry);
+          idx_less_len <= $signed({1'b0, idx_sum}) - $signed({GuardW'(0), code_len});
           if (!result.aligned) begin
             result.epoch_end <= job.dyn.nco.epoch;
           end else if (epoch_sum < 0) begin
@@ -256,8 +280,9 @@ module rb_lane_setup
           result.capture <= window_start(result.idx_end, code_len);
         end
         SETUP_STEP_W'(5): begin
-          result.wrap_limit  <= rel_limit(idx, code_len);
-          result.early_limit <= (idx == '0) ? 2'd2 : (idx == CHIP_IDX_W'(1)) ? 2'd1 : 2'd0;
+          result.wrap_limit <= rel_limit(idx, code_len);
+          result.early_limit <= (idx == '0) ? EARLY_LIMIT_W'(2) :
+              (idx == CHIP_IDX_W'(1)) ? EARLY_LIMIT_W'(1) : EARLY_LIMIT_W'(0);
         end
         default: ;
       endcase
@@ -331,12 +356,12 @@ module rb_lane_setup
   end
 
   // secondary index plus a signed delta, wrapped into [0, len)
-  function automatic logic [SEC_IDX_W-1:0] wrap_sec(input logic [SEC_IDX_W+1:0] sum,
+  function automatic logic [SEC_IDX_W-1:0] wrap_sec(input logic [SEC_IDX_W+GuardW-1:0] sum,
                                                     input logic [SEC_LEN_W-1:0] len);
-    logic signed [SEC_IDX_W+2:0] value;
-    logic signed [SEC_IDX_W+2:0] modulus;
-    value   = $signed({sum[SEC_IDX_W+1], sum});
-    modulus = $signed({2'b00, len});
+    logic signed [SEC_LEN_W+GuardW-1:0] value;
+    logic signed [SEC_LEN_W+GuardW-1:0] modulus;
+    value   = $signed({sum[SEC_IDX_W+GuardW-1], sum});
+    modulus = $signed({GuardW'(0), len});
     if (len == '0) begin
       return '0;
     end else if (value < 0) begin
