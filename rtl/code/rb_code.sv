@@ -17,15 +17,15 @@ module rb_code
   localparam int RowWidth = WordAddrWidth - BankWidth;
   localparam int RowsPerBank = 1 << RowWidth;
   localparam int SlotDepth = 1 << SLOT_W;
-  localparam int SecWordWidth = CH_W + 3;
+  localparam int SecWordWidth = CH_W + SEC_WORD_W;
   localparam int SecWords = CHANNELS * SEC_BITS / CODE_WORD_W;
   // secondary memory depth rounded to whole 256-word macros, or one 64-word macro
   localparam int SecDepth = SecWords <= 64 ? 64 : (SecWords + 255) / 256 * 256;
   localparam int SecAddrWidth = $clog2(SecDepth);
-  localparam int RequestWidth = CH_W + 2 * SLOT_W + 1 + 2 * CHIP_IDX_W + 4 + 2 * $bits(
+  localparam int RequestWidth = CH_W + 2 * SLOT_W + 1 + 2 * CHIP_IDX_W + CHIP_BEATS_W + 2 * $bits(
       lfsr_state_t
   ) + 4 * SEC_IDX_W + 2 * SEC_LEN_W;
-  localparam int HostRequestWidth = $bits(mem_target_t) + 12 + CODE_WORD_W;
+  localparam int HostRequestWidth = $bits(mem_target_t) + WINDOW_ADDR_W + CODE_WORD_W;
 
   // verilator lint_off UNUSEDSIGNAL
   // checker handshake copies
@@ -125,7 +125,7 @@ module rb_code
   assign host_code = host_valid_q && host_target_q == MEM_CODE_RAM;
   assign host_slot = host_valid_q && host_target_q == MEM_SLOT;
   assign host_sec = host_valid_q && host_target_q == MEM_SECONDARY &&
-      32'(host_addr_q[SecWordWidth-1:0]) < SecWords;
+      int'(host_addr_q[SecWordWidth-1:0]) < SecWords;
 
   // chip ports
   for (genvar port = 0; port < ChipPorts; port++) begin : g_port

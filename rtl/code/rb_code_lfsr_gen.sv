@@ -23,6 +23,7 @@ module rb_code_lfsr_gen
   localparam int GroupsPerBeat = CHIP_BEAT / Step;
   localparam int GroupSelectWidth = 2;
   localparam int GroupWidth = 6;
+  localparam int StagesWidth = $clog2(LFSR_W + 1);
 
   typedef enum logic [1:0] {
     GEN_IDLE,
@@ -75,10 +76,10 @@ module rb_code_lfsr_gen
     return {value[LFSR_W-2:0], ^(value & taps)} & mask;
   endfunction
 
-  function automatic logic [LFSR_W-1:0] length_mask(input logic [3:0] stages);
+  function automatic logic [LFSR_W-1:0] length_mask(input logic [StagesWidth-1:0] stages);
     logic [LFSR_W-1:0] mask;
     for (int bit_index = 0; bit_index < LFSR_W; bit_index++) begin
-      mask[bit_index] = 32'(bit_index) < 32'(stages);
+      mask[bit_index] = bit_index < int'(stages);
     end
     return mask;
   endfunction
@@ -169,7 +170,7 @@ module rb_code_lfsr_gen
       length_minus_step_q <= slot.length - CHIP_IDX_W'(Step);
       short_minus_step_q <= {1'b0, slot.short_len_a} - (CHIP_IDX_W + 1)'(Step);
       capture_diff_q <= {1'b0, capture_chip} - {1'b0, first_chip};
-      last_group_q <= GroupWidth'({beats, 2'b00} - 6'd1);
+      last_group_q <= GroupWidth'({beats, GroupSelectWidth'(0)} - GroupWidth'(1));
     end
   end
 

@@ -34,7 +34,7 @@ module rb_code_port
     input  logic                                              slot_grant,
     input  code_slot_t                                        slot_rdata,
     output logic                                              sec_req,
-    output logic        [                           CH_W+2:0] sec_word,
+    output logic        [                CH_W+SEC_WORD_W-1:0] sec_word,
     output logic        [                     CODE_BIT_W-1:0] sec_offset,
     input  logic                                              sec_grant,
     input  logic                                              sec_rdata,
@@ -45,8 +45,10 @@ module rb_code_port
 );
 
   localparam int WordAddrWidth = CODE_ADDR_W - $clog2(CODE_WORD_W);
-  localparam int SecChips = 2 * SEC_NEIGHBOURS;
+  localparam int Codes = 2;
+  localparam int SecChips = Codes * SEC_NEIGHBOURS;
   localparam int SecChipWidth = 3;
+  localparam int SecStages = 2;
 
   typedef enum logic [1:0] {
     PORT_IDLE,
@@ -68,18 +70,18 @@ module rb_code_port
   // slot lookups
   logic                             pilot_lookup_q;
   logic                             data_lookup_q;
-  logic        [               1:0] slot_valid_d1_q;
-  logic        [               1:0] slot_valid_d2_q;
+  logic        [         Codes-1:0] slot_valid_d1_q;
+  logic        [         Codes-1:0] slot_valid_d2_q;
   logic                             pilot_ready_q;
   logic                             data_ready_q;
   logic                             pilot_lfsr_code_q;
   logic                             data_lfsr_code_q;
 
   // secondary chips
-  logic        [               1:0] sec_stage_q;
-  logic        [     SEC_IDX_W-1:0] sec_base_q        [       2];
-  logic        [     SEC_LEN_W-1:0] sec_len_q         [       2];
-  logic        [     SEC_IDX_W-1:0] sec_idx_q         [       2];
+  logic        [     SecStages-1:0] sec_stage_q;
+  logic        [     SEC_IDX_W-1:0] sec_base_q        [   Codes];
+  logic        [     SEC_LEN_W-1:0] sec_len_q         [   Codes];
+  logic        [     SEC_IDX_W-1:0] sec_idx_q         [   Codes];
   logic        [     SEC_IDX_W-1:0] sec_pos_q         [SecChips];
   logic        [     SEC_IDX_W-1:0] sec_bit_addr_q    [SecChips];
   logic        [      SecChips-1:0] sec_needed_q;
@@ -192,7 +194,7 @@ module rb_code_port
         else data_lookup_q <= 1'b0;
       end
 
-      slot_valid_d1_q <= slot_grant ? {!pilot_lookup_q, pilot_lookup_q} : 2'b00;
+      slot_valid_d1_q <= slot_grant ? {!pilot_lookup_q, pilot_lookup_q} : '0;
       slot_valid_d2_q <= slot_valid_d1_q;
       if (slot_valid_d2_q[0]) pilot_ready_q <= 1'b1;
       if (slot_valid_d2_q[1]) data_ready_q <= 1'b1;
@@ -244,21 +246,21 @@ module rb_code_port
 
   always_ff @(posedge clk) begin
     if (sec_stage_q[0]) begin
-      for (int code = 0; code < 2; code++) begin
-        sec_pos_q[3*code] <= sec_idx_q[code] == '0 ? SEC_IDX_W'(sec_len_q[code] - 1'b1) :
-            sec_idx_q[code] - 1'b1;
-        sec_pos_q[3*code+1] <= sec_idx_q[code];
-        sec_pos_q[3*code+2] <= SEC_LEN_W'(sec_idx_q[code]) + 1'b1 == sec_len_q[code] ? '0 :
-            sec_idx_q[code] + 1'b1;
-        for (int chip = 0; chip < 3; chip++) begin
-          sec_needed_q[3*code+chip] <= sec_len_q[code] != '0;
+      for (int code = 0; code < Codes; code++) begin
+        sec_pos_q[SEC_NEIGHBOURS*code] <= sec_idx_q[code] == '0 ?
+            SEC_IDX_W'(sec_len_q[code] - 1'b1) : sec_idx_q[code] - 1'b1;
+        sec_pos_q[SEC_NEIGHBOURS*code+1] <= sec_idx_q[code];
+        sec_pos_q[SEC_NEIGHBOURS*code+2] <= SEC_LEN_W'(sec_idx_q[code]) + 1'b1 == sec_len_q[code] ?
+            '0 : sec_idx_q[code] + 1'b1;
+        for (int chip = 0; chip < SEC_NEIGHBOURS; chip++) begin
+          sec_needed_q[SEC_NEIGHBOURS*code+chip] <= sec_len_q[code] != '0;
         end
       end
     end
 
     if (sec_stage_q[1]) begin
       for (int chip = 0; chip < SecChips; chip++) begin
-        sec_bit_addr_q[chip] <= sec_base_q[chip/3] + sec_pos_q[chip];
+        sec_bit_addr_q[chip] <= sec_base_q[chip/SEC_NEIGHBOURS] + sec_pos_q[chip];
       end
       sec_next_q <= '0;
     end else if (sec_issuing_q && (!sec_needed_pad[sec_next_q] || sec_grant) &&

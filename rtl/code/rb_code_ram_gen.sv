@@ -23,6 +23,10 @@ module rb_code_ram_gen
   localparam int WindowWidth = CODE_WORD_W + TailWidth;
   localparam int CountWidth = 6;
   localparam int ShiftWidth = 5;
+  localparam int BeatCountWidth = CHIP_BEATS_W + 1;
+  localparam int PartSlots = 2;
+  localparam int PartCountWidth = $clog2(PartSlots + 1);
+  localparam int OffsetWidth = $clog2(WindowWidth);
 
   typedef enum logic [1:0] {
     PLAN_IDLE,
@@ -46,67 +50,68 @@ module rb_code_ram_gen
     logic                     last;
   } part_t;
 
-  plan_state_t                      plan_state_q;
-  logic         [  CODE_ADDR_W-1:0] base_q;
-  logic         [   CHIP_IDX_W-1:0] length_q;
-  logic         [   CHIP_IDX_W-1:0] first_q;
-  logic         [              4:0] beats_q;
-  logic         [              4:0] planned_q;
-  logic                             second_half_q;
-  logic         [  CODE_ADDR_W-1:0] part_addr_q;
-  logic         [   CHIP_IDX_W-1:0] to_end_q;
-  logic         [   CHIP_IDX_W-1:0] length_minus_beat_q;
-  logic         [   CHIP_IDX_W-1:0] length_minus_one_q;
-  logic         [  CODE_ADDR_W-1:0] base_plus_beat_q;
-  logic         [  CODE_ADDR_W-1:0] base_plus_last_q;
-  logic         [WordAddrWidth-1:0] code_end_q;
+  plan_state_t                       plan_state_q;
+  logic         [   CODE_ADDR_W-1:0] base_q;
+  logic         [    CHIP_IDX_W-1:0] length_q;
+  logic         [    CHIP_IDX_W-1:0] first_q;
+  logic         [BeatCountWidth-1:0] beats_q;
+  logic         [BeatCountWidth-1:0] planned_q;
+  logic                              second_half_q;
+  logic         [   CODE_ADDR_W-1:0] part_addr_q;
+  logic         [    CHIP_IDX_W-1:0] to_end_q;
+  logic         [    CHIP_IDX_W-1:0] length_minus_beat_q;
+  logic         [    CHIP_IDX_W-1:0] length_minus_one_q;
+  logic         [   CODE_ADDR_W-1:0] base_plus_beat_q;
+  logic         [   CODE_ADDR_W-1:0] base_plus_last_q;
+  logic         [ WordAddrWidth-1:0] code_end_q;
 
-  part_t                            part_q              [2];
-  logic                             part_write_q;
-  logic                             part_read_q;
-  logic         [              1:0] part_count_q;
+  part_t                             part_q              [PartSlots];
+  logic                              part_write_q;
+  logic                              part_read_q;
+  logic         [PartCountWidth-1:0] part_count_q;
 
-  fetch_state_t                     fetch_state_q;
-  logic         [WordAddrWidth-1:0] fetch_word_q;
-  logic                             fetch_advance_q;
-  logic         [  CODE_WORD_W-1:0] word_q;
-  logic         [    TailWidth-1:0] tail_q;
-  logic         [WordAddrWidth-1:0] tag_q;
-  logic         [WordAddrWidth-1:0] next_tag_q;
-  logic         [WordAddrWidth-1:0] tail_tag_q;
-  logic                             word_valid_q;
-  logic                             tail_valid_q;
+  fetch_state_t                      fetch_state_q;
+  logic         [ WordAddrWidth-1:0] fetch_word_q;
+  logic                              fetch_advance_q;
+  logic         [   CODE_WORD_W-1:0] word_q;
+  logic         [     TailWidth-1:0] tail_q;
+  logic         [ WordAddrWidth-1:0] tag_q;
+  logic         [ WordAddrWidth-1:0] next_tag_q;
+  logic         [ WordAddrWidth-1:0] tail_tag_q;
+  logic                              word_valid_q;
+  logic                              tail_valid_q;
 
-  logic                             extract_valid_q;
-  logic         [    CHIP_BEAT-1:0] extract_bits_q;
-  logic         [   CountWidth-1:0] extract_count_q;
-  logic         [   ShiftWidth-1:0] extract_shift_q;
-  logic                             extract_last_q;
-  logic         [    CHIP_BEAT-1:0] beat_q;
-  logic                             out_valid_q;
-  logic         [    CHIP_BEAT-1:0] out_bits_q;
+  logic                              extract_valid_q;
+  logic         [     CHIP_BEAT-1:0] extract_bits_q;
+  logic         [    CountWidth-1:0] extract_count_q;
+  logic         [    ShiftWidth-1:0] extract_shift_q;
+  logic                              extract_last_q;
+  logic         [     CHIP_BEAT-1:0] beat_q;
+  logic                              out_valid_q;
+  logic         [     CHIP_BEAT-1:0] out_bits_q;
 
-  part_t                            head;
-  part_t                            plan_part;
-  logic                             plan_push;
-  logic                             wrap_beat;
-  logic                             exact_end;
-  logic         [WordAddrWidth-1:0] head_word;
-  logic                             in_word;
-  logic                             in_tail;
-  logic                             hit;
-  logic                             extract_consume;
-  logic                             extract_accept;
-  logic                             part_pop;
-  logic         [              8:0] window_offset;
-  logic         [  WindowWidth-1:0] window;
-  logic         [    CHIP_BEAT-1:0] masked;
-  logic         [    CHIP_BEAT-1:0] merged;
+  part_t                             head;
+  part_t                             plan_part;
+  logic                              plan_push;
+  logic                              wrap_beat;
+  logic                              exact_end;
+  logic         [ WordAddrWidth-1:0] head_word;
+  logic                              in_word;
+  logic                              in_tail;
+  logic                              hit;
+  logic                              extract_consume;
+  logic                              extract_accept;
+  logic                              part_pop;
+  logic         [   OffsetWidth-1:0] window_offset;
+  logic         [   WindowWidth-1:0] window;
+  logic         [     CHIP_BEAT-1:0] masked;
+  logic         [     CHIP_BEAT-1:0] merged;
 
   // beat plan
   assign wrap_beat = to_end_q < CHIP_IDX_W'(CHIP_BEAT);
   assign exact_end = to_end_q == CHIP_IDX_W'(CHIP_BEAT);
-  assign plan_push = plan_state_q == PLAN_RUN && planned_q != beats_q && part_count_q != 2'd2;
+  assign plan_push = plan_state_q == PLAN_RUN && planned_q != beats_q &&
+      part_count_q != PartCountWidth'(PartSlots);
 
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
@@ -121,7 +126,7 @@ module rb_code_ram_gen
     if (!wrap_beat) begin
       plan_part = '{
           addr: part_addr_q,
-          last_word: beat_end[CODE_ADDR_W-1:8],
+          last_word: beat_end[CODE_ADDR_W-1:CODE_BIT_W],
           count: CountWidth'(CHIP_BEAT),
           shift: '0,
           last: 1'b1
@@ -137,7 +142,7 @@ module rb_code_ram_gen
     end else begin
       plan_part = '{
           addr: base_q,
-          last_word: restart_end[CODE_ADDR_W-1:8],
+          last_word: restart_end[CODE_ADDR_W-1:CODE_BIT_W],
           count: CountWidth'(CHIP_BEAT) - CountWidth'(to_end_q),
           shift: ShiftWidth'(to_end_q),
           last: 1'b1
@@ -191,14 +196,14 @@ module rb_code_ram_gen
       if (!wrap_beat) begin
         part_addr_q <= exact_end ? base_q : part_addr_q + CODE_ADDR_W'(CHIP_BEAT);
         to_end_q <= exact_end ? length_q : to_end_q - CHIP_IDX_W'(CHIP_BEAT);
-        planned_q <= planned_q + 5'd1;
+        planned_q <= planned_q + BeatCountWidth'(1);
       end else if (!second_half_q) begin
         second_half_q <= 1'b1;
       end else begin
         part_addr_q <= base_plus_beat_q - CODE_ADDR_W'(to_end_q);
         to_end_q <= length_minus_beat_q + to_end_q;
         second_half_q <= 1'b0;
-        planned_q <= planned_q + 5'd1;
+        planned_q <= planned_q + BeatCountWidth'(1);
       end
     end
   end
@@ -214,7 +219,7 @@ module rb_code_ram_gen
     end else begin
       if (plan_push) part_write_q <= !part_write_q;
       if (part_pop) part_read_q <= !part_read_q;
-      part_count_q <= part_count_q + 2'(plan_push) - 2'(part_pop);
+      part_count_q <= part_count_q + PartCountWidth'(plan_push) - PartCountWidth'(part_pop);
     end
   end
 
@@ -223,7 +228,7 @@ module rb_code_ram_gen
   end
 
   // word cache
-  assign head_word = head.addr[CODE_ADDR_W-1:8];
+  assign head_word = head.addr[CODE_ADDR_W-1:CODE_BIT_W];
   assign in_word = head_word == tag_q;
   assign in_tail = tail_valid_q && head_word == tail_tag_q;
   assign hit = word_valid_q && head.last_word == tag_q && (in_word || in_tail);
@@ -280,7 +285,8 @@ module rb_code_ram_gen
   assign extract_accept = !extract_valid_q || extract_consume;
   assign part_pop = part_count_q != '0 && hit && extract_accept;
   assign window = {word_q, tail_q};
-  assign window_offset = in_word ? {1'b0, head.addr[7:0]} + 9'd31 : {1'b0, head.addr[7:0] - 8'd225};
+  assign window_offset = in_word ? {1'b0, head.addr[CODE_BIT_W-1:0]} + OffsetWidth'(TailWidth) :
+      {1'b0, head.addr[CODE_BIT_W-1:0] - CODE_BIT_W'(CODE_WORD_W - TailWidth)};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,7 +308,7 @@ module rb_code_ram_gen
   // merge parts into the beat
   always_comb begin
     for (int bit_index = 0; bit_index < CHIP_BEAT; bit_index++) begin
-      masked[bit_index] = extract_bits_q[bit_index] && bit_index < 32'(extract_count_q);
+      masked[bit_index] = extract_bits_q[bit_index] && bit_index < int'(extract_count_q);
     end
     merged = beat_q | (masked << extract_shift_q);
   end
