@@ -27,7 +27,10 @@ bind rb_code rb_code_chk #(
     .sec_grant   (sec_grant)
 );
 
-bind rb_code_ram_gen rb_code_ram_gen_chk u_code_ram_gen_chk (
+bind rb_code_ram_gen rb_code_ram_gen_chk #(
+    .PART_SLOTS  (PartSlots),
+    .PART_COUNT_W(PartCountWidth)
+) u_code_ram_gen_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .plan_push      (plan_push),
@@ -36,7 +39,7 @@ bind rb_code_ram_gen rb_code_ram_gen_chk u_code_ram_gen_chk (
     .fetch_valid    (fetch_valid),
     .fetch_taken    (fetch_taken),
     .fill_valid     (fill_valid),
-    .fetch_state_q  (fetch_state_q),
+    .fetch_wait     (fetch_state_q == FETCH_WAIT),
     .out_valid      (out_valid),
     .out_ready      (out_ready),
     .extract_valid_q(extract_valid_q),

@@ -5,28 +5,28 @@ module rb_code_chk
     parameter int REQUEST_W = 1,
     parameter int HOST_W = 1
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [     PORTS-1:0]                req_valid,
-    input logic [     PORTS-1:0]                req_ready,
-    input logic [     PORTS-1:0][          3:0] req_beats,
-    input logic [     PORTS-1:0][REQUEST_W-1:0] req_payload,
-    input logic [     PORTS-1:0]                beat_valid,
-    input logic [     PORTS-1:0]                beat_last,
-    input logic                                 host_valid,
-    input logic                                 host_ready,
-    input logic [    HOST_W-1:0]                host_payload,
-    input logic                                 host_held,
-    input logic [CODE_BANKS-1:0]                bank_host,
-    input logic [CODE_BANKS-1:0][    PORTS-1:0] bank_grant,
-    input logic [     PORTS-1:0]                code_request,
-    input logic [     PORTS-1:0]                code_grant,
-    input logic                                 host_slot,
-    input logic [     PORTS-1:0]                slot_request,
-    input logic [     PORTS-1:0]                slot_grant,
-    input logic                                 host_sec,
-    input logic [     PORTS-1:0]                sec_request,
-    input logic [     PORTS-1:0]                sec_grant
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [     PORTS-1:0]                   req_valid,
+    input logic [     PORTS-1:0]                   req_ready,
+    input logic [     PORTS-1:0][CHIP_BEATS_W-1:0] req_beats,
+    input logic [     PORTS-1:0][   REQUEST_W-1:0] req_payload,
+    input logic [     PORTS-1:0]                   beat_valid,
+    input logic [     PORTS-1:0]                   beat_last,
+    input logic                                    host_valid,
+    input logic                                    host_ready,
+    input logic [    HOST_W-1:0]                   host_payload,
+    input logic                                    host_held,
+    input logic [CODE_BANKS-1:0]                   bank_host,
+    input logic [CODE_BANKS-1:0][       PORTS-1:0] bank_grant,
+    input logic [     PORTS-1:0]                   code_request,
+    input logic [     PORTS-1:0]                   code_grant,
+    input logic                                    host_slot,
+    input logic [     PORTS-1:0]                   slot_request,
+    input logic [     PORTS-1:0]                   slot_grant,
+    input logic                                    host_sec,
+    input logic [     PORTS-1:0]                   sec_request,
+    input logic [     PORTS-1:0]                   sec_grant
 );
 
   // host write port
@@ -75,18 +75,21 @@ module rb_code_chk
   assert property (@(posedge clk) disable iff (!rst_n) (code_grant & ~code_request) == '0);
 
   // chip ports
-  for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic [4:0] outstanding_q;
-    logic [4:0] requested;
+  localparam int unsigned OutstandingW = CHIP_BEATS_W + 1;
 
-    assign requested = req_beats[port] == '0 ? 5'd16 : {1'b0, req_beats[port]};
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic [OutstandingW-1:0] outstanding_q;
+    logic [OutstandingW-1:0] requested;
+
+    assign requested = req_beats[port] == '0 ? OutstandingW'(1 << CHIP_BEATS_W) :
+        {1'b0, req_beats[port]};
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         outstanding_q <= '0;
       end else begin
-        outstanding_q <= outstanding_q - 5'(beat_valid[port]) +
-            (req_valid[port] && req_ready[port] ? requested : 5'd0);
+        outstanding_q <= outstanding_q - OutstandingW'(beat_valid[port]) +
+            (req_valid[port] && req_ready[port] ? requested : '0);
       end
     end
 
@@ -111,11 +114,12 @@ module rb_code_chk
 
     a_beat_last :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[port] |-> beat_last[port] == (outstanding_q == 5'd1));
+        beat_valid[port] |-> beat_last[port] == (outstanding_q == OutstandingW'(1)));
 
     a_one_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_ready[port] |-> outstanding_q == '0 || (outstanding_q == 5'd1 && beat_valid[port]));
+        req_ready[port] |->
+        outstanding_q == '0 || (outstanding_q == OutstandingW'(1) && beat_valid[port]));
 
     c_window_back_to_back :
     cover property (@(posedge clk) disable iff (!rst_n)

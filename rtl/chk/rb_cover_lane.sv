@@ -7,7 +7,7 @@ module rb_cover_lane
     input logic [CHUNK_LOG2-1:0] dump_offset
 );
 
-  localparam logic [CHUNK_LOG2-1:0] LastGroup = CHUNK_LOG2'(CHUNK_SAMPLES - 4);
+  localparam logic [CHUNK_LOG2-1:0] LastGroup = CHUNK_LOG2'(CHUNK_SAMPLES - SAMPLES_PER_CYCLE);
 
   default clocking cb @(posedge clk);
   endclocking

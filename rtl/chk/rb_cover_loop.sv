@@ -18,7 +18,7 @@ module rb_cover_loop
     input logic                     open_update
 );
 
-  localparam logic signed [DISC_W-1:0] OffPeakDisc = 16'sd8192;
+  localparam logic signed [DISC_W-1:0] OffPeakDisc = DISC_W'(8192);
 
   default clocking cb @(posedge clk);
   endclocking

@@ -50,7 +50,8 @@ bind rb_host_ring rb_host_ring_chk #(
     .OUTSTANDING(OUTSTANDING),
     .PTR_W      (PtrW),
     .SLOT_PTR_W (SlotPtrW),
-    .OUT_PTR_W  (OutPtrW)
+    .OUT_PTR_W  (OutPtrW),
+    .INDEX_W    (INDEX_W)
 ) u_ring_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -8,17 +8,17 @@ module rb_host_chk
     input logic                   s_axil_awready,
     input logic                   s_axil_wready,
     input logic                   s_axil_arready,
-    input logic [            1:0] s_axil_bresp,
+    input logic [ AXI_RESP_W-1:0] s_axil_bresp,
     input logic                   s_axil_bvalid,
     input logic                   s_axil_bready,
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp,
+    input logic [ AXI_RESP_W-1:0] s_axil_rresp,
     input logic                   s_axil_rvalid,
     input logic                   s_axil_rready,
 
     input logic [  AXI_ID_W-1:0] m_axi_awid,
     input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic [           7:0] m_axi_awlen,
+    input logic [ AXI_LEN_W-1:0] m_axi_awlen,
     input logic                  m_axi_awvalid,
     input logic                  m_axi_awready,
     input logic [AXI_DATA_W-1:0] m_axi_wdata,
@@ -36,19 +36,19 @@ module rb_host_chk
     input chan_cfg_t            ctl_req_cfg,
     input start_t               ctl_req_start,
 
-    input logic                          mem_valid,
-    input logic                          mem_ready,
-    input mem_target_t                   mem_target,
-    input logic        [           11:0] mem_addr,
-    input logic        [CODE_WORD_W-1:0] mem_data,
+    input logic                            mem_valid,
+    input logic                            mem_ready,
+    input mem_target_t                     mem_target,
+    input logic        [WINDOW_ADDR_W-1:0] mem_addr,
+    input logic        [  CODE_WORD_W-1:0] mem_data,
 
     input logic                       unit_req_valid,
     input logic                       unit_req_ready,
     input reg_unit_t                  unit_sel,
     input logic                       unit_req_write,
     input logic      [REG_ADDR_W-1:0] unit_req_addr,
-    input logic      [          31:0] unit_req_wdata,
-    input logic      [           3:0] unit_req_wstrb,
+    input logic      [REG_DATA_W-1:0] unit_req_wdata,
+    input logic      [REG_STRB_W-1:0] unit_req_wstrb,
     input logic                       unit_resp_valid
 );
 
@@ -112,15 +112,17 @@ module rb_host_chk
   // burst shape
   a_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> m_axi_awlen < 8'(AXI_MAX_BEATS));
+      m_axi_awvalid |-> m_axi_awlen < AXI_LEN_W'(AXI_MAX_BEATS));
 
   a_burst_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |->
-      {1'b0, m_axi_awaddr[11:0]} + {1'b0, m_axi_awlen, 4'h0} + 13'd16 <= 13'd4096);
+      {1'b0, m_axi_awaddr[AXI_PAGE_W-1:0]} + {1'b0, m_axi_awlen, BEAT_OFFSET_W'(0)} +
+      (AXI_PAGE_W + 1)'(BEAT_BYTES) <= (AXI_PAGE_W + 1)'(1 << AXI_PAGE_W));
 
   a_burst_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[3:0] == 4'h0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awaddr[BEAT_OFFSET_W-1:0] == '0);
 
   a_burst_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,7 +138,7 @@ module rb_host_chk
   logic aw_waiting_q;
   logic aw_new;
   logic w_fire;
-  logic [3:0] record_left_q;
+  logic [REC_LENGTH_W-1:0] record_left_q;
   logic record_start;
   // verilator lint_off UNUSEDSIGNAL
   // the checks read the length, type, channel, generation and sequence fields
@@ -147,7 +149,7 @@ module rb_host_chk
   assign aw_new = m_axi_awvalid && !aw_waiting_q;
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign record_start = record_left_q == '0;
-  assign w_header = rec_header_t'(m_axi_wdata[63:0]);
+  assign w_header = rec_header_t'(m_axi_wdata[$bits(rec_header_t)-1:0]);
   assign w_ring = aw_id_q[aw_head_q[AwPtrW-2:0]];
 
   always_ff @(posedge clk) begin
@@ -164,7 +166,8 @@ module rb_host_chk
       end
       if (w_fire && m_axi_wlast) aw_head_q <= aw_head_q + AwPtrW'(1);
       if (w_fire)
-        record_left_q <= record_start ? w_header.length_beats - 4'd1 : record_left_q - 4'd1;
+        record_left_q <= record_start ? w_header.length_beats - REC_LENGTH_W'(1) :
+            record_left_q - REC_LENGTH_W'(1);
     end
   end
 
@@ -178,7 +181,8 @@ module rb_host_chk
   a_w_whole_records :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && m_axi_wlast |->
-      (record_start ? w_header.length_beats == 4'd1 : record_left_q == 4'd1));
+      (record_start ? w_header.length_beats == REC_LENGTH_W'(1) :
+          record_left_q == REC_LENGTH_W'(1)));
 
   // dump records of one channel and generation leave in sequence order
   logic [CH_W-1:0] w_ch;
@@ -222,20 +226,22 @@ module rb_host_chk
   localparam int unsigned BeatCycles = 3;
   localparam int unsigned BusStall = 2;
   localparam int unsigned DeadlineW = 16;
+  localparam int unsigned StallW = $clog2(BusStall + 1);
+  localparam int unsigned BurstCountW = $clog2(AwSlots);
 
   logic [DeadlineW-1:0] now_q;
   logic [DeadlineW-1:0] deadline_q[AwSlots];
   logic [AwPtrW-1:0] due_head_q;
   logic [DeadlineW-1:0] beats_ahead_q;
-  logic [7:0] burst_beats_q[AwSlots];
+  logic [AXI_LEN_W-1:0] burst_beats_q[AwSlots];
   logic [AXI_ID_W-1:0] flight_ring_q;
   logic mixed_q;
   logic unfair_q;
-  logic [1:0] aw_stall_q;
-  logic [1:0] w_stall_q;
-  logic [1:0] b_stall_q;
-  logic [3:0] aw_done_q;
-  logic [3:0] wlast_done_q;
+  logic [StallW-1:0] aw_stall_q;
+  logic [StallW-1:0] w_stall_q;
+  logic [StallW-1:0] b_stall_q;
+  logic [BurstCountW-1:0] aw_done_q;
+  logic [BurstCountW-1:0] wlast_done_q;
   logic b_fire;
   logic b_due;
   logic in_flight;
@@ -261,17 +267,17 @@ module rb_host_chk
       wlast_done_q <= '0;
     end else begin
       now_q <= now_q + DeadlineW'(1);
-      aw_done_q <= aw_done_q + 4'(m_axi_awvalid && m_axi_awready) - 4'(b_fire);
-      wlast_done_q <= wlast_done_q + 4'(w_fire && m_axi_wlast) - 4'(b_fire);
-      aw_stall_q <= m_axi_awvalid && !m_axi_awready ? aw_stall_q + 2'd1 : '0;
-      w_stall_q <= m_axi_wvalid && !m_axi_wready ? w_stall_q + 2'd1 : '0;
-      b_stall_q <= b_due && !m_axi_bvalid ? b_stall_q + 2'd1 : '0;
+      aw_done_q <= aw_done_q + BurstCountW'(m_axi_awvalid && m_axi_awready) - BurstCountW'(b_fire);
+      wlast_done_q <= wlast_done_q + BurstCountW'(w_fire && m_axi_wlast) - BurstCountW'(b_fire);
+      aw_stall_q <= m_axi_awvalid && !m_axi_awready ? aw_stall_q + StallW'(1) : '0;
+      w_stall_q <= m_axi_wvalid && !m_axi_wready ? w_stall_q + StallW'(1) : '0;
+      b_stall_q <= b_due && !m_axi_bvalid ? b_stall_q + StallW'(1) : '0;
       beats_ahead_q <= beats_ahead_q + (aw_new ? DeadlineW'(m_axi_awlen) + DeadlineW'(1) : '0) -
           (b_fire ? DeadlineW'(burst_beats_q[due_head_q[AwPtrW-2:0]]) : '0);
       if (aw_new) begin
         deadline_q[aw_tail_q[AwPtrW-2:0]] <= now_q + DeadlineW'(BurstFixed) +
             DeadlineW'(BeatCycles) * (beats_ahead_q + DeadlineW'(m_axi_awlen) + DeadlineW'(1));
-        burst_beats_q[aw_tail_q[AwPtrW-2:0]] <= m_axi_awlen + 8'd1;
+        burst_beats_q[aw_tail_q[AwPtrW-2:0]] <= m_axi_awlen + AXI_LEN_W'(1);
         flight_ring_q <= m_axi_awid;
         if (in_flight && m_axi_awid != flight_ring_q) mixed_q <= 1'b1;
       end
@@ -280,8 +286,8 @@ module rb_host_chk
       if (!in_flight && !aw_new) begin
         mixed_q  <= 1'b0;
         unfair_q <= 1'b0;
-      end else if (aw_stall_q == 2'(BusStall) || w_stall_q == 2'(BusStall) ||
-                   b_stall_q == 2'(BusStall)) begin
+      end else if (aw_stall_q == StallW'(BusStall) || w_stall_q == StallW'(BusStall) ||
+                   b_stall_q == StallW'(BusStall)) begin
         unfair_q <= 1'b1;
       end
     end
@@ -357,6 +363,7 @@ module rb_host_chk
 
   a_mem_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_valid |-> mem_target != mem_target_t'(2'd3));
+      mem_valid |->
+      mem_target == MEM_CODE_RAM || mem_target == MEM_SECONDARY || mem_target == MEM_SLOT);
 
 endmodule

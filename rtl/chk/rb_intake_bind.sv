@@ -49,7 +49,8 @@ bind rb_intake_fe rb_intake_fe_chk u_intake_fe_chk (
 );
 
 bind rb_intake_regs rb_intake_regs_chk #(
-    .COPY_W($bits(copy_q))
+    .COPY_W ($bits(copy_q)),
+    .COUNT_W(CountWidth)
 ) u_intake_regs_chk (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -1,12 +1,14 @@
-module rb_intake_blank_chk #(
+module rb_intake_blank_chk
+  import rb_intake_pkg::*;
+#(
     parameter int unsigned PATHS = 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [PATHS-1:0]       enable,
-    input logic [PATHS-1:0][ 7:0] hold,
-    input logic [PATHS-1:0][ 7:0] count,
-    input logic [PATHS-1:0][31:0] blanked
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [PATHS-1:0]                   enable,
+    input logic [PATHS-1:0][BLANK_HOLD_W-1:0] hold,
+    input logic [PATHS-1:0][BLANK_HOLD_W-1:0] count,
+    input logic [PATHS-1:0][   BLANKED_W-1:0] blanked
 );
 
   for (genvar p = 0; p < PATHS; p++) begin : g_path
@@ -35,7 +37,7 @@ module rb_intake_blank_chk #(
         rst_n
     ) |-> blanked[p] - $past(
         blanked[p]
-    ) <= 32'd1)
+    ) <= BLANKED_W'(1))
     else $error("intake: blank count of path %0d stepped by more than one", p);
   end
 

@@ -1,16 +1,19 @@
-module rb_intake_regs_chk #(
-    parameter int unsigned COPY_W = 816
+module rb_intake_regs_chk
+  import rb_pkg::*;
+#(
+    parameter int unsigned COPY_W  = 816,
+    parameter int unsigned COUNT_W = 16
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              hold,
-    input logic [COPY_W-1:0] copy,
-    input logic [      15:0] count,
-    input logic              req_valid,
-    input logic              req_ready,
-    input logic              resp_valid,
-    input logic              resp_err,
-    input logic [      31:0] resp_rdata
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  hold,
+    input logic [    COPY_W-1:0] copy,
+    input logic [   COUNT_W-1:0] count,
+    input logic                  req_valid,
+    input logic                  req_ready,
+    input logic                  resp_valid,
+    input logic                  resp_err,
+    input logic [REG_DATA_W-1:0] resp_rdata
 );
 
   a_closed_in_reset :

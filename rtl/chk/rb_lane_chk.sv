@@ -28,17 +28,17 @@ module rb_lane_chk
     input logic         [                  CH_W-1:0] chip_req_ch,
     input logic                                      chip_beat_valid,
     input logic                                      chip_beat_last,
-    input logic         [                       1:0] slot_held,
+    input logic         [               N_SLOTS-1:0] slot_held,
     input logic         [                  CH_W-1:0] slot_ch_0,
     input logic         [                  CH_W-1:0] slot_ch_1,
-    input logic         [                       1:0] bank_held,
-    input logic         [                       1:0] bank_ready,
+    input logic         [               N_BANKS-1:0] bank_held,
+    input logic         [               N_BANKS-1:0] bank_ready,
     input logic                                      chip_load,
     input logic                                      chip_bank,
     input logic                                      dp_issue,
     input logic                                      dp_bank,
     input logic                                      dp_pop,
-    input logic         [                       7:0] dp_group,
+    input logic         [           GROUP_IDX_W-1:0] dp_group,
     input logic         [$clog2(RING_CREDITS+1)-1:0] fifo_count,
     input logic         [$clog2(RING_CREDITS+1)-1:0] ring_reserved,
     input logic                                      out_valid,
@@ -112,11 +112,11 @@ module rb_lane_chk
   assert property (@(posedge clk) !rst_n |=> !ring_req_valid);
 
   a_ring_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ring_reserved) <= RING_CREDITS);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ring_reserved) <= RING_CREDITS);
 
   a_ring_buffer_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_resp_valid |-> 32'(fifo_count) < RING_CREDITS || dp_pop);
+      ring_resp_valid |-> int'(fifo_count) < RING_CREDITS || dp_pop);
 
   a_ring_buffer_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) dp_issue |-> fifo_count != '0);
@@ -144,14 +144,16 @@ module rb_lane_chk
   assert property (@(posedge clk) !rst_n |=> !chip_req_valid);
 
   // beats come only for a taken window, and never for more windows than buffers
-  logic [1:0] windows_open;
+  localparam int unsigned WindowsW = $clog2(N_BANKS + 1);
+
+  logic [WindowsW-1:0] windows_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       windows_open <= '0;
     end else begin
-      windows_open <= windows_open + 2'(chip_req_valid && chip_req_ready) -
-                      2'(chip_beat_valid && chip_beat_last);
+      windows_open <= windows_open + WindowsW'(chip_req_valid && chip_req_ready) -
+                      WindowsW'(chip_beat_valid && chip_beat_last);
     end
   end
 
@@ -159,7 +161,7 @@ module rb_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) chip_beat_valid |-> windows_open != '0);
 
   a_chip_windows_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) windows_open <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) windows_open <= WindowsW'(N_BANKS));
 
   // chip buffers
   a_bank_load_free :
@@ -175,12 +177,12 @@ module rb_lane_chk
   // every sample once: a pass is 256 consecutive groups and one pop each eight
   a_pop_on_word_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dp_pop |-> dp_issue && dp_group[2:0] == 3'd7);
+      dp_pop |-> dp_issue && dp_group[WORD_GROUP_W-1:0] == WORD_GROUP_W'(GROUPS_PER_WORD - 1));
 
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n) dp_issue |=> dp_group == $past(
       dp_group
-  ) + 8'd1);
+  ) + GROUP_IDX_W'(1));
 
   a_group_held :
   assert property (@(posedge clk) disable iff (!rst_n) !dp_issue |=> $stable(dp_group));
@@ -194,7 +196,7 @@ module rb_lane_chk
 
   // ownership: the lane never holds two jobs of one channel
   a_exclusive_channel :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_held == 2'b11 |-> slot_ch_0 != slot_ch_1)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_held == '1 |-> slot_ch_0 != slot_ch_1)
   else $error("lane %0d holds two jobs of channel %0d", LANE, slot_ch_0);
 
   // the writeback carries the channel, generation and chunk of the oldest job held
@@ -204,10 +206,14 @@ module rb_lane_chk
     logic [CHUNK_W-1:0] chunk;
   } job_tag_t;
 
-  job_tag_t tags[4];
-  logic [1:0] tag_wr;
-  logic [1:0] tag_rd;
-  logic [2:0] tag_count;
+  localparam int unsigned TagSlots = 4;
+  localparam int unsigned TagW = $clog2(TagSlots);
+  localparam int unsigned TagCountW = TagW + 1;
+
+  job_tag_t tags[TagSlots];
+  logic [TagW-1:0] tag_wr;
+  logic [TagW-1:0] tag_rd;
+  logic [TagCountW-1:0] tag_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,7 +228,8 @@ module rb_lane_chk
       if (wb_valid && wb_ready) begin
         tag_rd <= tag_rd + 1'b1;
       end
-      tag_count <= tag_count + 3'(job_valid && job_ready) - 3'(wb_valid && wb_ready);
+      tag_count <= tag_count + TagCountW'(job_valid && job_ready) -
+          TagCountW'(wb_valid && wb_ready);
     end
   end
 
@@ -245,7 +252,7 @@ module rb_lane_chk
     );
 
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_count <= 3'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) tag_count <= TagCountW'(3));
 
   // a job of a channel whose writeback is still owed
   logic accept_conflict;
@@ -253,8 +260,8 @@ module rb_lane_chk
   always_comb begin
     accept_conflict = 1'b0;
     for (int k = 0; k < 3; k++) begin
-      if (3'(k) < tag_count && !(k == 0 && wb_valid && wb_ready) &&
-          tags[2'(tag_rd + 2'(k))].ch == job_payload.ch) begin
+      if (TagCountW'(k) < tag_count && !(k == 0 && wb_valid && wb_ready) &&
+          tags[TagW'(tag_rd + TagW'(k))].ch == job_payload.ch) begin
         accept_conflict = 1'b1;
       end
     end
@@ -267,18 +274,21 @@ module rb_lane_chk
   // integration split at finish: the closed integration takes its running sums plus the
   // samples before the boundary, the opened one the rest, and a chunk without a boundary
   // keeps every sample in its running sums
+  localparam logic signed [SUM_W:0] SumMax = (SUM_W + 1)'({(SUM_W - 1) {1'b1}});
+  localparam logic signed [SUM_W:0] SumMin = -SumMax - 1;
+
   function automatic logic [SUM_W-1:0] add_clamped(input logic [SUM_W-1:0] sum,
                                                    input logic [CHUNK_SUM_W-1:0] part);
     logic signed [SUM_W:0] total;
     total = $signed({sum[SUM_W-1], sum}) + (SUM_W + 1)'($signed(part));
-    if (total > $signed({2'b00, {(SUM_W - 1) {1'b1}}})) return {1'b0, {(SUM_W - 1) {1'b1}}};
-    if (total < $signed({2'b11, {(SUM_W - 1) {1'b0}}})) return {1'b1, {(SUM_W - 1) {1'b0}}};
+    if (total > SumMax) return {1'b0, {(SUM_W - 1) {1'b1}}};
+    if (total < SumMin) return {1'b1, {(SUM_W - 1) {1'b0}}};
     return total[SUM_W-1:0];
   endfunction
 
   pass_result_t lobe_result[N_LOBES];
-  logic [N_LOBES-1:0][N_TAPS-1:0][1:0] closed_ok;
-  logic [N_LOBES-1:0][N_TAPS-1:0][1:0] opened_ok;
+  logic [N_LOBES-1:0][N_TAPS-1:0][N_PARTS-1:0] closed_ok;
+  logic [N_LOBES-1:0][N_TAPS-1:0][N_PARTS-1:0] opened_ok;
 
   assign lobe_result[0] = result_0;
   assign lobe_result[1] = result_1;
@@ -286,7 +296,7 @@ module rb_lane_chk
   always_comb begin
     for (int lobe = 0; lobe < N_LOBES; lobe++) begin
       for (int tap = 0; tap < N_TAPS; tap++) begin
-        for (int part = 0; part < 2; part++) begin
+        for (int part = 0; part < N_PARTS; part++) begin
           logic [SUM_W-1:0] running;
           logic [SUM_W-1:0] closed;
           logic [SUM_W-1:0] kept;
@@ -319,7 +329,7 @@ module rb_lane_chk
 
   // corner cases reached
   c_two_jobs_held :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_held == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) slot_held == '1);
 
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);

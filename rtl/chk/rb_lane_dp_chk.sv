@@ -1,5 +1,6 @@
 module rb_lane_dp_chk
   import rb_pkg::*;
+  import rb_lane_pkg::*;
 (
     input logic                         clk,
     input logic                         rst_n,
@@ -7,10 +8,10 @@ module rb_lane_dp_chk
     input logic                         group_valid,
     input logic                         group_first,
     input logic                         group_bank,
-    input logic [                  1:0] bank_boundary,
+    input logic [          N_BANKS-1:0] bank_boundary,
     input logic [SAMPLES_PER_CYCLE-1:0] post,
     input logic                         wrap_any,
-    input logic [                  1:0] wrap_sample
+    input logic [     SAMPLE_IDX_W-1:0] wrap_sample
 );
 
   // samples from the boundary on, per group; a pass splits at one sample and every sample

@@ -1,4 +1,6 @@
-bind rb_flush_lead rb_lib_flush_lead_chk u_lib_flush_lead_chk (
+bind rb_flush_lead rb_lib_flush_lead_chk #(
+    .STATE_W($bits(state_q))
+) u_lib_flush_lead_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .follow_up_n(follow_up_n),
@@ -8,7 +10,9 @@ bind rb_flush_lead rb_lib_flush_lead_chk u_lib_flush_lead_chk (
     .clear      (clear)
 );
 
-bind rb_flush_follow rb_lib_flush_follow_chk u_lib_flush_follow_chk (
+bind rb_flush_follow rb_lib_flush_follow_chk #(
+    .STATE_W($bits(state_q))
+) u_lib_flush_follow_chk (
     .clk     (clk),
     .rst_n   (rst_n),
     .req_sync(req_sync),

@@ -1,15 +1,17 @@
-module rb_lib_flush_follow_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       req_sync,
-    input logic [1:0] state,
-    input logic       open,
-    input logic       clear
+module rb_lib_flush_follow_chk #(
+    parameter int unsigned STATE_W = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               req_sync,
+    input logic [STATE_W-1:0] state,
+    input logic               open,
+    input logic               clear
 );
 
-  localparam logic [1:0] FollowClosed = 2'b00;
-  localparam logic [1:0] FollowAcknowledge = 2'b01;
-  localparam logic [1:0] FollowRun = 2'b10;
+  localparam logic [STATE_W-1:0] FollowClosed = STATE_W'('b00);
+  localparam logic [STATE_W-1:0] FollowAcknowledge = STATE_W'('b01);
+  localparam logic [STATE_W-1:0] FollowRun = STATE_W'('b10);
 
   // closed in reset, on a request and outside run
   a_closed_in_reset :

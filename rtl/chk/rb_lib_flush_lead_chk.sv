@@ -1,17 +1,19 @@
-module rb_lib_flush_lead_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       follow_up_n,
-    input logic       ack_sync,
-    input logic [1:0] state,
-    input logic       open,
-    input logic       clear
+module rb_lib_flush_lead_chk #(
+    parameter int unsigned STATE_W = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               follow_up_n,
+    input logic               ack_sync,
+    input logic [STATE_W-1:0] state,
+    input logic               open,
+    input logic               clear
 );
 
-  localparam logic [1:0] LeadRequest = 2'b10;
-  localparam logic [1:0] LeadClear = 2'b11;
-  localparam logic [1:0] LeadRelease = 2'b01;
-  localparam logic [1:0] LeadRun = 2'b00;
+  localparam logic [STATE_W-1:0] LeadRequest = STATE_W'('b10);
+  localparam logic [STATE_W-1:0] LeadClear = STATE_W'('b11);
+  localparam logic [STATE_W-1:0] LeadRelease = STATE_W'('b01);
+  localparam logic [STATE_W-1:0] LeadRun = STATE_W'('b00);
 
   // closed in reset, while the follower is held and outside run
   a_closed_in_reset :

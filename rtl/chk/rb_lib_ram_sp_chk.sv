@@ -14,7 +14,7 @@ module rb_lib_ram_sp_chk #(
   assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
 
   a_address_in_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) en |-> int'(addr) < DEPTH);
 
   c_write :
   cover property (@(posedge clk) en && we);

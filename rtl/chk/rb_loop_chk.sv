@@ -1,40 +1,41 @@
 module rb_loop_chk
   import rb_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    take_init,
-    input logic                    take_disc,
-    input logic                    init_valid,
-    input logic                    init_ready,
-    input logic        [ CH_W-1:0] init_ch,
-    input logic        [GEN_W-1:0] init_gen,
-    input logic                    disc_valid,
-    input logic                    disc_ready,
-    input disc_t                   disc_data,
-    input logic                    update_valid,
-    input logic                    update_ready,
-    input nco_update_t             update_data,
-    input logic                    ram_en,
-    input logic                    ram_we,
-    input logic                    reg_req_valid,
-    input logic                    reg_req_ready,
-    input logic                    reg_req_write,
-    input logic        [     15:0] reg_req_addr,
-    input logic        [     31:0] reg_req_wdata,
-    input logic        [      3:0] reg_req_wstrb,
-    input logic                    reg_resp_valid,
-    input logic                    rmw_busy,
-    input logic                    status_read,
-    input logic                    init_write,
-    input logic                    closed_write,
-    input logic                    irq_lock,
-    input logic                    irq_coast_timeout
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         take_init,
+    input logic                         take_disc,
+    input logic                         init_valid,
+    input logic                         init_ready,
+    input logic        [      CH_W-1:0] init_ch,
+    input logic        [     GEN_W-1:0] init_gen,
+    input logic                         disc_valid,
+    input logic                         disc_ready,
+    input disc_t                        disc_data,
+    input logic                         update_valid,
+    input logic                         update_ready,
+    input nco_update_t                  update_data,
+    input logic                         ram_en,
+    input logic                         ram_we,
+    input logic                         reg_req_valid,
+    input logic                         reg_req_ready,
+    input logic                         reg_req_write,
+    input logic        [REG_ADDR_W-1:0] reg_req_addr,
+    input logic        [REG_DATA_W-1:0] reg_req_wdata,
+    input logic        [REG_STRB_W-1:0] reg_req_wstrb,
+    input logic                         reg_resp_valid,
+    input logic                         rmw_busy,
+    input logic                         status_read,
+    input logic                         init_write,
+    input logic                         closed_write,
+    input logic                         irq_lock,
+    input logic                         irq_coast_timeout
 );
 
   localparam int InitCycles = 2;
   localparam int ClosedCycles = 19;
   localparam int RegAnswerCycles = 2;
+  localparam int RegOpenW = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -101,20 +102,20 @@ module rb_loop_chk
   assert property (status_read |-> !take_disc && !init_write && !closed_write);
 
   // register port: one answer per access, in order, within two cycles
-  logic [1:0] reg_open_q;
+  logic [RegOpenW-1:0] reg_open_q;
   logic reg_take;
 
   assign reg_take = reg_req_valid && reg_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) reg_open_q <= '0;
-    else reg_open_q <= reg_open_q + 2'(reg_take) - 2'(reg_resp_valid);
+    else reg_open_q <= reg_open_q + RegOpenW'(reg_take) - RegOpenW'(reg_resp_valid);
   end
 
   a_reg_answer_pending :
   assert property (reg_resp_valid |-> reg_open_q != '0);
   a_reg_one_open :
-  assert property (reg_open_q <= 2'd1);
+  assert property (reg_open_q <= RegOpenW'(1));
   a_reg_answered :
   assert property (reg_take |-> ##[1:RegAnswerCycles] reg_resp_valid);
   a_reg_not_with_take :

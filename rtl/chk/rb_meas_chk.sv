@@ -48,11 +48,13 @@ module rb_meas_chk
   assert property (@(posedge clk) !rst_n |-> !reg_req_ready);
 
   // records: whole four-beat records on the measurement ring, held until taken
-  logic [1:0] beat_q;
+  localparam int unsigned BeatW = $clog2(MEAS_BEATS);
+
+  logic [BeatW-1:0] beat_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) beat_q <= '0;
-    else if (record_valid && record_ready) beat_q <= beat_q + 2'd1;
+    else if (record_valid && record_ready) beat_q <= beat_q + BeatW'(1);
   end
 
   a_record_ring :
@@ -60,7 +62,7 @@ module rb_meas_chk
 
   a_record_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid |-> record_last == (beat_q == 2'(MEAS_BEATS - 1)));
+      record_valid |-> record_last == (beat_q == BeatW'(MEAS_BEATS - 1)));
 
   a_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)

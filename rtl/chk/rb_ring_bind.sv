@@ -1,5 +1,6 @@
 bind rb_ring rb_ring_chk #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .MACROS(Macros)
 ) u_ring_chk (
     .clk          (clk),
     .rst_n        (rst_n),

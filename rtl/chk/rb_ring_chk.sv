@@ -1,7 +1,8 @@
 module rb_ring_chk
   import rb_pkg::*;
 #(
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES  = 8,
+    parameter int unsigned MACROS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,17 +20,16 @@ module rb_ring_chk
     input logic    e5_valid,
     input stream_t e5_stream,
 
-    input logic    [          3:0]             write_busy,
-    input logic    [          3:0][   LANES:0] grant,
-    input logic    [      LANES:0]             access_port  [4],
-    input stream_t                             access_stream[4],
-    input logic    [   WPOS_W-1:0]             access_wpos  [4],
+    input logic    [   MACROS-1:0]             write_busy,
+    input logic    [   MACROS-1:0][   LANES:0] grant,
+    input logic    [      LANES:0]             access_port  [MACROS],
+    input stream_t                             access_stream[MACROS],
+    input logic    [   WPOS_W-1:0]             access_wpos  [MACROS],
     input logic    [N_STREAMS-1:0][WPOS_W-1:0] words,
     input logic    [N_STREAMS-1:0][WPOS_W-1:0] low
 );
 
   localparam int unsigned Ports = LANES + 1;
-  localparam int unsigned Macros = 4;
   localparam int unsigned QueueEntries = 2;
   localparam int unsigned PipelineDepth = 2;
   localparam int unsigned LaneWaitLimit = 2 * LANES + 4;
@@ -61,6 +61,12 @@ module rb_ring_chk
   end
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
+    logic [MACROS-1:0] port_grant;
+
+    for (genvar macro = 0; macro < MACROS; macro++) begin : g_grant
+      assign port_grant[macro] = grant[macro][port];
+    end
+
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[port] && !req_ready[port] |=>
@@ -93,9 +99,7 @@ module rb_ring_chk
     else $error("ring port %0d: too many requests in flight", port);
 
     a_one_macro :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {grant[3][port], grant[2][port], grant[1][port], grant[0][port]}
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_grant))
     else $error("ring port %0d: granted by two macros", port);
 
     if (port < LANES) begin : g_lane
@@ -106,7 +110,7 @@ module rb_ring_chk
   end
 
   // macro accesses
-  for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
+  for (genvar macro = 0; macro < MACROS; macro++) begin : g_macro
     a_one_grant :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[macro]))
     else $error("ring macro %0d: two grants in one cycle", macro);

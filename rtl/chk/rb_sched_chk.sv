@@ -55,13 +55,14 @@ module rb_sched_chk
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
+  localparam int unsigned LaneJobsW = $clog2(LANE_JOBS + 1);
 
   // job port
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid))
   else $error("job offered to more than one lane");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [1:0] held_q;
+    logic [LaneJobsW-1:0] held_q;
 
     assert property (@(posedge clk) disable iff (!rst_n)
         job_valid[lane] && !job_ready[lane] |=> job_valid[lane] && $stable(
@@ -91,32 +92,32 @@ module rb_sched_chk
       if (!rst_n) begin
         held_q <= '0;
       end else begin
-        held_q <= held_q + 2'(job_valid[lane] && job_ready[lane]) -
-            2'(wb_valid[lane] && wb_ready[lane]);
+        held_q <= held_q + LaneJobsW'(job_valid[lane] && job_ready[lane]) -
+            LaneJobsW'(wb_valid[lane] && wb_ready[lane]);
       end
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        job_valid[lane] && job_ready[lane] |-> held_q < 2'd2)
+        job_valid[lane] && job_ready[lane] |-> held_q < LaneJobsW'(LANE_JOBS))
     else $error("lane %0d given a third job", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        wb_valid[lane] && wb_ready[lane] |-> held_q != 2'd0 ||
+        wb_valid[lane] && wb_ready[lane] |-> held_q != '0 ||
         (job_valid[lane] && job_ready[lane]))
     else $error("lane %0d wrote back a job it never held", lane);
   end
 
   // exclusive ownership at the lane ports: a lane holds each job from its handshake
   // until its writeback, and no job goes out for a channel that any lane holds
-  logic [         1:0] owner_count_q[LANES];
-  logic [    CH_W-1:0] owner_ch_q   [LANES] [2];
+  logic [LaneJobsW-1:0] owner_count_q[LANES];
+  logic [CH_W-1:0] owner_ch_q[LANES][LANE_JOBS];
   logic [Channels-1:0] owned;
   localparam int unsigned OwnerIdxW = Channels > 1 ? $clog2(Channels) : 1;
 
   always_comb begin
     owned = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int entry = 0; entry < 2; entry++) begin
+      for (int entry = 0; entry < LANE_JOBS; entry++) begin
         if (entry < int'(owner_count_q[lane]) && int'(owner_ch_q[lane][entry]) < Channels)
           owned[owner_ch_q[lane][entry][OwnerIdxW-1:0]] = 1'b1;
       end
@@ -128,17 +129,17 @@ module rb_sched_chk
       for (int lane = 0; lane < LANES; lane++) owner_count_q[lane] <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        logic [CH_W-1:0] kept  [2];
-        logic [     1:0] count;
+        logic [CH_W-1:0] kept[LANE_JOBS];
+        logic [LaneJobsW-1:0] count;
         kept  = owner_ch_q[lane];
         count = owner_count_q[lane];
-        if (wb_valid[lane] && wb_ready[lane] && count != 2'd0) begin
+        if (wb_valid[lane] && wb_ready[lane] && count != '0) begin
           kept[0] = kept[1];
-          count   = count - 2'd1;
+          count   = count - LaneJobsW'(1);
         end
-        if (job_valid[lane] && job_ready[lane] && count != 2'd2) begin
+        if (job_valid[lane] && job_ready[lane] && count != LaneJobsW'(LANE_JOBS)) begin
           kept[count[0]] = job_data.ch;
-          count = count + 2'd1;
+          count = count + LaneJobsW'(1);
         end
         owner_ch_q[lane] <= kept;
         owner_count_q[lane] <= count;

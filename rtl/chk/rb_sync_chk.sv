@@ -103,13 +103,16 @@ module rb_sync_chk
   assert property (step && (move_step || sec_event) |-> !moving_after);
 
   // secondary memory reads
-  logic [1:0] outstanding_q;
+  localparam int unsigned MaxReads = 2;
+  localparam int unsigned ReadsW = $clog2(MaxReads + 1);
+
+  logic [ReadsW-1:0] outstanding_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + 2'(sec_valid && sec_ready) - 2'(sec_resp_valid);
+      outstanding_q <= outstanding_q + ReadsW'(sec_valid && sec_ready) - ReadsW'(sec_resp_valid);
     end
   end
 
@@ -118,7 +121,7 @@ module rb_sync_chk
   a_sec_answer_expected :
   assert property (sec_resp_valid |-> outstanding_q != '0);
   a_sec_two_reads :
-  assert property (outstanding_q <= 2'd2);
+  assert property (outstanding_q <= ReadsW'(MaxReads));
   a_sec_answered_before_offer :
   assert property (update_valid || record_valid |-> outstanding_q == '0 && !sec_valid);
 
