@@ -975,7 +975,12 @@ before any run, and rows are only added. A row leaves only when its mutant
 does not build or its line is gone. ``mutants.py relocate`` follows a moved
 line, also into another module of its unit, and where the old text occurs
 more than once in a file the RTL diff since the table's last commit decides
-which copy is the row's line.
+which copy is the row's line. A row whose line was only restyled, with no
+change of logic, keeps its id and operator, and its old and new text are
+rewritten to the line's new text. Where the restyled statement was wrapped,
+the row names the line that holds its fault. The rows M015, M016, M020 and
+M055 were rewritten this way when the widths of the lane and the code
+generator were named.
 
 .. list-table::
    :header-rows: 1
@@ -1001,12 +1006,12 @@ which copy is the row's line.
      - 9
      - 5
    * - lane
-     - 274
+     - 273
      - 9.6
      - 10
      - 5
    * - code
-     - 211
+     - 212
      - 7.4
      - 8
      - 4
