@@ -20,8 +20,36 @@ bind rb_sync rb_sync_chk u_sync_chk (
     .sec_ch        (sec_rd.ch),
     .sec_word      (sec_rd.word),
     .sec_resp_valid(sec_rd.resp_valid),
-    .step          (phase_q == SYNC_STEP),
-    .move_step     (move_step),
-    .sec_event     (sec_event),
-    .moving_after  (moving_after)
+    .state_read    (update_taken),
+    .state_write   (ram_we),
+    .win_read      (win_read),
+    .win_write     (win_write),
+    .request_valid (request_valid),
+    .request       (request),
+    .drop          (drop),
+    .consume       (consume),
+    .step_done     (step_done),
+    .release_update(release_update),
+    .move_epoch    (move_epoch),
+    .move_sec      (move_sec),
+    .move_step     (u_step.step_q && u_step.move_epoch_next),
+    .lock_step     (u_step.step_q && u_step.event_sec),
+    .moving_after  (u_step.moving_after_p_q)
+);
+
+bind rb_sync rb_sym_link_chk u_sym_link_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .set_taken   (set_taken),
+    .set_out     (disc.disc.sym.out),
+    .set_data_en (disc.disc.data_en),
+    .update_taken(update_taken),
+    .update_ch   (loop_update.update.ch),
+    .link_valid  (symbols.valid),
+    .link_item   (symbols.item),
+    .link_grant  (u_out.item_slot),
+    .record_valid(record.valid),
+    .record_ready(record.ready),
+    .record_last (record.last),
+    .record_data (record.data)
 );

@@ -1,2 +1,3 @@
 rb_sync_chk.sv
+rb_sym_link_chk.sv
 rb_sync_bind.sv
