@@ -2,10 +2,46 @@ module tb_sync;
   timeunit 1ns; timeprecision 1ps;
   import rb_pkg::*;
 
+  localparam int unsigned Channels = 80;
   localparam int RecordBits = SYM_BEATS * BEAT_W;
-  localparam int OfferCycles = 4;
+  localparam int ItemBits = $bits(sym_item_t);
+  localparam int OfferCycles = 6;
+  localparam int RecordCycles = 2;
+  localparam int Fields = 33;
 
   typedef logic [RecordBits-1:0] record_bits_t;
+
+  // one line of the request file
+  typedef struct {
+    logic [3:0]           kind;
+    logic [CH_W-1:0]      ch;
+    logic [GEN_W-1:0]     gen;
+    int                   wait_cycles;
+    logic [SCOUNT_W-1:0]  index;
+    logic                 split;
+    logic                 applied;
+    sym_cfg_t             sym;
+    logic [SYM_WIN_W-1:0] bit_win;
+    logic [SEC_WIN_W-1:0] sec_win;
+    logic                 data_en;
+    logic [SEC_IDX_W-1:0] data_idx0;
+    logic [SEC_IDX_W-1:0] data_idx1;
+    logic [EPOCH_W-1:0]   int_len;
+    logic [SEC_IDX_W-1:0] sec_base;
+    logic [SEC_LEN_W-1:0] sec_len;
+    logic [SEC_IDX_W-1:0] sec_idx;
+    logic                 four_quad;
+    logic [DISC_W-1:0]    sym_p;
+    logic [DISC_W-1:0]    sym_dp;
+    logic [DISC_W-1:0]    sym_p0;
+    logic [DISC_W-1:0]    sym_dp0;
+    logic [DISC_W-1:0]    sym_dp1;
+    nco_update_t          noise;
+    logic [EPOCH_W-1:0]   move;
+    logic                 sec_lock;
+    logic [SEC_LEN_W-1:0] sec_move;
+    int                   records;
+  } request_t;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -21,59 +57,47 @@ module tb_sync;
   rb_nco_update_if sched_port ();
   rb_record_if record_port ();
   rb_sec_rd_if sec_port ();
-  logic [SYNC_EPOCHS_W-1:0] bit_epochs;
-  logic [SYNC_WIN_W-1:0] bit_win;
-  logic symbols_on;
-  logic sec_on;
+  rb_sym_if sym_port ();
+  logic [SYNC_TOL_W-1:0] tol_signed;
+  logic [SYNC_TOL_W-1:0] tol_magnitude;
 
-  rb_sync u_sync (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .disc       (disc_link),
-      .loop_update(loop_port),
-      .update     (sched_port),
-      .record     (record_port),
-      .sec_rd     (sec_port),
-      .bit_epochs (bit_epochs),
-      .bit_win    (bit_win),
-      .symbols_on (symbols_on),
-      .sec_on     (sec_on)
+  rb_sync #(
+      .CHANNELS(Channels)
+  ) u_sync (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .disc         (disc_link),
+      .loop_update  (loop_port),
+      .update       (sched_port),
+      .record       (record_port),
+      .sec_rd       (sec_port),
+      .symbols      (sym_port),
+      .tol_signed   (tol_signed),
+      .tol_magnitude(tol_magnitude)
   );
 
   // case files
   string case_dir;
   int request_count;
   int record_count;
-  logic [3:0] request_kind[];
-  logic [CH_W-1:0] request_ch[];
-  logic [GEN_W-1:0] request_gen[];
-  logic [15:0] request_sym_p[];
-  logic [15:0] request_sym_dp[];
-  logic [41:0] request_index[];
-  logic [99:0] request_noise[];
-  logic [EPOCH_W-1:0] request_length[];
-  logic request_applied[];
-  logic [EPOCH_W-1:0] request_move[];
-  logic [SEC_IDX_W-1:0] request_sec_base[];
-  logic [SEC_LEN_W-1:0] request_sec_len[];
-  logic [SEC_IDX_W-1:0] request_sec_idx[];
-  logic request_sec_lock[];
-  logic [SEC_LEN_W-1:0] request_sec_move[];
-  logic request_magnitude[];
-  logic [15:0] request_sym_p0[];
-  logic [CODE_WORD_W-1:0] secondary[MAX_CHANNELS*8];
-  int sec_stall = 0;
+  int item_count;
+  request_t requests[];
   record_bits_t expect_record[];
+  logic [ItemBits-1:0] expect_item[];
+  logic [CODE_WORD_W-1:0] secondary[MAX_CHANNELS*8];
 
   int errors = 0;
   int record_stall = 0;
   int update_stall = 0;
+  int sec_stall = 0;
   int records_seen = 0;
+  int items_seen = 0;
   int updates_seen = 0;
   int beat_index = 0;
-  int toggle_at = -1;
   nco_update_t update_expect[$];
   longint taken_at[$];
+  int records_due[$];
+  longint offered_take = -1;
 
   task automatic fail(input string message);
     errors++;
@@ -82,84 +106,67 @@ module tb_sync;
 
   task automatic load_case();
     int fd;
-    int epochs;
-    int win;
-    int symbols;
-    int sec;
-    logic [99:0] noise_word;
+    int tol_s;
+    int tol_m;
+    logic [255:0] field[Fields];
     record_bits_t record_word;
+    logic [ItemBits-1:0] item_word;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("RECORD_STALL=%d", record_stall));
     void'($value$plusargs("UPDATE_STALL=%d", update_stall));
+    void'($value$plusargs("SEC_STALL=%d", sec_stall));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open settings");
-    if ($fscanf(
-            fd,
-            "%d %d %d %d %d %d %d",
-            epochs,
-            win,
-            symbols,
-            sec,
-            request_count,
-            record_count,
-            toggle_at
-        ) != 7) begin
+    if ($fscanf(fd, "%d %d %d %d %d", tol_s, tol_m, request_count, record_count, item_count) != 5)
       $fatal(1, "bad settings");
-    end
     $fclose(fd);
-    bit_epochs = SYNC_EPOCHS_W'(epochs);
-    bit_win = SYNC_WIN_W'(win);
-    symbols_on = symbols != 0;
-    sec_on = sec != 0;
-    void'($value$plusargs("SEC_STALL=%d", sec_stall));
+    tol_signed = SYNC_TOL_W'(tol_s);
+    tol_magnitude = SYNC_TOL_W'(tol_m);
     $readmemh({case_dir, "/secondary.hex"}, secondary);
 
-    request_kind = new[request_count];
-    request_ch = new[request_count];
-    request_gen = new[request_count];
-    request_sym_p = new[request_count];
-    request_sym_dp = new[request_count];
-    request_index = new[request_count];
-    request_noise = new[request_count];
-    request_length = new[request_count];
-    request_applied = new[request_count];
-    request_move = new[request_count];
-    request_sec_base = new[request_count];
-    request_sec_len = new[request_count];
-    request_sec_idx = new[request_count];
-    request_sec_lock = new[request_count];
-    request_sec_move = new[request_count];
-    request_magnitude = new[request_count];
-    request_sym_p0 = new[request_count];
-    // wide fields are scanned into plain variables and then copied, because one simulator leaves
+    // fields are scanned into plain variables and then copied, because one simulator leaves
     // a dynamic array element wider than 64 bits unwritten when it is the target of $fscanf
+    requests = new[request_count];
     fd = $fopen({case_dir, "/requests.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open requests");
     for (int index = 0; index < request_count; index++) begin
-      if ($fscanf(
-              fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-              request_kind[index],
-              request_ch[index],
-              request_gen[index],
-              request_sym_p[index],
-              request_sym_dp[index],
-              request_index[index],
-              request_length[index],
-              request_applied[index],
-              noise_word,
-              request_move[index],
-              request_sec_base[index],
-              request_sec_len[index],
-              request_sec_idx[index],
-              request_sec_lock[index],
-              request_sec_move[index],
-              request_magnitude[index],
-              request_sym_p0[index]
-          ) != 17) begin
-        $fatal(1, "short requests file");
+      for (int column = 0; column < Fields; column++) begin
+        if ($fscanf(fd, "%h", field[column]) != 1) $fatal(1, "short requests file");
       end
-      request_noise[index] = noise_word;
+      requests[index].kind = 4'(field[0]);
+      requests[index].ch = CH_W'(field[1]);
+      requests[index].gen = GEN_W'(field[2]);
+      requests[index].wait_cycles = int'(field[3]);
+      requests[index].index = SCOUNT_W'(field[4]);
+      requests[index].split = field[5][0];
+      requests[index].applied = field[6][0];
+      requests[index].sym = sym_cfg_t'($urandom());
+      requests[index].sym.mode = sym_mode_t'(field[7][1:0]);
+      requests[index].sym.len0 = SYM_LEN_W'(field[8]);
+      requests[index].sym.lobes = field[9][0];
+      requests[index].sym.out = field[10][0];
+      requests[index].sym.sec_search = field[11][0];
+      requests[index].sym.len1 = SYM_LEN_W'(field[12]);
+      requests[index].bit_win = SYM_WIN_W'(field[13]);
+      requests[index].sec_win = SEC_WIN_W'(field[14]);
+      requests[index].data_en = field[15][0];
+      requests[index].data_idx0 = SEC_IDX_W'(field[16]);
+      requests[index].data_idx1 = SEC_IDX_W'(field[17]);
+      requests[index].int_len = EPOCH_W'(field[18]);
+      requests[index].sec_base = SEC_IDX_W'(field[19]);
+      requests[index].sec_len = SEC_LEN_W'(field[20]);
+      requests[index].sec_idx = SEC_IDX_W'(field[21]);
+      requests[index].four_quad = field[22][0];
+      requests[index].sym_p = DISC_W'(field[23]);
+      requests[index].sym_dp = DISC_W'(field[24]);
+      requests[index].sym_p0 = DISC_W'(field[25]);
+      requests[index].sym_dp0 = DISC_W'(field[26]);
+      requests[index].sym_dp1 = DISC_W'(field[27]);
+      requests[index].noise = nco_update_t'(field[28]);
+      requests[index].move = EPOCH_W'(field[29]);
+      requests[index].sec_lock = field[30][0];
+      requests[index].sec_move = SEC_LEN_W'(field[31]);
+      requests[index].records = int'(field[32]);
     end
     $fclose(fd);
 
@@ -171,30 +178,49 @@ module tb_sync;
       expect_record[index] = record_word;
     end
     $fclose(fd);
+
+    expect_item = new[item_count];
+    fd = $fopen({case_dir, "/items.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open items");
+    for (int index = 0; index < item_count; index++) begin
+      if ($fscanf(fd, "%h", item_word) != 1) $fatal(1, "short items file");
+      expect_item[index] = item_word;
+    end
+    $fclose(fd);
   endtask
 
   // the loop's side: a set is taken, then answered; a start is answered alone
-  task automatic drive_request(input int index);
+  task automatic drive_request(input request_t request);
     nco_update_t value;
-    value = nco_update_t'(request_noise[index]);
-    value.ch = request_ch[index];
-    value.gen = request_gen[index];
-    if (request_kind[index] == 4'd1) begin
+    value = request.noise;
+    value.ch = request.ch;
+    value.gen = request.gen;
+    repeat (request.wait_cycles) @(posedge clk);
+    if (request.kind == 4'd1) begin
       disc_t set;
       set = disc_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-      set.ch = request_ch[index];
-      set.gen = request_gen[index];
-      set.chunk = request_index[index][41:10];
-      set.offset = request_index[index][9:0];
-      set.sym_p = request_sym_p[index];
-      set.sym_dp = request_sym_dp[index];
-      set.sym_p0 = request_sym_p0[index];
-      set.int_len = request_length[index];
-      set.sync_applied = request_applied[index];
-      set.sec_base = request_sec_base[index];
-      set.sec_len = request_sec_len[index];
-      set.sec_idx = request_sec_idx[index];
-      set.cfg.pll_type = request_magnitude[index] ? PLL_COSTAS : PLL_FOUR_QUAD;
+      set.ch = request.ch;
+      set.gen = request.gen;
+      set.chunk = request.index[SCOUNT_W-1:CHUNK_LOG2];
+      set.offset = request.index[CHUNK_LOG2-1:0];
+      set.split = request.split;
+      set.sync_applied = request.applied;
+      set.sym = request.sym;
+      set.bit_win = request.bit_win;
+      set.sec_win = request.sec_win;
+      set.data_en = request.data_en;
+      set.data_idx[0] = request.data_idx0;
+      set.data_idx[1] = request.data_idx1;
+      set.int_len = request.int_len;
+      set.sec_base = request.sec_base;
+      set.sec_len = request.sec_len;
+      set.sec_idx = request.sec_idx;
+      set.cfg.pll_type = request.four_quad ? PLL_FOUR_QUAD : PLL_COSTAS;
+      set.sym_p = request.sym_p;
+      set.sym_dp = request.sym_dp;
+      set.sym_p0 = request.sym_p0;
+      set.sym_dp0 = request.sym_dp0;
+      set.sym_dp1 = request.sym_dp1;
       disc_link.disc  <= set;
       disc_link.valid <= 1'b1;
       repeat ($urandom_range(0, 2)) @(posedge clk);
@@ -210,24 +236,25 @@ module tb_sync;
       repeat ($urandom_range(1, 3)) @(posedge clk);
       disc_link.valid <= 1'b0;
     end
-    if (request_move[index] != '0) begin
+    if (request.move != '0) begin
       nco_update_t moved;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
-      moved.ctl.epoch_delta = request_move[index];
+      moved.ctl.epoch_delta = request.move;
       moved.ctl.sec_delta = '0;
       update_expect.push_back(moved);
-    end else if (request_sec_lock[index]) begin
+    end else if (request.sec_lock) begin
       nco_update_t moved;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
       moved.ctl.epoch_delta = '0;
       moved.ctl.sec_delta = '0;
-      moved.ctl.sec_delta[CODE_LOBE0_PILOT] = request_sec_move[index];
+      moved.ctl.sec_delta[CODE_LOBE0_PILOT] = request.sec_move;
       update_expect.push_back(moved);
     end else begin
       update_expect.push_back(value);
     end
+    records_due.push_back(request.records);
     loop_port.valid  <= 1'b1;
     loop_port.update <= value;
     do @(posedge clk); while (!loop_port.ready);
@@ -236,28 +263,45 @@ module tb_sync;
     loop_port.update <= nco_update_t'({$urandom(), $urandom(), $urandom(), $urandom()});
   endtask
 
-  // scheduler side
+  // scheduler side: every update as expected, offered in time
   always @(posedge clk) begin
     sched_port.ready <= ($urandom_range(99) >= update_stall);
+    if (rst_n && sched_port.valid && taken_at.size() != 0 && offered_take != taken_at[0]) begin
+      offered_take = taken_at[0];
+      if (cycle - taken_at[0] > OfferCycles) begin
+        fail($sformatf("update offered %0d cycles after its take", cycle - taken_at[0]));
+      end
+    end
     if (rst_n && sched_port.valid && sched_port.ready) begin
       updates_seen++;
       if (update_expect.size() == 0) begin
         fail("update with none expected");
       end else begin
         nco_update_t want;
-        longint taken;
-        want  = update_expect.pop_front();
-        taken = taken_at.pop_front();
+        want = update_expect.pop_front();
         if (sched_port.update !== want) begin
           fail($sformatf("update %0d: got %h expected %h", updates_seen, sched_port.update, want));
         end
-        if (cycle - taken < OfferCycles) fail("update offered early");
       end
     end
   end
 
-  // record sink
+  // record sink: records in order, two cycles each once the port accepts
+  typedef struct {
+    longint take;
+    int     records;
+  } plan_t;
+
+  plan_t record_plan[$];
   record_bits_t beats;
+  plan_t current = '{take: 0, records: 0};
+  int record_ordinal = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_port.valid && loop_port.ready && records_due.size() != 0) begin
+      record_plan.push_back('{take: cycle, records: records_due.pop_front()});
+    end
+  end
 
   always @(posedge clk) begin
     record_port.ready <= ($urandom_range(99) >= record_stall);
@@ -275,7 +319,35 @@ module tb_sync;
                "record %0d: got %h expected %h", records_seen, beats, expect_record[records_seen]));
         end
         records_seen++;
+        while (current.records == 0 && record_plan.size() != 0) begin
+          current = record_plan.pop_front();
+          record_ordinal = 0;
+        end
+        current.records--;
+        record_ordinal++;
+        if (record_stall == 0 &&
+            cycle - current.take > longint'(OfferCycles - 1 + RecordCycles * record_ordinal)) begin
+          fail($sformatf(
+               "record %0d of an update %0d cycles after its take",
+               record_ordinal,
+               cycle - current.take
+               ));
+        end
       end
+    end
+  end
+
+  // symbol link: every item as expected, in order
+  always @(posedge clk) begin
+    if (rst_n && sym_port.valid) begin
+      if (items_seen >= item_count) begin
+        fail($sformatf("unexpected link item %h", sym_port.item));
+      end else if (sym_port.item !== expect_item[items_seen]) begin
+        fail($sformatf(
+             "link item %0d: got %h expected %h", items_seen, sym_port.item, expect_item[items_seen]
+             ));
+      end
+      items_seen++;
     end
   end
 
@@ -296,7 +368,7 @@ module tb_sync;
 
   // nothing leaves while in reset
   always @(posedge clk) begin
-    if (!rst_n && (sched_port.valid || record_port.valid || loop_port.ready)) begin
+    if (!rst_n && (sched_port.valid || record_port.valid || loop_port.ready || sym_port.valid)) begin
       fail("activity during reset");
     end
   end
@@ -321,18 +393,18 @@ module tb_sync;
     rst_n <= 1'b1;
     @(posedge clk);
     for (int index = 0; index < request_count; index++) begin
-      // a settings change applies from the next update taken
-      if (index == toggle_at) symbols_on <= !symbols_on;
-      drive_request(index);
+      drive_request(requests[index]);
     end
-    while (update_expect.size() != 0 || records_seen != record_count) begin
+    while (update_expect.size() != 0 || records_seen != record_count || items_seen != item_count)
+    begin
       @(posedge clk);
       if (cycle > 4000000) break;
     end
     repeat (20) @(posedge clk);
-    $display("requests %0d, updates %0d, records %0d of %0d", request_count, updates_seen,
-             records_seen, record_count);
-    if (errors == 0 && updates_seen == request_count && records_seen == record_count) begin
+    $display("requests %0d, updates %0d, records %0d of %0d, link items %0d of %0d", request_count,
+             updates_seen, records_seen, record_count, items_seen, item_count);
+    if (errors == 0 && updates_seen == request_count && records_seen == record_count &&
+        items_seen == item_count) begin
       $display("TEST PASSED");
     end else begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
