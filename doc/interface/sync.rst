@@ -568,8 +568,9 @@ both kinds from 0 after each start initialization.
      - link ``index``
      - zero
 
-A secondary-lock event has flags bits 0 and 2 set and carries ``h*`` in beat
-1 bits 10:0, the best score in bits 27:16, ``K`` in bits 43:32, the second
+A secondary-lock event has flags bits 0 and 2 set, carries ``b`` of the set
+that applied the lock in beat 0 bits 105:64, and carries ``h*`` in beat 1
+bits 10:0, the best score in bits 27:16, ``K`` in bits 43:32, the second
 score in bits 59:48 and ``W`` in bits 72:64. Flags bit 1 is 1 in a record
 whose channel, after the set, is bit-locked (histogram mode) or aligned
 (secondary mode), and flags bit 3 is the record's stream.
@@ -591,7 +592,7 @@ Where requests meet
        window
      - the search goes on with the copy it took, and the new request waits
    * - a result exists while a move is pending
-     - it waits for the set that follows the move's end
+     - it waits until the move ends, and the set that ends it applies it
    * - a start initialization meets a queued request, a search under way or
        a result
      - all three are dropped, and a lock's update that meets the start is
