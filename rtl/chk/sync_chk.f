@@ -1,2 +1,4 @@
 rb_sync_chk.sv
 rb_sync_bind.sv
+rb_sync_search_chk.sv
+rb_sync_search_bind.sv
