@@ -1,0 +1,2 @@
+tb_sync_search.sv
+tb_sync_search_small.sv
