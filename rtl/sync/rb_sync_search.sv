@@ -97,22 +97,31 @@ module rb_sync_search
     else queued_q <= queued_next;
   end
 
-  // round robin over the flags, one cycle behind them
+  // round robin over the flags, one cycle behind them; the first flag above the
+  // last channel taken and the first flag of all are found side by side
   logic [CHANNELS-1:0] above_q;
   logic [CHANNELS-1:0] pick;
   logic [    CH_W-1:0] pick_ch;
 
+  function automatic logic [CH_W-1:0] encode(input logic [CHANNELS-1:0] one_hot);
+    logic [CH_W-1:0] ch;
+    ch = '0;
+    for (int index = 0; index < CHANNELS; index++) begin
+      if (one_hot[index]) ch = ch | CH_W'(index);
+    end
+    return ch;
+  endfunction
+
   always_comb begin
     logic [CHANNELS-1:0] masked;
-    logic [CHANNELS-1:0] candidates;
+    logic [CHANNELS-1:0] pick_above;
+    logic [CHANNELS-1:0] pick_any;
 
     masked = queued_q & above_q;
-    candidates = |masked ? masked : queued_q;
-    pick = candidates & (~candidates + CHANNELS'(1));
-    pick_ch = '0;
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      if (pick[ch]) pick_ch = pick_ch | CH_W'(ch);
-    end
+    pick_above = masked & (~masked + CHANNELS'(1));
+    pick_any = queued_q & (~queued_q + CHANNELS'(1));
+    pick = |masked ? pick_above : pick_any;
+    pick_ch = |masked ? encode(pick_above) : encode(pick_any);
   end
 
   always_ff @(posedge clk) begin
@@ -236,9 +245,9 @@ module rb_sync_search
   logic [SEC_SCORE_W-1:0] score_best;
   logic [SEC_SCORE_W-1:0] score_second;
 
-  assign score_start = state_q == SEARCH_FETCH && window_done_q && code_done_q && !killed_q &&
-      !drop_hit;
-  assign score_abort = state_q == SEARCH_SCORE && drop_hit;
+  // a drop in the cycle that starts the scoring ends it one cycle later
+  assign score_start = state_q == SEARCH_FETCH && window_done_q && code_done_q && !killed_q;
+  assign score_abort = state_q == SEARCH_SCORE && (drop_hit || killed_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,11 +273,11 @@ module rb_sync_search
         SEARCH_SLOT: state_q <= SEARCH_FETCH;
         SEARCH_FETCH: begin
           if (window_done_q && code_done_q) begin
-            state_q <= killed_q || drop_hit ? SEARCH_IDLE : SEARCH_SCORE;
+            state_q <= killed_q ? SEARCH_IDLE : SEARCH_SCORE;
           end
         end
         SEARCH_SCORE: begin
-          if (score_done || drop_hit) state_q <= SEARCH_IDLE;
+          if (score_done || score_abort) state_q <= SEARCH_IDLE;
         end
         default: state_q <= SEARCH_IDLE;
       endcase
@@ -318,7 +327,7 @@ module rb_sync_search
 
   always_ff @(posedge clk) begin
     if (!rst_n) write_pending_q <= 1'b0;
-    else if (score_done && score_lock && !drop_hit) write_pending_q <= 1'b1;
+    else if (score_done && score_lock && !score_abort) write_pending_q <= 1'b1;
     else if (write_now || write_drop) write_pending_q <= 1'b0;
   end
 

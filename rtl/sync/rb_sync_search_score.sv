@@ -43,11 +43,10 @@ module rb_sync_search_score
 
   // code and window
   logic [SEC_BITS-1:0] code_q;
-  logic [SEC_WIN_MAX-1:0] sign_q;
+  logic [SEC_WIN_MAX-1:0] received_q;
 
   always_ff @(posedge clk) begin
     if (code_we) code_q[code_word*CODE_WORD_W+:CODE_WORD_W] <= code_data;
-    if (window_we) sign_q <= window_data;
   end
 
   // settings of the search
@@ -176,13 +175,12 @@ module rb_sync_search_score
     predicted_last_q  <= chip_tag_q.last;
   end
 
-  // agreements
-  logic [SEC_WIN_MAX-1:0] received_q;
-  logic [SEC_WIN_MAX-1:0] agree_q;
-  logic                   agree_valid_q;
-  logic                   agree_first_q;
-  logic                   agree_last_q;
+  // agreements and their count in sixteen groups
   logic [SEC_WIN_MAX-1:0] window_mask;
+  logic [GroupCountW-1:0] group_count_q [Groups];
+  logic                   group_valid_q;
+  logic                   group_first_q;
+  logic                   group_last_q;
 
   always_comb begin
     for (int bit_index = 0; bit_index < SEC_WIN_MAX; bit_index++) begin
@@ -190,29 +188,6 @@ module rb_sync_search_score
     end
     if (magnitude) window_mask[0] = 1'b0;
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) agree_valid_q <= 1'b0;
-    else agree_valid_q <= predicted_valid_q && !abort;
-  end
-
-  // hypothesis 0 predicts the chips that the lane wiped, so its mismatches are the signs themselves
-  always_ff @(posedge clk) begin
-    logic [SEC_WIN_MAX-1:0] mismatch;
-
-    mismatch = predicted_first_q ? sign_q : received_q ^ predicted_q;
-    if (predicted_valid_q && predicted_first_q) received_q <= sign_q ^ predicted_q;
-    if (magnitude) agree_q <= ~(mismatch ^{mismatch[SEC_WIN_MAX-2:0], 1'b0}) & window_mask;
-    else agree_q <= ~mismatch & window_mask;
-    agree_first_q <= predicted_first_q;
-    agree_last_q  <= predicted_last_q;
-  end
-
-  // population count in three stages
-  logic [GroupCountW-1:0] group_count_q [Groups];
-  logic                   group_valid_q;
-  logic                   group_first_q;
-  logic                   group_last_q;
 
   function automatic logic [GroupCountW-1:0] count_group(input logic [SEC_WIN_UNIT-1:0] bits);
     logic [1:0] pairs [8];
@@ -232,15 +207,25 @@ module rb_sync_search_score
 
   always_ff @(posedge clk) begin
     if (!rst_n) group_valid_q <= 1'b0;
-    else group_valid_q <= agree_valid_q && !abort;
+    else group_valid_q <= predicted_valid_q && !abort;
   end
 
+  // The window register turns into the received signs at hypothesis 0, whose
+  // predicted chips are the ones the lane wiped, so its mismatches are the signs.
   always_ff @(posedge clk) begin
+    logic [SEC_WIN_MAX-1:0] mismatch;
+    logic [SEC_WIN_MAX-1:0] agree;
+
+    mismatch = predicted_first_q ? received_q : received_q ^ predicted_q;
+    if (window_we) received_q <= window_data;
+    else if (predicted_valid_q && predicted_first_q) received_q <= received_q ^ predicted_q;
+    if (magnitude) agree = ~(mismatch ^{mismatch[SEC_WIN_MAX-2:0], 1'b0}) & window_mask;
+    else agree = ~mismatch & window_mask;
     for (int group = 0; group < Groups; group++) begin
-      group_count_q[group] <= count_group(agree_q[group*SEC_WIN_UNIT+:SEC_WIN_UNIT]);
+      group_count_q[group] <= count_group(agree[group*SEC_WIN_UNIT+:SEC_WIN_UNIT]);
     end
-    group_first_q <= agree_first_q;
-    group_last_q  <= agree_last_q;
+    group_first_q <= predicted_first_q;
+    group_last_q  <= predicted_last_q;
   end
 
   logic [QuarterCountW-1:0] quarter_count_q [Quarters];
