@@ -189,6 +189,7 @@ module tb_sync_search #(
   longint last_drop_at = -1;
   longint max_drop_gap = 0;
   int reset_cycles = 8;
+  int drop_on_fetch = -1;
 
   function automatic bit channel_idle(int ch);
     return queued_case[ch] < 0 && search_case[ch] < 0 && held_case[ch] < 0 &&
@@ -382,7 +383,11 @@ module tb_sync_search #(
       sec_port.resp_data  <= memory[answer_address[1]];
       if (sec_port.resp_valid && searching_ch >= 0) begin
         responses++;
-        if (responses == SecWords) fetched_at[searching_ch] = cycle;
+        if (responses == SecWords) begin
+          fetched_at[searching_ch] = cycle;
+          // a drop in the cycle that starts the scoring
+          if (searching_ch == drop_on_fetch) drop_queue.push_front(searching_ch);
+        end
       end
       answer_valid[1]   = answer_valid[0];
       answer_address[1] = answer_address[0];
@@ -677,6 +682,11 @@ module tb_sync_search #(
       if (round % 6 == 0) begin
         wait_taken(ch);
         drop(ch);
+      end else if (round % 6 == 3) begin
+        drop_on_fetch = ch;
+        wait_fetched(ch);
+        while (drop_queue.size() != 0) @(posedge clk);
+        drop_on_fetch = -1;
       end else begin
         wait_fetched(ch);
         offset = $urandom_range(case_window[a] + case_len[a] + LatencyBound);
