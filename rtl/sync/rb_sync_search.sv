@@ -34,6 +34,7 @@ module rb_sync_search
   localparam int SlotDepth = CHANNELS < 2 ? 2 : 1 << $clog2(CHANNELS);
   localparam int SlotAddrW = $clog2(SlotDepth);
   localparam int SlotWidth = 64;
+  // the window memory stays within the wrapper's flop limit or fills whole macros
   localparam int FlopLimitBits = 4096;
   localparam int WindowMacroDepth = 64;
   localparam int WindowDepth = 2 * SlotDepth * SEC_WIN_MAX <= FlopLimitBits ||
