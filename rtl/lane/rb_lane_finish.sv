@@ -116,6 +116,12 @@ module rb_lane_finish
     dump.int_len = job.cfg.lane.int_len;
     dump.sec_base = job.cfg.lane.sec[CODE_LOBE0_PILOT].base;
     dump.sec_len = job.cfg.lane.sec[CODE_LOBE0_PILOT].len;
+    dump.sym = job.cfg.lane.sym;
+    dump.bit_win = job.cfg.lane.bit_win;
+    dump.sec_win = job.cfg.lane.sec_win;
+    dump.data_en = job.cfg.lane.data_en;
+    dump.data_sec[0] = job.cfg.lane.sec[CODE_LOBE0_DATA].len != '0;
+    dump.data_sec[1] = job.cfg.lane.sec[CODE_LOBE1_DATA].len != '0;
     dump.saturated = saturated;
     dump.overrun = overrun_in || overrun_pre;
     dump.sync_applied = sync_pending_in;

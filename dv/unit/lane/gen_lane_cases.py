@@ -17,6 +17,7 @@ from dv.model.codes import CodeStore, CodeSlot, random_code, team_lfsr_slot  # n
 MASK32 = (1 << 32) - 1
 WINDOW_CHIPS = 288
 STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U = range(4)
+DUMP_BITS = 1402
 
 
 class Packer:
@@ -39,9 +40,10 @@ def pack_lane_cfg(p, cfg):
     for j in (3, 2, 1, 0):
         p.put(cfg.sec_follow[j], 1).put(0, 3).put(cfg.sec_len[j], 12)
         p.put(cfg.sec_offset[j], 5).put(cfg.sec_base[j], 11)
-    p.put(0, 18).put(cfg.data_slot1, 6).put(0, 2).put(cfg.data_slot0, 6)
+    p.put(getattr(cfg, "sym", 0), 18).put(cfg.data_slot1, 6).put(0, 2).put(cfg.data_slot0, 6)
     p.put(0, 2).put(cfg.pilot_slot1, 6).put(0, 2).put(cfg.pilot_slot0, 6)
-    p.put(cfg.lobe_ratio, 16).put(0, 4).put(cfg.vel_off, 12).put(0, 4).put(cfg.el_off, 12)
+    p.put(cfg.lobe_ratio, 16).put(getattr(cfg, "sec_win", 0), 4).put(cfg.vel_off, 12)
+    p.put(getattr(cfg, "bit_win", 0), 4).put(cfg.el_off, 12)
     p.put(0, 2).put(cfg.code_len, 14).put(cfg.int_len, 8).put(cfg.sym_per_chip, 4)
     p.put(cfg.data_en, 1).put(cfg.altboc, 1).put(cfg.sideband_sel, 1).put(cfg.split, 1)
 
@@ -99,11 +101,16 @@ def pack_writeback(job, result):
 def pack_dump(job, result, loop_cfg):
     p = Packer()
     if not result.boundary:
-        return "0" * ((1373 + 3) // 4)
+        return "0" * ((DUMP_BITS + 3) // 4)
     _, sec_old, _ = model.aligned_state(job)
     p.put(job.ch, 7).put(job.gen, 2).put(result.dump_chunk, 32).put(result.offset, 10)
     p.put(job.cfg.split, 1).put(result.dump_saturated[1], 1).put(result.dump_saturated[0], 1)
-    p.put(result.dump_overrun, 1).put(result.sync_applied, 1).put(job.cfg.lobe_ratio, 16)
+    p.put(result.dump_overrun, 1).put(result.sync_applied, 1)
+    cfg = job.cfg
+    p.put(getattr(cfg, "sym", 0), 18).put(getattr(cfg, "bit_win", 0), 4)
+    p.put(getattr(cfg, "sec_win", 0), 4).put(cfg.data_en, 1)
+    p.put(int(cfg.sec_len[3] != 0), 1).put(int(cfg.sec_len[1] != 0), 1)
+    p.put(cfg.lobe_ratio, 16)
     p.put(job.cfg.int_len, 8).put(job.cfg.sec_base[0], 11).put(job.cfg.sec_len[0], 12)
     for j in (3, 2, 1, 0):
         p.put(sec_old[j], 11)
@@ -111,7 +118,7 @@ def pack_dump(job, result, loop_cfg):
     pack_ctl(p, job.ctl)
     p.put(loop_cfg, 256)
     pack_sums(p, result.dump_sums)
-    assert p.width == 1373
+    assert p.width == DUMP_BITS
     return p.hex()
 
 
@@ -190,6 +197,8 @@ def end_of_chunk_wrap(job):
 class Case:
     def __init__(self, seed):
         self.rng = np.random.Generator(np.random.PCG64(seed))
+        # a stream of its own, so that the other draws of a case stay as they were
+        self.sync_rng = np.random.Generator(np.random.PCG64(seed + 1))
         self.codes = CodeStore()
         self.jobs = []
         self.words = []
@@ -299,9 +308,13 @@ def l1_job(case, ch=3, length=1023, rate_chips=1.023e6, fs=40.92e6):
 
 
 def random_follow(case, cfg):
-    """Follower fields drawn at random; they act only on an alignment of a code with a length."""
+    """Follower fields drawn at random; they act only on an alignment of a code with a length.
+    The synchronization settings are drawn too, which the lane only passes on in the dump."""
     cfg.sec_follow = [int(value) for value in case.rng.integers(0, 2, 4)]
     cfg.sec_offset = [int(value) for value in case.rng.integers(0, 32, 4)]
+    cfg.sym = int(case.sync_rng.integers(0, 1 << 18))
+    cfg.bit_win = int(case.sync_rng.integers(0, 16))
+    cfg.sec_win = int(case.sync_rng.integers(0, 16))
 
 
 def chain(case, job, count, samples=None, overrun=None):
