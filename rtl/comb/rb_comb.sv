@@ -11,10 +11,8 @@ module rb_comb
     rb_record_if.source record,
     rb_reg_if.unit regs,
     input e5_mode_t e5_mode,
-    output logic [COMB_SYNC_EPOCHS_W-1:0] sync_bit_epochs,
-    output logic [COMB_SYNC_WIN_W-1:0] sync_bit_win,
-    output logic sync_symbols_on,
-    output logic sync_sec_on
+    output logic [SYNC_TOL_W-1:0] sync_tol_signed,
+    output logic [SYNC_TOL_W-1:0] sync_tol_magnitude
 );
 
   localparam int Slots = 4;
@@ -26,11 +24,10 @@ module rb_comb
 
   // combiner registers
   localparam logic [REG_ADDR_W-1:0] RegSidebandCal = REG_ADDR_W'(0);
-  localparam logic [REG_ADDR_W-1:0] RegSyncBit = REG_ADDR_W'(1);
+  localparam logic [REG_ADDR_W-1:0] RegSyncSearch = REG_ADDR_W'(1);
   localparam logic [REG_ADDR_W-1:0] RegCn0 = REG_ADDR_W'(2);
-  localparam int BitEpochsW = COMB_SYNC_EPOCHS_W;
-  localparam int BitWinW = COMB_SYNC_WIN_W;
-  localparam logic [BitWinW-1:0] BitWinReset = BitWinW'(8);
+  localparam logic [SYNC_TOL_W-1:0] TolSignedReset = SYNC_TOL_W'(64);
+  localparam logic [SYNC_TOL_W-1:0] TolMagnitudeReset = SYNC_TOL_W'(80);
   localparam int RegDataW = 32;
   localparam int ByteW = 8;
   localparam int BeatIndexW = $clog2(DUMP_BEATS);
@@ -38,13 +35,9 @@ module rb_comb
 
   // register word layouts
   typedef struct packed {
-    logic [13:0]           reserved_high;
-    logic                  sec_on;
-    logic                  symbols_on;
-    logic [2:0]            reserved_mid;
-    logic [BitWinW-1:0]    bit_win;
-    logic [1:0]            reserved_low;
-    logic [BitEpochsW-1:0] bit_epochs;
+    logic [RegDataW-2*SYNC_TOL_W-1:0] reserved;
+    logic [SYNC_TOL_W-1:0]            tol_magnitude;
+    logic [SYNC_TOL_W-1:0]            tol_signed;
   } sync_word_t;
 
   typedef struct packed {
@@ -74,10 +67,8 @@ module rb_comb
   } disc_beat_t;
 
   logic [ANGLE_W-1:0] sideband_cal_q;
-  logic [BitEpochsW-1:0] bit_epochs_q;
-  logic [BitWinW-1:0] bit_win_q;
-  logic symbols_on_q;
-  logic sec_on_q;
+  logic [SYNC_TOL_W-1:0] tol_signed_q;
+  logic [SYNC_TOL_W-1:0] tol_magnitude_q;
   cn0_ctl_t cn0_ctl_q;
   logic reg_answer_q;
   logic reg_error_q;
@@ -94,15 +85,9 @@ module rb_comb
   // verilator lint_on UNUSEDSIGNAL
 
   assign cal_hit = regs.req_addr == RegSidebandCal;
-  assign sync_hit = regs.req_addr == RegSyncBit;
+  assign sync_hit = regs.req_addr == RegSyncSearch;
   assign cn0_hit = regs.req_addr == RegCn0;
-  assign sync_word = '{
-          sec_on: sec_on_q,
-          symbols_on: symbols_on_q,
-          bit_win: bit_win_q,
-          bit_epochs: bit_epochs_q,
-          default: '0
-      };
+  assign sync_word = '{tol_magnitude: tol_magnitude_q, tol_signed: tol_signed_q, default: '0};
   assign cn0_word = '{
           hysteresis: cn0_ctl_q.hysteresis,
           avg_log2: cn0_ctl_q.avg_log2,
@@ -115,10 +100,8 @@ module rb_comb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sideband_cal_q <= '0;
-      bit_epochs_q <= '0;
-      bit_win_q <= BitWinReset;
-      symbols_on_q <= 1'b0;
-      sec_on_q <= 1'b0;
+      tol_signed_q <= TolSignedReset;
+      tol_magnitude_q <= TolMagnitudeReset;
       cn0_ctl_q <= '{hysteresis: '0, avg_log2: CN0_AVG_RESET};
       reg_answer_q <= 1'b0;
       reg_error_q <= 1'b0;
@@ -140,12 +123,8 @@ module rb_comb
           end
         end
         if (sync_hit && regs.req_write) begin
-          if (regs.req_wstrb[0]) bit_epochs_q <= sync_write.bit_epochs;
-          if (regs.req_wstrb[1]) bit_win_q <= sync_write.bit_win;
-          if (regs.req_wstrb[2]) begin
-            symbols_on_q <= sync_write.symbols_on;
-            sec_on_q <= sync_write.sec_on;
-          end
+          if (regs.req_wstrb[0]) tol_signed_q <= sync_write.tol_signed;
+          if (regs.req_wstrb[1]) tol_magnitude_q <= sync_write.tol_magnitude;
         end
         if (cn0_hit && regs.req_write) begin
           if (regs.req_wstrb[0]) cn0_ctl_q.avg_log2 <= cn0_write.avg_log2;
@@ -155,10 +134,8 @@ module rb_comb
     end
   end
 
-  assign sync_bit_epochs = bit_epochs_q;
-  assign sync_bit_win = bit_win_q;
-  assign sync_symbols_on = symbols_on_q;
-  assign sync_sec_on = sec_on_q;
+  assign sync_tol_signed = tol_signed_q;
+  assign sync_tol_magnitude = tol_magnitude_q;
 
   assign regs.resp_valid = reg_answer_q;
   assign regs.resp_err = reg_error_q;
@@ -262,6 +239,7 @@ module rb_comb
   logic signed [COMB_SCALED_W-1:0] prompt_sum[2];
   logic signed [COMB_SCALED_W-1:0] prompt_diff[2];
   logic signed [COMB_SCALED_W-1:0] data_sum[2];
+  logic signed [COMB_SCALED_W-1:0] data_lobe[N_LOBES];
 
   assign sideband = int'(taken.ch) >= L1_CHANNELS && e5_mode == E5_SIDEBAND;
 
@@ -284,7 +262,8 @@ module rb_comb
       .out_rotated    (rotated),
       .out_prompt_sum (prompt_sum),
       .out_prompt_diff(prompt_diff),
-      .out_data_sum   (data_sum)
+      .out_data_sum   (data_sum),
+      .out_data_lobe  (data_lobe)
   );
 
   // scaled operands
@@ -301,6 +280,7 @@ module rb_comb
   comb_op_t coherent_op;
   comb_op_t quadrature_op;
   comb_op_t data_op;
+  logic signed [COMB_OP_W-1:0] data_lobe_op[N_LOBES];
 
   function automatic comb_op_t raw_op(input csum_t sum);
     return '{q: COMB_OP_W'(sum.q), i: COMB_OP_W'(sum.i)};
@@ -342,10 +322,14 @@ module rb_comb
       coherent_op = scaled_op(prompt_sum, split_shift);
       quadrature_op = scaled_op(prompt_diff, split_shift);
       data_op = scaled_op(data_sum, split_shift);
+      for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+        data_lobe_op[lobe] = COMB_OP_W'(data_lobe[lobe]) <<< split_shift;
+      end
     end else begin
       coherent_op = raw_op(calc_dump.sums[0][TAP_P]);
       quadrature_op = '0;
       data_op = raw_op(calc_dump.sums[0][TAP_DP]);
+      for (int lobe = 0; lobe < N_LOBES; lobe++) data_lobe_op[lobe] = '0;
     end
   end
 
@@ -358,9 +342,13 @@ module rb_comb
   logic signed [DISC_W-1:0] sym_prompt;
   logic signed [DISC_W-1:0] sym_data;
   logic signed [DISC_W-1:0] sym_lobe0;
+  logic signed [DISC_W-1:0] sym_data0;
+  logic signed [DISC_W-1:0] sym_data1;
   logic signed [DISC_W-1:0] slot_sym_prompt_q[Slots];
   logic signed [DISC_W-1:0] slot_sym_data_q[Slots];
   logic signed [DISC_W-1:0] slot_sym_lobe0_q[Slots];
+  logic signed [DISC_W-1:0] slot_sym_data0_q[Slots];
+  logic signed [DISC_W-1:0] slot_sym_data1_q[Slots];
 
   rb_comb_calc #(
       .SLOT_INDEX_W(SlotW)
@@ -382,6 +370,7 @@ module rb_comb
       .in_quadrature (quadrature_op),
       .in_cn0_ctl    (slot_cn0_ctl_q[split_slot]),
       .in_data       (data_op),
+      .in_data_lobe  (data_lobe_op),
       .in_cfg        (calc_dump.cfg),
       .clear         (disc.clear),
       .clear_ch      (disc.clear_ch),
@@ -390,6 +379,8 @@ module rb_comb
       .sym_prompt    (sym_prompt),
       .sym_data      (sym_data),
       .sym_lobe0     (sym_lobe0),
+      .sym_data0     (sym_data0),
+      .sym_data1     (sym_data1),
       .out_valid     (calc_valid),
       .out_slot      (calc_slot),
       .out_seq       (calc_result.seq),
@@ -410,6 +401,8 @@ module rb_comb
       slot_sym_prompt_q[sym_slot] <= sym_prompt;
       slot_sym_data_q[sym_slot]   <= sym_data;
       slot_sym_lobe0_q[sym_slot]  <= sym_lobe0;
+      slot_sym_data0_q[sym_slot]  <= sym_data0;
+      slot_sym_data1_q[sym_slot]  <= sym_data1;
     end
   end
 
@@ -493,6 +486,15 @@ module rb_comb
     disc.disc.offset = head_dump.offset;
     disc.disc.split = head_dump.split;
     disc.disc.sync_applied = head_dump.sync_applied;
+    disc.disc.sym = head_dump.sym;
+    disc.disc.bit_win = head_dump.bit_win;
+    disc.disc.sec_win = head_dump.sec_win;
+    disc.disc.data_en = head_dump.data_en;
+    // a lobe's data code without a secondary code is reported at code 0's index
+    for (int lobe = 0; lobe < N_LOBES; lobe++) begin
+      disc.disc.data_idx[lobe] = head_dump.data_sec[lobe] ? head_dump.sec_idx[2*lobe+1] :
+          head_dump.sec_idx[CODE_LOBE0_PILOT];
+    end
     disc.disc.int_len = head_dump.int_len;
     disc.disc.sec_base = head_dump.sec_base;
     disc.disc.sec_len = head_dump.sec_len;
@@ -507,6 +509,8 @@ module rb_comb
     disc.disc.sym_p = slot_sym_prompt_q[head];
     disc.disc.sym_dp = slot_sym_data_q[head];
     disc.disc.sym_p0 = slot_sym_lobe0_q[head];
+    disc.disc.sym_dp0 = slot_sym_data0_q[head];
+    disc.disc.sym_dp1 = slot_sym_data1_q[head];
     disc.disc.code_disc = head_result.code_disc;
     disc.disc.fll_disc = head_result.fll_disc;
     disc.disc.pll_disc = head_result.pll_disc;

@@ -25,6 +25,7 @@ module rb_comb_calc
     input  loop_cfg_t                      in_cfg,
     input  comb_op_t                       in_data,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic signed [   COMB_OP_W-1:0] in_data_lobe  [N_LOBES],
     input  logic                           clear,
     input  logic        [        CH_W-1:0] clear_ch,
     output logic                           sym_valid,
@@ -32,6 +33,8 @@ module rb_comb_calc
     output logic signed [      DISC_W-1:0] sym_prompt,
     output logic signed [      DISC_W-1:0] sym_data,
     output logic signed [      DISC_W-1:0] sym_lobe0,
+    output logic signed [      DISC_W-1:0] sym_data0,
+    output logic signed [      DISC_W-1:0] sym_data1,
     output logic                           out_valid,
     output logic        [SLOT_INDEX_W-1:0] out_slot,
     output logic        [       SEQ_W-1:0] out_seq,
@@ -180,6 +183,7 @@ module rb_comb_calc
   comb_op_t prompt_q;
   comb_op_t quadrature_q;
   logic signed [COMB_OP_W-1:0] data_q;
+  logic signed [COMB_OP_W-1:0] data_lobe_q[N_LOBES];
 
   always_ff @(posedge clk) begin
     early_q       <= in_early;
@@ -190,6 +194,7 @@ module rb_comb_calc
     prompt_q      <= in_coherent;
     quadrature_q  <= in_quadrature;
     data_q        <= in_data.i;
+    data_lobe_q   <= in_data_lobe;
   end
 
   // stage 1: early-minus-late differences, symbol values
@@ -205,6 +210,8 @@ module rb_comb_calc
   logic signed [   DISC_W-1:0] sym_prompt_q;
   logic signed [   DISC_W-1:0] sym_data_q;
   logic signed [   DISC_W-1:0] sym_lobe0_q;
+  logic signed [   DISC_W-1:0] sym_data0_q;
+  logic signed [   DISC_W-1:0] sym_data1_q;
   logic        [SymShiftW-1:0] sym_shift;
 
   assign sym_shift = SymShiftW'(SymShiftBase) + SymShiftW'(ctx_q[0].ms_log2);
@@ -230,8 +237,15 @@ module rb_comb_calc
     quad_op_q[1]   <= quadrature_q.q;
     sym_prompt_q   <= sat16(prompt_q.i >>> sym_shift);
     sym_data_q     <= sat16(data_q >>> sym_shift);
-    if (ctx_q[0].split) sym_lobe0_q <= sat16(lobe_prompt_q[1].i >>> (sym_shift + 1'b1));
-    else sym_lobe0_q <= sat16(prompt_q.i >>> sym_shift);
+    if (ctx_q[0].split) begin
+      sym_lobe0_q <= sat16(lobe_prompt_q[1].i >>> (sym_shift + 1'b1));
+      sym_data0_q <= sat16(data_lobe_q[0] >>> (sym_shift + 1'b1));
+      sym_data1_q <= sat16(data_lobe_q[1] >>> (sym_shift + 1'b1));
+    end else begin
+      sym_lobe0_q <= sat16(prompt_q.i >>> sym_shift);
+      sym_data0_q <= sat16(data_q >>> sym_shift);
+      sym_data1_q <= '0;
+    end
   end
 
   assign sym_valid  = valid_q[1];
@@ -239,6 +253,8 @@ module rb_comb_calc
   assign sym_prompt = sym_prompt_q;
   assign sym_data   = sym_data_q;
   assign sym_lobe0  = sym_lobe0_q;
+  assign sym_data0  = sym_data0_q;
+  assign sym_data1  = sym_data1_q;
 
   // code, subcarrier and side-peak groups
   logic signed [DISC_W-1:0] code_quotient;

@@ -19,7 +19,8 @@ module rb_comb_split
     output logic signed [COMB_SCALED_W-1:0] out_rotated    [N_LOBES][3][2],
     output logic signed [COMB_SCALED_W-1:0] out_prompt_sum [      2],
     output logic signed [COMB_SCALED_W-1:0] out_prompt_diff[      2],
-    output logic signed [COMB_SCALED_W-1:0] out_data_sum   [      2]
+    output logic signed [COMB_SCALED_W-1:0] out_data_sum   [      2],
+    output logic signed [COMB_SCALED_W-1:0] out_data_lobe  [N_LOBES]
 );
 
   // rotated taps in feed order
@@ -261,6 +262,7 @@ module rb_comb_split
       out_rotated[lobe][0] <= collect_q[lobe][FeedEarly];
       out_rotated[lobe][1] <= collect_q[lobe][FeedPrompt];
       out_rotated[lobe][2] <= collect_q[lobe][FeedLate];
+      out_data_lobe[lobe]  <= collect_q[lobe][FeedData][0];
     end
     for (int part = 0; part < 2; part++) begin
       out_prompt_sum[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedPrompt][part]) +

@@ -452,10 +452,23 @@ def sums_word(sums):
     return word
 
 
+def sync_settings(rng=None):
+    """Synchronization fields of a dump, drawn at random or zero."""
+    if rng is None:
+        return dict(sym=0, bit_win=0, sec_win=0, data_en=0, data_sec=0)
+    return dict(sym=rng.getrandbits(18), bit_win=rng.getrandbits(4), sec_win=rng.getrandbits(4),
+                data_en=rng.getrandbits(1), data_sec=rng.getrandbits(2))
+
+
+def sync_fields(dump):
+    return [(dump["sym"], 18), (dump["bit_win"], 4), (dump["sec_win"], 4), (dump["data_en"], 1)]
+
+
 def dump_word(dump):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
               (dump["split"], 1), (dump["saturated"], 2), (dump["overrun"], 1),
-              (dump["sync_applied"], 1), (dump["lobe_ratio"], 16), (dump["int_len"], 8),
+              (dump["sync_applied"], 1)] + sync_fields(dump) + [(dump["data_sec"], 2),
+              (dump["lobe_ratio"], 16), (dump["int_len"], 8),
               (dump["sec_base"], 11), (dump["sec_len"], 12),
               (dump["sec_idx"], 44), (dump["code_idx"], 14),
               (dump["code_frac"], 32)] + ctl_fields(dump["ctl"]) + cfg_fields(dump["cfg"])
@@ -464,11 +477,13 @@ def dump_word(dump):
 
 def disc_word(dump, disc):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
-              (dump["split"], 1), (dump["sync_applied"], 1), (dump["int_len"], 8),
+              (dump["split"], 1), (dump["sync_applied"], 1)] + sync_fields(dump) + [
+              (disc.get("data_idx", 0), 22), (dump["int_len"], 8),
               (dump["sec_base"], 11), (dump["sec_len"], 12), (dump["sec_idx"] & 0x7FF, 11),
               (0, 1),
               (disc["prev_valid"], 1), (disc["code_lock"], 1),
-              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_p0"], 16), (disc["sym_dp"], 16),
+              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc.get("sym_dp1", 0), 16),
+              (disc.get("sym_dp0", 0), 16), (disc["sym_p0"], 16), (disc["sym_dp"], 16),
               (disc["sym_p"], 16), (disc["sp"], 16), (disc["sc"], 16), (disc["code"], 16),
               (disc["fll"], 16), (disc["pll"], 16)] + ctl_fields(dump["ctl"]) + \
         cfg_fields(dump["cfg"])
@@ -694,6 +709,9 @@ class SplitSignal:
 class Case:
     def __init__(self, seed, lanes):
         self.rng = random.Random(seed)
+        # the synchronization settings, which the combiner passes on, come from a stream of
+        # their own, so that the other draws of a case stay as they were
+        self.sync_rng = random.Random(seed + 1)
         self.lanes = lanes
         self.e5_mode = 0
         self.sideband_cal = 0
@@ -733,7 +751,7 @@ class Case:
                     int_len=1 + len(self.dumps) % 255, sec_base=(len(self.dumps) * 37) % 2048,
                     sec_len=(len(self.dumps) * 11) % 4096,
                     sideband=int(ch >= self.l1_channels and self.e5_mode == 1),
-                    sums=signal.sums())
+                    sums=signal.sums(), **sync_settings(self.sync_rng))
         disc = comb_dump(self.comb.setdefault(ch, CombChannel()), dump, self.sideband_cal, self.cn0_ctl)
         ctl = loop_update(self.loop.setdefault(ch, LoopChannel()), dump, disc)
         word, bits = dump_word(dump)
@@ -762,7 +780,7 @@ class Case:
             sums = [lobe, [(0, 0)] * 6]
             trial_cfg = dict(cfg, pll_k1=13 << 11)
             dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums,
-                        lobe_ratio=0, int_len=1, sec_base=0, sec_len=0)
+                        lobe_ratio=0, int_len=1, sec_base=0, sec_len=0, **sync_settings())
             disc = comb_dump(copy.deepcopy(self.comb[ch]), dump)
             state = copy.deepcopy(self.loop[ch])
             loop_update(state, dump, disc)

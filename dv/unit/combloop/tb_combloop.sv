@@ -34,26 +34,22 @@ module tb_combloop;
   e5_mode_t e5_mode;
   logic irq_lock;
   logic irq_coast_timeout;
-  logic [5:0] sync_bit_epochs;
-  logic [4:0] sync_bit_win;
-  logic sync_symbols_on;
-  logic sync_sec_on;
+  logic [SYNC_TOL_W-1:0] sync_tol_signed;
+  logic [SYNC_TOL_W-1:0] sync_tol_magnitude;
 
   rb_comb #(
       .LANES      (Lanes),
       .L1_CHANNELS(L1Channels)
   ) u_comb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dump           (dump_port),
-      .disc           (disc_link),
-      .record         (record_port),
-      .regs           (comb_regs),
-      .e5_mode        (e5_mode),
-      .sync_bit_epochs(sync_bit_epochs),
-      .sync_bit_win   (sync_bit_win),
-      .sync_symbols_on(sync_symbols_on),
-      .sync_sec_on    (sync_sec_on)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dump              (dump_port),
+      .disc              (disc_link),
+      .record            (record_port),
+      .regs              (comb_regs),
+      .e5_mode           (e5_mode),
+      .sync_tol_signed   (sync_tol_signed),
+      .sync_tol_magnitude(sync_tol_magnitude)
   );
 
   rb_loop u_loop (
@@ -371,14 +367,17 @@ module tb_combloop;
     reg_access(1'b0, 16'h0040, '0, rdata, error);
     if (!error) fail("unmapped combiner register read answered without error");
     reg_access(1'b0, 16'h0001, '0, rdata, error);
-    if (error || rdata != 32'h0000_0800) fail($sformatf("SYNC_BIT after reset %h", rdata));
-    reg_access(1'b1, 16'h0001, 32'hffff_ffff, rdata, error);
-    reg_access(1'b0, 16'h0001, '0, rdata, error);
-    if (error || rdata != 32'h0003_1f3f) fail($sformatf("SYNC_BIT read %h", rdata));
-    if (sync_bit_epochs != 6'h3f || sync_bit_win != 5'h1f || !sync_symbols_on || !sync_sec_on) begin
-      fail("SYNC_BIT fields not at the outputs");
+    if (error || rdata != 32'h0000_5040) fail($sformatf("SYNC_SEARCH after reset %h", rdata));
+    if (sync_tol_signed != 8'd64 || sync_tol_magnitude != 8'd80) begin
+      fail("SYNC_SEARCH reset values not at the outputs");
     end
-    reg_access(1'b1, 16'h0001, 32'h0000_0800, rdata, error);
+    reg_access(1'b1, 16'h0001, 32'hffff_a5c3, rdata, error);
+    reg_access(1'b0, 16'h0001, '0, rdata, error);
+    if (error || rdata != 32'h0000_a5c3) fail($sformatf("SYNC_SEARCH read %h", rdata));
+    if (sync_tol_signed != 8'hc3 || sync_tol_magnitude != 8'ha5) begin
+      fail("SYNC_SEARCH fields not at the outputs");
+    end
+    reg_access(1'b1, 16'h0001, 32'h0000_5040, rdata, error);
   endtask
 
   // nothing leaves the design while it is in reset
@@ -486,6 +485,17 @@ module tb_combloop;
   end
 
   // discriminator set monitor
+  // the reference forms neither the per-lobe data terms nor the data indices, so they are left
+  // out of the comparison
+  function automatic disc_t comparable(input disc_t value);
+    disc_t result;
+    result = value;
+    result.data_idx = '0;
+    result.sym_dp0 = '0;
+    result.sym_dp1 = '0;
+    return result;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && !resetting && disc_link.valid && disc_link.ready) begin
       int ch;
@@ -494,8 +504,12 @@ module tb_combloop;
         fail($sformatf("unexpected discriminator set of channel %0d", ch));
       end else begin
         int index;
+        disc_t got;
+        disc_t want;
         index = disc_expect[ch].pop_front();
-        if (disc_bits_t'(disc_link.disc) !== dump_disc[index]) begin
+        got   = comparable(disc_link.disc);
+        want  = comparable(dump_disc[index]);
+        if (got !== want) begin
           fail(
               $sformatf(
               "dump %0d ch %0d set: got %h expected %h", index, ch, disc_link.disc, dump_disc[index]
