@@ -31,25 +31,24 @@ module dl_harness;
   e5_mode_t e5_mode = E5_FULL_BAND;
   logic irq_lock;
   logic irq_coast_timeout;
-  logic [5:0] sync_bit_epochs;
-  logic [4:0] sync_bit_win;
-  logic sync_symbols_on;
+  logic [SYNC_TOL_W-1:0] sync_tol_signed;
+  logic [SYNC_TOL_W-1:0] sync_tol_magnitude;
+  rb_sym_if sym_link ();
 
   // every channel is an E5 channel, so the sideband calibration applies to all
   rb_comb #(
       .LANES      (Lanes),
       .L1_CHANNELS(0)
   ) u_comb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dump           (dump_port),
-      .disc           (disc_link),
-      .record         (record_port),
-      .regs           (comb_regs),
-      .e5_mode        (e5_mode),
-      .sync_bit_epochs(sync_bit_epochs),
-      .sync_bit_win   (sync_bit_win),
-      .sync_symbols_on(sync_symbols_on)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dump              (dump_port),
+      .disc              (disc_link),
+      .record            (record_port),
+      .regs              (comb_regs),
+      .e5_mode           (e5_mode),
+      .sync_tol_signed   (sync_tol_signed),
+      .sync_tol_magnitude(sync_tol_magnitude)
   );
 
   rb_loop u_loop (
@@ -64,17 +63,19 @@ module dl_harness;
   );
 
   // the synchronization unit sits on the update path, as in the top
-  rb_sync u_sync (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .disc       (disc_link),
-      .loop_update(loop_update),
-      .update     (update_port),
-      .record     (symbol_port),
-      .sec_rd     (sec_rd),
-      .bit_epochs (sync_bit_epochs),
-      .bit_win    (sync_bit_win),
-      .symbols_on (sync_symbols_on)
+  rb_sync #(
+      .CHANNELS(MAX_CHANNELS)
+  ) u_sync (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .disc         (disc_link),
+      .loop_update  (loop_update),
+      .update       (update_port),
+      .record       (symbol_port),
+      .sec_rd       (sec_rd),
+      .symbols      (sym_link),
+      .tol_signed   (sync_tol_signed),
+      .tol_magnitude(sync_tol_magnitude)
   );
 
   assign symbol_port.ready = rst_n;

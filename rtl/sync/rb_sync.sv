@@ -1,6 +1,10 @@
 module rb_sync
   import rb_pkg::*;
-(
+#(
+    // verilator lint_off UNUSEDPARAM
+    parameter int unsigned CHANNELS = 80
+    // verilator lint_on UNUSEDPARAM
+) (
     input logic clk,
     input logic rst_n,
     rb_disc_if.monitor disc,
@@ -8,11 +12,21 @@ module rb_sync
     rb_nco_update_if.loop update,
     rb_record_if.source record,
     rb_sec_rd_if.sync sec_rd,
-    input logic [SYNC_EPOCHS_W-1:0] bit_epochs,
-    input logic [SYNC_WIN_W-1:0] bit_win,
-    input logic symbols_on,
-    input logic sec_on
+    rb_sym_if.source symbols,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [SYNC_TOL_W-1:0] tol_signed,
+    input logic [SYNC_TOL_W-1:0] tol_magnitude
+    // verilator lint_on UNUSEDSIGNAL
 );
+
+  // settings of the former global register at their reset values
+  localparam logic [SYNC_EPOCHS_W-1:0] bit_epochs = '0;
+  localparam logic [SYNC_WIN_W-1:0] bit_win = SYNC_WIN_W'(8);
+  localparam logic symbols_on = 1'b0;
+  localparam logic sec_on = 1'b0;
+
+  assign symbols.valid = 1'b0;
+  assign symbols.item  = '0;
 
   localparam int Bins = SYNC_MAX_EPOCHS;
   localparam int PosW = $clog2(SYNC_MAX_EPOCHS);

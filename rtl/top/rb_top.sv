@@ -99,10 +99,9 @@ module rb_top
   rb_disc_if comb_disc ();
   rb_nco_update_if nco_update ();
   rb_nco_update_if loop_update ();
-  logic [BIT_EPOCHS_W-1:0] sync_bit_epochs;
-  logic [BIT_WIN_W-1:0] sync_bit_win;
-  logic sync_symbols_on;
-  logic sync_sec_on;
+  logic [SYNC_TOL_W-1:0] sync_tol_signed;
+  logic [SYNC_TOL_W-1:0] sync_tol_magnitude;
+  rb_sym_if sym_link ();
   rb_sec_rd_if sec_rd ();
   rb_init_if loop_init ();
   rb_record_if records[N_HOST_RINGS] ();
@@ -262,17 +261,15 @@ module rb_top
       .LANES      (LANES),
       .L1_CHANNELS(L1_CHANNELS)
   ) u_comb (
-      .clk            (core_clk),
-      .rst_n          (core_rst_sync_n),
-      .dump           (lane_dump),
-      .disc           (comb_disc),
-      .record         (records[RING_DUMP]),
-      .regs           (unit_reg[REG_UNIT_COMB]),
-      .e5_mode        (e5_mode),
-      .sync_bit_epochs(sync_bit_epochs),
-      .sync_bit_win   (sync_bit_win),
-      .sync_symbols_on(sync_symbols_on),
-      .sync_sec_on    (sync_sec_on)
+      .clk               (core_clk),
+      .rst_n             (core_rst_sync_n),
+      .dump              (lane_dump),
+      .disc              (comb_disc),
+      .record            (records[RING_DUMP]),
+      .regs              (unit_reg[REG_UNIT_COMB]),
+      .e5_mode           (e5_mode),
+      .sync_tol_signed   (sync_tol_signed),
+      .sync_tol_magnitude(sync_tol_magnitude)
   );
 
   rb_loop u_loop (
@@ -311,18 +308,19 @@ module rb_top
   );
 
   // bit synchronization
-  rb_sync u_sync (
-      .clk        (core_clk),
-      .rst_n      (core_rst_sync_n),
-      .disc       (comb_disc),
-      .loop_update(loop_update),
-      .update     (nco_update),
-      .record     (records[RING_SYM]),
-      .sec_rd     (sec_rd),
-      .bit_epochs (sync_bit_epochs),
-      .bit_win    (sync_bit_win),
-      .symbols_on (sync_symbols_on),
-      .sec_on     (sync_sec_on)
+  rb_sync #(
+      .CHANNELS(L1_CHANNELS + E5_CHANNELS)
+  ) u_sync (
+      .clk          (core_clk),
+      .rst_n        (core_rst_sync_n),
+      .disc         (comb_disc),
+      .loop_update  (loop_update),
+      .update       (nco_update),
+      .record       (records[RING_SYM]),
+      .sec_rd       (sec_rd),
+      .symbols      (sym_link),
+      .tol_signed   (sync_tol_signed),
+      .tol_magnitude(sync_tol_magnitude)
   );
 
   // interrupt events from the units
