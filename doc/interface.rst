@@ -299,9 +299,17 @@ written as zero and read back as written.
      - ``el_off``
      - early and late tap offset from prompt, unit 2^-10 chip
    * - CFG1
+     - 15:12
+     - ``bit_win``
+     - histogram win count (synchronization unit)
+   * - CFG1
      - 27:16
      - ``vel_off``
      - very-early and very-late tap offset from prompt, unit 2^-10 chip
+   * - CFG1
+     - 31:28
+     - ``sec_win``
+     - secondary search window in units of 16 dumps (synchronization unit)
    * - CFG2
      - 15:0
      - ``lobe_ratio``
@@ -323,6 +331,34 @@ written as zero and read back as written.
      - 13:8
      - ``data_slot1``
      - code slot of lobe 1's data code
+   * - CFG3
+     - 15:14
+     - ``sym.mode``
+     - symbol source, 0 off, 1 histogram, 2 secondary lock (synchronization
+       unit)
+   * - CFG3
+     - 20:16
+     - ``sym.len0``
+     - symbol length ``N0`` of stream 0 in epochs, 0 for 32
+       (synchronization unit)
+   * - CFG3
+     - 21
+     - ``sym.lobes``
+     - the lobes of a split channel carry separate messages
+       (synchronization unit)
+   * - CFG3
+     - 22
+     - ``sym.out``
+     - symbol records are written (synchronization unit)
+   * - CFG3
+     - 23
+     - ``sym.sec_search``
+     - code 0's secondary phase is searched (synchronization unit)
+   * - CFG3
+     - 28:24
+     - ``sym.len1``
+     - symbol length ``N1`` of stream 1 in epochs, 0 for 32
+       (synchronization unit)
    * - CFG4 to CFG7
      - 10:0
      - ``sec[j].base``
@@ -722,6 +758,11 @@ and the configuration-error interrupt is raised.
    * - 10
      - ``CFG_ERR_STREAM``
      - an L1 channel with ``sideband_sel`` or ``altboc`` set
+   * - 11
+     - ``CFG_ERR_SYNC``
+     - ``sym.mode`` 3, or ``sym.mode`` other than 0 with ``int_len`` not
+       dividing ``N0``, or a split channel with ``sym.lobes`` set and
+       ``sym.mode`` 2 with ``int_len`` not dividing ``N1``
 
 .. include:: interface/intake.rst
 .. include:: interface/ring.rst

@@ -294,6 +294,7 @@
 #define RB_CFG_ERR_START_WINDOW 8u
 #define RB_CFG_ERR_E5_MODE      9u
 #define RB_CFG_ERR_STREAM       10u
+#define RB_CFG_ERR_SYNC         11u
 
 /* shadow configuration fields: register index, shift and mask */
 #define RB_CFG_SPLIT_REG            0u
@@ -321,9 +322,15 @@
 #define RB_CFG_EL_OFF_REG           1u
 #define RB_CFG_EL_OFF_SHIFT         0
 #define RB_CFG_EL_OFF_MASK          0x00000FFFu
+#define RB_CFG_BIT_WIN_REG          1u
+#define RB_CFG_BIT_WIN_SHIFT        12
+#define RB_CFG_BIT_WIN_MASK         0x0000F000u
 #define RB_CFG_VEL_OFF_REG          1u
 #define RB_CFG_VEL_OFF_SHIFT        16
 #define RB_CFG_VEL_OFF_MASK         0x0FFF0000u
+#define RB_CFG_SEC_WIN_REG          1u
+#define RB_CFG_SEC_WIN_SHIFT        28
+#define RB_CFG_SEC_WIN_MASK         0xF0000000u
 
 #define RB_CFG_LOBE_RATIO_REG       2u
 #define RB_CFG_LOBE_RATIO_SHIFT     0
@@ -341,6 +348,21 @@
 #define RB_CFG_DATA_SLOT1_REG       3u
 #define RB_CFG_DATA_SLOT1_SHIFT     8
 #define RB_CFG_DATA_SLOT1_MASK      0x00003F00u
+
+/* symbol synchronization settings in CFG3 */
+#define RB_CFG_SYM_REG              3u
+#define RB_CFG_SYM_MODE_SHIFT       14
+#define RB_CFG_SYM_MODE_MASK        0x0000C000u
+#define RB_CFG_SYM_LEN0_SHIFT       16
+#define RB_CFG_SYM_LEN0_MASK        0x001F0000u
+#define RB_CFG_SYM_LOBES            0x00200000u
+#define RB_CFG_SYM_OUT              0x00400000u
+#define RB_CFG_SYM_SEC_SEARCH       0x00800000u
+#define RB_CFG_SYM_LEN1_SHIFT       24
+#define RB_CFG_SYM_LEN1_MASK        0x1F000000u
+#define RB_SYM_OFF                  0u
+#define RB_SYM_HISTOGRAM            1u
+#define RB_SYM_SECONDARY            2u
 
 /* secondary code i (code_sel_t order) in CFG4 + i */
 #define RB_CFG_SEC_REG(i)           (4u + (i))
@@ -468,12 +490,11 @@
 /* combiner and synchronization unit registers */
 #define RB_COMB_SB_CAL              (RB_UNIT_BASE(RB_UNIT_COMB) + 0x000u)
 #define RB_COMB_SB_CAL_MASK         0x0000FFFFu
-#define RB_SYNC_BIT                 (RB_UNIT_BASE(RB_UNIT_COMB) + 0x004u)
-#define RB_SYNC_BIT_EPOCHS_MASK     0x0000003Fu
-#define RB_SYNC_BIT_WIN_SHIFT       8
-#define RB_SYNC_BIT_WIN_MASK        0x00001F00u
-#define RB_SYNC_BIT_SYMBOLS_ON      0x00010000u
-#define RB_SYNC_BIT_SEC_ON          0x00020000u
+#define RB_SYNC_SEARCH              (RB_UNIT_BASE(RB_UNIT_COMB) + 0x004u)
+#define RB_SYNC_SEARCH_SIGNED_MASK  0x000000FFu
+#define RB_SYNC_SEARCH_MAGNITUDE_SHIFT 8
+#define RB_SYNC_SEARCH_MAGNITUDE_MASK  0x0000FF00u
+#define RB_SYNC_SEARCH_RESET        0x00005040u
 #define RB_COMB_CN0                 (RB_UNIT_BASE(RB_UNIT_COMB) + 0x008u)
 #define RB_COMB_CN0_AVG_MASK        0x0000000Fu
 #define RB_COMB_CN0_HYST_SHIFT      8

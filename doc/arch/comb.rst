@@ -36,7 +36,8 @@ Lobe rotation front end
    * - 22 to 25
      - rotated taps collected
    * - 26
-     - lobe sum and difference of the prompt and data prompt
+     - lobe sum and difference of the prompt and data prompt, each lobe's
+       rotated data prompt held for its own symbol value
    * - 27
      - operands shifted back to the scale of the sums, detector pipeline
        input
@@ -119,9 +120,9 @@ of that dump's write. Same-channel hazards cannot arise, because a channel's
 next dump comes only after its update has been written, hundreds of cycles
 after the write.
 
-The slot ring holds four dumps of 1,342 bits with their results in flops. The
+The slot ring holds four dumps of 1,402 bits with their results in flops. The
 slots are declared as a packed array, because synthesis would take an
-unpacked array of 5,368 bits for a memory and refuse it without a macro.
+unpacked array of 5,608 bits for a memory and refuse it without a macro.
 
 Throughput
 ~~~~~~~~~~

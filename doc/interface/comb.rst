@@ -40,6 +40,9 @@ Ports
    * - ``e5_mode``
      - in
      - the E5 mode register, 1 for sideband mode
+   * - ``sync_tol_signed``, ``sync_tol_magnitude``
+     - out
+     - the ``SYNC_SEARCH`` tolerances, to the synchronization unit
 
 The parameter ``L1_CHANNELS`` tells the combiner which channels belong to the
 E5 band.
@@ -61,6 +64,19 @@ Registers
      - 0
      - inter-path calibration angle ``c`` of the E5 sideband paths, unit
        2^-16 cycle: the phase of the E5L path minus that of the E5U path
+   * - ``0x04004``
+     - 7:0
+     - ``SYNC_SEARCH.tol_signed``
+     - 64
+     - tolerance ``tol`` of a signed secondary search. A window of ``W``
+       dumps locks when its best hypothesis scores at least
+       ``T = W - ((W * tol) >> 8)`` and the second best less than ``T``
+   * - ``0x04004``
+     - 15:8
+     - ``SYNC_SEARCH.tol_magnitude``
+     - 80
+     - tolerance ``tol`` of a secondary search on magnitude, used in the
+       same way
    * - ``0x04008``
      - 3:0
      - ``CN0_AVG``
@@ -74,9 +90,10 @@ Registers
      - code lock hysteresis, dB. The loss threshold is
        ``max(0, cn0_threshold - CN0_HYST)``
 
-The range also holds ``SYNC_BIT`` at ``0x04004``, the settings of the
-synchronization unit, listed in its section. Bits 31:16 of ``SB_CAL`` and
-bits 7:4 and 31:16 of the word at ``0x04008`` read as zero and ignore writes.
+The combiner only holds the two tolerances, and the synchronization unit's
+section describes the search. Bits 31:16 of ``SB_CAL`` and of
+``SYNC_SEARCH``, and bits 7:4 and 31:16 of the word at ``0x04008``, read as
+zero and ignore writes.
 Every other offset of the range is answered with an error. A register access is answered one
 cycle after it is taken, and a write takes effect for dumps taken from the
 next cycle on.
@@ -357,6 +374,14 @@ scale, ``sym_p0 = sat16(Pb.I >> (10 + k))`` for a split-lobe dump, and equal
 to ``sym_p`` for a single-lobe dump. The synchronization unit searches the
 lobe 0 pilot's secondary code on it, because the coherent split prompt mixes
 the secondary codes of the two lobes.
+
+``sym_dp0`` and ``sym_dp1`` are the two lobes' own terms of the coherent
+split data prompt at the same scale. For a split-lobe dump
+``sym_dp0 = sat16(W(R[0][DP]).I >> (10 + k))`` and
+``sym_dp1 = sat16(W(R[1][DP]).I >> (10 + k))``, so their sum is ``sym_dp``
+up to rounding when nothing saturates. For a single-lobe dump ``sym_dp0 = sym_dp`` and
+``sym_dp1 = 0``. They give one symbol stream per lobe when the two lobes
+carry different messages.
 
 CORDIC
 ~~~~~~
@@ -747,8 +772,15 @@ generation, chunk and offset of the dump, the values of beat 1, the dump's
 ``split``, ``sync_applied``, ``int_len`` and the lobe 0 pilot's secondary
 code (``sec_base`` and ``sec_len``, which the lane copies from the channel
 configuration, and the dump's ``sec_idx[0]``), ``sp_disc``, ``sym_p``,
-``sym_dp`` and ``sym_p0``, and the dump's ``ctl`` and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
+``sym_dp``, ``sym_p0``, ``sym_dp0`` and ``sym_dp1``, and the dump's ``ctl``
+and ``cfg`` unchanged. ``null_disc`` is always 0, because every dump is
 combined.
+
+The synchronization settings ``sym``, ``bit_win`` and ``sec_win`` and the
+``data_en`` flag are passed from the dump unchanged. ``data_idx[l]`` is the
+secondary index of lobe ``l``'s data code, ``sec_idx[2l + 1]`` of the dump
+when its ``data_sec[l]`` is 1, and ``sec_idx[0]`` otherwise, for ``l`` = 0
+and 1.
 
 AltBOC spacing
 ~~~~~~~~~~~~~~

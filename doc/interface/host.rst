@@ -417,6 +417,10 @@ CFG_ERR_INT_LEN    int_len = 0
 CFG_ERR_SEC        sec(i).base + sec(i).len > 2048 for any of the four codes
 CFG_ERR_SYM        sym_per_chip = 0, or split = 1 with lobe_ratio = 0
 CFG_ERR_STREAM     c < L1_CHANNELS and (sideband_sel = 1 or altboc = 1)
+CFG_ERR_SYNC       sym.mode = 3, int_len not a divisor of N0 with sym.mode
+                   other than 0, or int_len not a divisor of N1 with
+                   split = 1, sym.lobes = 1 and sym.mode = 2, where N is
+                   the length field and 0 stands for 32
 =================  ========================================================
 
 A start sends the channel's start parameters as read at the START write,

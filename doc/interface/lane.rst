@@ -144,6 +144,13 @@ Field               Value
 ``saturated``       per lobe, any clamp in the closed integration
 ``overrun``         an overwritten word in the closed integration
 ``sync_applied``    an alignment was applied since the previous dump
+``sym``,            ``sym``, ``bit_win``, ``sec_win`` and ``data_en`` of
+``bit_win``,        the configuration
+``sec_win``,
+``data_en``
+``data_sec``        per lobe, 1 when the lobe's data code (code 1 for lobe
+                    0, code 3 for lobe 1) has a secondary length other
+                    than 0
 ``sec_idx``         the secondary indices of the closed integration's last
                     epoch (after any alignment, before the advance)
 ``code_idx``,       the reduced prompt code phase ``P(n_b)`` of the boundary
