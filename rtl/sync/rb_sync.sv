@@ -22,6 +22,7 @@ module rb_sync
   localparam int unsigned StateDepth = CHANNELS * SYNC_STATE_W <= FlopBits ? CHANNELS :
       (CHANNELS + MacroDepth - 1) / MacroDepth * MacroDepth;
   localparam int unsigned StateAddrW = $clog2(StateDepth);
+  localparam int unsigned ChannelW = CHANNELS > 1 ? $clog2(CHANNELS) : 1;
 
   // sets taken by the loop
   logic set_taken;
@@ -110,6 +111,7 @@ module rb_sync
 
   // per-channel state
   logic [CHANNELS-1:0] seen_q;
+  logic [ChannelW-1:0] held_channel;
   logic ram_en;
   logic ram_we;
   logic [StateAddrW-1:0] ram_addr;
@@ -130,15 +132,16 @@ module rb_sync
       .rdata(ram_rdata)
   );
 
-  assign ram_we   = step_done && write_state;
-  assign ram_en   = update_taken || ram_we;
+  assign held_channel = ChannelW'(held_update_q.ch);
+  assign ram_we = step_done && write_state;
+  assign ram_en = update_taken || ram_we;
   assign ram_addr = ram_we ? StateAddrW'(held_update_q.ch) : StateAddrW'(loop_update.update.ch);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q <= '0;
     end else if (step_done && !from_set_q) begin
-      seen_q[held_update_q.ch] <= 1'b1;
+      seen_q[held_channel] <= 1'b1;
     end
   end
 
@@ -170,7 +173,7 @@ module rb_sync
       .update_ch      (held_update_q.ch),
       .update_gen     (held_update_q.gen),
       .set            (set_q),
-      .seen           (seen_q[held_update_q.ch]),
+      .seen           (seen_q[held_channel]),
       .state_word     (ram_rdata),
       .win_read       (win_read),
       .win_write      (win_write),
