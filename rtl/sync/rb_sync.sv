@@ -110,7 +110,7 @@ module rb_sync
   end
 
   // per-channel state
-  logic [CHANNELS-1:0] seen_q;
+  logic [(1<<ChannelW)-1:0] seen_q;
   logic [ChannelW-1:0] held_channel;
   logic ram_en;
   logic ram_we;
