@@ -493,8 +493,9 @@ class Lane:
 class Bench:
     """A case: channels, their lanes and settings, and the files the testbench reads."""
 
-    def __init__(self, seed, tol_signed=64, tol_magnitude=80):
+    def __init__(self, seed, channels, tol_signed=64, tol_magnitude=80):
         self.rng = random.Random(seed)
+        self.channel_count = channels
         self.sync = Sync(tol_signed, tol_magnitude)
         self.lanes = {}
         self.settings = {}
@@ -523,6 +524,10 @@ class Bench:
             lane.sec_base = self.rng.randrange(SEC_BITS - lane.sec_len + 1)
             memory[lane.sec_base:lane.sec_base + lane.sec_len] = lane.sec_code
             self.sync.memory[ch] = memory
+
+    def pick(self, count):
+        """Channels of the case, drawn from the build's."""
+        return self.rng.sample(range(self.channel_count), count)
 
     def noise(self):
         return self.rng.getrandbits(166)
@@ -653,15 +658,15 @@ class Bench:
                 out.write("%023x\n" % item)
 
 
-def histogram_case(name, seed):
+def histogram_case(name, seed, count):
     """Bit synchronization by histogram, as the cases before per-channel settings had it."""
-    bench = Bench(seed)
+    bench = Bench(seed, count)
     rng = bench.rng
     epochs, win, out = dict(lock=(20, 4, 1), noisy=(20, 12, 1), short=(2, 3, 1),
                             disabled=(1, 8, 1), quiet=(10, 4, 0), restart=(20, 3, 1),
                             marginal=(8, 2, 1), move=(20, 3, 1), move_short=(8, 3, 1))[name]
     noise = dict(noisy=0.9, marginal=0.55).get(name, 0.25)
-    channels = rng.sample(range(CHANNELS), 6)
+    channels = bench.pick(6)
     for position, ch in enumerate(channels):
         mode = MODE_HISTOGRAM
         if name == "disabled" and position % 2:
@@ -711,13 +716,13 @@ def histogram_case(name, seed):
     return bench
 
 
-def secondary_case(name, seed):
+def secondary_case(name, seed, count):
     """Searches of code 0's secondary phase, with and without bit synchronization after."""
-    bench = Bench(seed)
+    bench = Bench(seed, count)
     rng = bench.rng
     epochs, win = dict(secondary=(1, 8), secondary_bits=(20, 3), secondary_costas=(1, 8),
                        secondary_data=(20, 3), secondary_split=(1, 8))[name]
-    channels = rng.sample(range(CHANNELS), 6)
+    channels = bench.pick(6)
     # Costas pilots of either sign and data codes are searched on magnitude
     kinds = dict(secondary_costas=[(1, -1, False), (1, -1, False), (0, 1, False),
                                    (1, 1, False), (0, 1, False), (1, -1, False)],
@@ -761,13 +766,13 @@ def secondary_case(name, seed):
     return bench
 
 
-def window_case(name, seed):
+def window_case(name, seed, count):
     """Windows shorter than the code, signed or on magnitude, with restarted windows."""
     magnitude = name == "window_magnitude"
-    bench = Bench(seed, tol_signed=48, tol_magnitude=80)
+    bench = Bench(seed, count, tol_signed=48, tol_magnitude=80)
     tol = 80 if magnitude else 48
     rng = bench.rng
-    channels = rng.sample(range(CHANNELS), 6)
+    channels = bench.pick(6)
     # code lengths and windows: E5a-Q and L5 Q5 like codes, a long overlay and short ones
     plan = [(100, 4), (100, 2), (20, 1), (25, 3), (50, 0), (10, 1)]
     if magnitude:
@@ -798,12 +803,12 @@ def window_case(name, seed):
     return bench
 
 
-def restart_search_case(seed):
+def restart_search_case(seed, count):
     """Starts that meet a queued search and a search under way: no old result moves the
     new run, even of the same generation."""
-    bench = Bench(seed)
+    bench = Bench(seed, count)
     rng = bench.rng
-    long_ch, short_ch, other, spare = rng.sample(range(CHANNELS), 4)
+    long_ch, short_ch, other, spare = bench.pick(4)
     for ch, size, sec_win in ((long_ch, 2000, 0), (short_ch, 20, 1), (other, 25, 2),
                               (spare, 20, 1)):
         lane = Lane(rng, 1, 0.2)
@@ -868,12 +873,12 @@ def renew(rng, lane):
     lane.counter = 0
 
 
-def symbols_case(name, seed):
+def symbols_case(name, seed, count):
     """Symbol timing from the secondary phase, one stream or two, with grid moves."""
-    bench = Bench(seed)
+    bench = Bench(seed, count)
     rng = bench.rng
     two = name == "secondary_streams"
-    channels = rng.sample(range(CHANNELS), 6)
+    channels = bench.pick(6)
     for position, ch in enumerate(channels):
         lane = Lane(rng, 1, 0.15)
         searched = position % 2 == 0
@@ -919,11 +924,11 @@ def symbols_case(name, seed):
     return bench
 
 
-def settings_case(seed):
+def settings_case(seed, count):
     """Settings changes by commit: flush, cleared state, a kept pending move."""
-    bench = Bench(seed)
+    bench = Bench(seed, count)
     rng = bench.rng
-    channels = rng.sample(range(CHANNELS), 6)
+    channels = bench.pick(6)
     for position, ch in enumerate(channels):
         lane = Lane(rng, 10, 0.25)
         if position >= 3:
@@ -974,21 +979,21 @@ def settings_case(seed):
     return bench
 
 
-def build(name, seed):
+def build(name, seed, count=CHANNELS):
     if name in ("lock", "noisy", "short", "disabled", "quiet", "restart", "marginal", "move",
                 "move_short"):
-        return histogram_case(name, seed)
+        return histogram_case(name, seed, count)
     if name.startswith("secondary_") and name not in ("secondary_symbols", "secondary_streams") \
             or name == "secondary":
-        return secondary_case(name, seed)
+        return secondary_case(name, seed, count)
     if name in ("window_signed", "window_magnitude"):
-        return window_case(name, seed)
+        return window_case(name, seed, count)
     if name == "restart_search":
-        return restart_search_case(seed)
+        return restart_search_case(seed, count)
     if name in ("secondary_symbols", "secondary_streams"):
-        return symbols_case(name, seed)
+        return symbols_case(name, seed, count)
     if name == "settings":
-        return settings_case(seed)
+        return settings_case(seed, count)
     raise SystemExit("unknown case %s" % name)
 
 
@@ -997,8 +1002,9 @@ def main():
     parser.add_argument("--case", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--channels", type=int, default=CHANNELS)
     args = parser.parse_args()
-    bench = build(args.case, args.seed)
+    bench = build(args.case, args.seed, args.channels)
     bench.write(args.out)
     print("requests %d records %d items %d" % (len(bench.requests), len(bench.records),
                                                 len(bench.items)))

@@ -1,1 +1,2 @@
 tb_sync.sv
+tb_sync_small.sv

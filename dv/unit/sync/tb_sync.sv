@@ -1,8 +1,9 @@
-module tb_sync;
+module tb_sync #(
+    parameter int unsigned CHANNELS = 80
+);
   timeunit 1ns; timeprecision 1ps;
   import rb_pkg::*;
 
-  localparam int unsigned Channels = 80;
   localparam int RecordBits = SYM_BEATS * BEAT_W;
   localparam int ItemBits = $bits(sym_item_t);
   localparam int OfferCycles = 6;
@@ -62,7 +63,7 @@ module tb_sync;
   logic [SYNC_TOL_W-1:0] tol_magnitude;
 
   rb_sync #(
-      .CHANNELS(Channels)
+      .CHANNELS(CHANNELS)
   ) u_sync (
       .clk          (clk),
       .rst_n        (rst_n),
