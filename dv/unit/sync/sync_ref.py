@@ -345,6 +345,7 @@ class Lane:
         self.length = 1
         self.counter = 0
         self.pending = None
+        self.in_flight = 0
         self.applied = 0
         self.sec_len = 0
         self.sec_base = 0
@@ -443,12 +444,15 @@ class Lane:
         """Integrates to the next boundary; the set's values and indices."""
         rng = self.rng
         self.applied = 0
-        if self.pending is not None:
+        if self.in_flight:
+            # dumps already under way when the update carrying the move reached the lane
+            self.in_flight -= 1
+        elif self.pending is not None:
             # the move lands at the chunk start right after the boundary
             self.counter = (self.counter + self.pending) % self.length
             self.pending = None
             self.applied = 1
-        if self.sec_pending is not None:
+        elif self.sec_pending is not None:
             self.sec_shift += self.sec_pending
             self.sec_pending = None
             self.moved = True
@@ -550,6 +554,7 @@ class Bench:
         self.items += outcome["items"]
         self.lanes[ch].pending = None
         self.lanes[ch].sec_pending = None
+        self.lanes[ch].in_flight = 0
         self.waiting.discard(ch)
 
     def dump(self, ch, gen=None):
@@ -585,8 +590,10 @@ class Bench:
             return outcome
         if outcome["move"] is not None:
             lane.pending = outcome["move"]
+            lane.in_flight = self.rng.choice([0, 0, 1, 2])
         if outcome["sec_move"] is not None:
             lane.sec_pending = outcome["sec_move"]
+            lane.in_flight = self.rng.choice([0, 0, 1, 2])
             if (lane.sec_shift + outcome["sec_move"] - lane.sec_error) % lane.sec_len:
                 raise SystemExit("channel %d: secondary lock at %d, the error is %d" % (
                     ch, outcome["sec_move"], lane.sec_error))
@@ -869,6 +876,7 @@ def renew(rng, lane):
     lane.sec_error = (rng.randrange(lane.sec_len) - lane.sec_shift) % lane.sec_len
     lane.pending = None
     lane.sec_pending = None
+    lane.in_flight = 0
     lane.length = 1
     lane.counter = 0
 
