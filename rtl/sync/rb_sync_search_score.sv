@@ -63,6 +63,7 @@ module rb_sync_search_score
       logic [GroupW-1:0] groups;
       logic [ChipCountW-1:0] period;
 
+      // a length of 0 runs as 1, so that even a malformed request ends
       groups = GroupW'(window >> $clog2(SEC_WIN_UNIT));
       period = len == '0 ? ChipCountW'(1) : ChipCountW'(len);
       window_last_q <= ChipCountW'(window) - ChipCountW'(1);
