@@ -550,7 +550,8 @@ class Bench:
         wait = self.settle() if settled else 0
         outcome = self.sync.start(ch, self.gens[ch])
         self.requests.append(dict(kind=0, ch=ch, gen=self.gens[ch], wait=wait, noise=self.noise(),
-                                  move=0, sec_lock=0, sec_move=0, records=0))
+                                  move=0, sec_lock=0, sec_move=0, records=0,
+                                  items=len(outcome["items"])))
         self.items += outcome["items"]
         self.lanes[ch].pending = None
         self.lanes[ch].sec_pending = None
@@ -583,7 +584,8 @@ class Bench:
                                   move=outcome["move"] or 0,
                                   sec_lock=int(outcome["sec_move"] is not None),
                                   sec_move=outcome["sec_move"] or 0,
-                                  records=len(outcome["records"]), ch=ch, gen=gen))
+                                  records=len(outcome["records"]), items=len(outcome["items"]),
+                                  ch=ch, gen=gen))
         self.records += outcome["records"]
         self.items += outcome["items"]
         if gen != self.gens[ch]:
@@ -600,6 +602,26 @@ class Bench:
             self.hits["sec_lock"] = self.hits.get("sec_lock", 0) + 1
         self.check_symbols(ch, s, outcome, values)
         return outcome
+
+    def reset(self):
+        """A core reset that meets the last update in its pipeline: that update leaves
+        nothing, and every channel, request and result is cleared."""
+        dropped = self.requests[-1]
+        dropped["dropped"] = 1
+        if dropped["records"]:
+            del self.records[-dropped["records"]:]
+        if dropped["items"]:
+            del self.items[-dropped["items"]:]
+        memory = self.sync.memory
+        self.sync.channels = {}
+        self.sync.memory = memory
+        self.waiting.clear()
+        for lane in self.lanes.values():
+            lane.pending = None
+            lane.sec_pending = None
+            lane.in_flight = 0
+        self.requests.append(dict(kind=2, ch=0, gen=0, wait=0, noise=0, move=0, sec_lock=0,
+                                  sec_move=0, records=0, items=0))
 
     def check_symbols(self, ch, s, outcome, values):
         """Whole symbols of an aligned channel carry the sign of the signal's symbol."""
@@ -655,7 +677,7 @@ class Bench:
                               s.sym_p0 & 0xFFFF, s.sym_dp0 & 0xFFFF, s.sym_dp1 & 0xFFFF]
                 line = [request["kind"], request["ch"], request["gen"], request["wait"]] + \
                     fields + [request["noise"], request["move"], request["sec_lock"],
-                                   request["sec_move"], request["records"]]
+                              request["sec_move"], request["records"], request.get("dropped", 0)]
                 out.write(" ".join("%x" % value for value in line) + "\n")
         with open(os.path.join(folder, "records.hex"), "w") as out:
             for record in self.records:
@@ -873,7 +895,8 @@ def long_code(rng, lane, size):
 
 def renew(rng, lane):
     """A restarted lane: a new index error and no pending moves."""
-    lane.sec_error = (rng.randrange(lane.sec_len) - lane.sec_shift) % lane.sec_len
+    if lane.sec_len:
+        lane.sec_error = (rng.randrange(lane.sec_len) - lane.sec_shift) % lane.sec_len
     lane.pending = None
     lane.sec_pending = None
     lane.in_flight = 0
@@ -987,6 +1010,43 @@ def settings_case(seed, count):
     return bench
 
 
+def reset_case(seed, count):
+    """Core resets that meet an update in the pipeline, searches under way and pending
+    moves; every channel is started again from the first cycle after the reset."""
+    bench = Bench(seed, count)
+    rng = bench.rng
+    channels = bench.pick(6)
+    for position, ch in enumerate(channels):
+        lane = Lane(rng, 10, 0.2)
+        if position >= 3:
+            size = [20, 25, 20][position - 3]
+            lane.secondary(rng, size, 0, 1, False, 32, 64)
+            lane.data_streams([size, 0], [5, 0], [0, 0])
+            settings = Settings(mode=MODE_SECONDARY, len0=5, out=1, sec_search=1, sec_win=2)
+        else:
+            settings = Settings(mode=MODE_HISTOGRAM, len0=10, bit_win=3, out=1)
+        bench.add(ch, lane, settings, data_en=rng.getrandbits(1))
+    for ch in channels:
+        bench.start(ch)
+    for index in range(700):
+        if index in (90, 300, 520):
+            bench.dump(rng.choice(channels))
+            bench.reset()
+            for ch in rng.sample(channels, len(channels)):
+                renew(rng, bench.lanes[ch])
+                bench.start(ch, rng.randrange(4))
+        for ch in rng.sample(channels, len(channels)):
+            lane = bench.lanes[ch]
+            state = bench.sync.channels[ch]
+            if (state.bit_locked or state.sec_locked) and lane.length == 1:
+                lane.length = 5 if lane.sec_len else 2
+            bench.dump(ch)
+    if bench.sync.sec_events < 6 or bench.sync.events < 6:
+        raise SystemExit("case reset: only %d secondary and %d bit locks" % (
+            bench.sync.sec_events, bench.sync.events))
+    return bench
+
+
 def build(name, seed, count=CHANNELS):
     if name in ("lock", "noisy", "short", "disabled", "quiet", "restart", "marginal", "move",
                 "move_short"):
@@ -1002,6 +1062,8 @@ def build(name, seed, count=CHANNELS):
         return symbols_case(name, seed, count)
     if name == "settings":
         return settings_case(seed, count)
+    if name == "reset":
+        return reset_case(seed, count)
     raise SystemExit("unknown case %s" % name)
 
 

@@ -8,7 +8,7 @@ module tb_sync #(
   localparam int ItemBits = $bits(sym_item_t);
   localparam int OfferCycles = 6;
   localparam int RecordCycles = 2;
-  localparam int Fields = 33;
+  localparam int Fields = 34;
 
   typedef logic [RecordBits-1:0] record_bits_t;
 
@@ -42,6 +42,7 @@ module tb_sync #(
     logic                 sec_lock;
     logic [SEC_LEN_W-1:0] sec_move;
     int                   records;
+    logic                 dropped;
   } request_t;
 
   logic   clk = 1'b0;
@@ -82,6 +83,7 @@ module tb_sync #(
   int request_count;
   int record_count;
   int item_count;
+  int update_count = 0;
   request_t requests[];
   record_bits_t expect_record[];
   logic [ItemBits-1:0] expect_item[];
@@ -99,6 +101,7 @@ module tb_sync #(
   longint taken_at[$];
   int records_due[$];
   longint offered_take = -1;
+  bit just_reset = 1'b0;
 
   task automatic fail(input string message);
     errors++;
@@ -168,6 +171,8 @@ module tb_sync #(
       requests[index].sec_lock = field[30][0];
       requests[index].sec_move = SEC_LEN_W'(field[31]);
       requests[index].records = int'(field[32]);
+      requests[index].dropped = field[33][0];
+      if (requests[index].kind != 4'd2 && !requests[index].dropped) update_count++;
     end
     $fclose(fd);
 
@@ -197,7 +202,10 @@ module tb_sync #(
     value.ch = request.ch;
     value.gen = request.gen;
     repeat (request.wait_cycles) @(posedge clk);
-    if (request.kind == 4'd1) begin
+    if (just_reset) begin
+      // the first cycle after a reset offers a start
+      just_reset = 1'b0;
+    end else if (request.kind == 4'd1) begin
       disc_t set;
       set = disc_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       set.ch = request.ch;
@@ -237,7 +245,9 @@ module tb_sync #(
       repeat ($urandom_range(1, 3)) @(posedge clk);
       disc_link.valid <= 1'b0;
     end
-    if (request.move != '0) begin
+    if (request.dropped) begin
+      // a reset meets this update in the pipeline
+    end else if (request.move != '0) begin
       nco_update_t moved;
       moved = value;
       moved.ctl.sync_toggle = !value.ctl.sync_toggle;
@@ -255,7 +265,7 @@ module tb_sync #(
     end else begin
       update_expect.push_back(value);
     end
-    records_due.push_back(request.records);
+    records_due.push_back(request.dropped ? 0 : request.records);
     loop_port.valid  <= 1'b1;
     loop_port.update <= value;
     do @(posedge clk); while (!loop_port.ready);
@@ -338,6 +348,22 @@ module tb_sync #(
     end
   end
 
+  // a core reset one to three cycles after the last update's take, which it drops
+  task automatic core_reset();
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    if (update_expect.size() != 0) fail("a reset met an update that was expected to leave");
+    update_expect.delete();
+    taken_at.delete();
+    record_plan.delete();
+    records_due.delete();
+    current = '{take: 0, records: 0};
+    beat_index = 0;
+    rst_n <= 1'b1;
+    just_reset = 1'b1;
+  endtask
+
   // symbol link: every item as expected, in order
   always @(posedge clk) begin
     if (rst_n && sym_port.valid) begin
@@ -358,9 +384,9 @@ module tb_sync #(
 
   always @(posedge clk) begin
     sec_port.ready <= rst_n && ($urandom_range(99) >= sec_stall);
-    sec_taken_q[0] <= sec_port.valid && sec_port.ready;
+    sec_taken_q[0] <= rst_n && sec_port.valid && sec_port.ready;
     sec_word_q[0]  <= secondary[8*int'(sec_port.ch)+int'(sec_port.word)];
-    sec_taken_q[1] <= sec_taken_q[0];
+    sec_taken_q[1] <= rst_n && sec_taken_q[0];
     sec_word_q[1]  <= sec_word_q[0];
   end
 
@@ -394,7 +420,8 @@ module tb_sync #(
     rst_n <= 1'b1;
     @(posedge clk);
     for (int index = 0; index < request_count; index++) begin
-      drive_request(requests[index]);
+      if (requests[index].kind == 4'd2) core_reset();
+      else drive_request(requests[index]);
     end
     while (update_expect.size() != 0 || records_seen != record_count || items_seen != item_count)
     begin
@@ -402,9 +429,10 @@ module tb_sync #(
       if (cycle > 4000000) break;
     end
     repeat (20) @(posedge clk);
-    $display("requests %0d, updates %0d, records %0d of %0d, link items %0d of %0d", request_count,
-             updates_seen, records_seen, record_count, items_seen, item_count);
-    if (errors == 0 && updates_seen == request_count && records_seen == record_count &&
+    $display("requests %0d, updates %0d of %0d, records %0d of %0d, link items %0d of %0d",
+             request_count, updates_seen, update_count, records_seen, record_count, items_seen,
+             item_count);
+    if (errors == 0 && updates_seen == update_count && records_seen == record_count &&
         items_seen == item_count) begin
       $display("TEST PASSED");
     end else begin
