@@ -187,7 +187,7 @@ def operands(dump, sideband_cal):
         lobe = sums[0]
         return dict(ea=lobe[TAP_E], eb=zero, pa=lobe[TAP_P], pb=zero, la=lobe[TAP_L], lb=zero,
                     vea=lobe[TAP_VE], veb=zero, vla=lobe[TAP_VL], vlb=zero, x=lobe[TAP_P],
-                    xd=zero, s=lobe[TAP_DP])
+                    xd=zero, s=lobe[TAP_DP], sa=zero, sb=zero, shift=0)
     product = wrap(dump["ctl"]["sc_offset"], 32) * dump["lobe_ratio"]
     subcarrier = (product >> 27) & 0xFFFF
     half = (dump["cfg"]["lobe_phase"] & 0xFFFF) >> 1
@@ -215,7 +215,8 @@ def operands(dump, sideband_cal):
                 pb=full(rot[0][TAP_P]), la=full(rot[1][TAP_L]), lb=full(rot[0][TAP_L]),
                 vea=sums[1][TAP_VE], veb=sums[0][TAP_VE], vla=sums[1][TAP_VL],
                 vlb=sums[0][TAP_VL], x=full(half_sum(TAP_P, 1)), xd=full(half_sum(TAP_P, -1)),
-                s=full(half_sum(TAP_DP, 1)))
+                s=full(half_sum(TAP_DP, 1)), sa=full(rot[1][TAP_DP]), sb=full(rot[0][TAP_DP]),
+                shift=shift)
 
 
 def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
@@ -271,6 +272,32 @@ def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
     out["sym_p"] = sat16(op["x"][0] >> (9 + k))
     out["sym_dp"] = sat16(op["s"][0] >> (9 + k))
     out["sym_p0"] = sat16(op["pb"][0] >> (10 + k)) if split else out["sym_p"]
+    if split:
+        clipped = False
+        for lobe, name in ((0, "sb"), (1, "sa")):
+            exact = op[name][0] >> (10 + k)
+            out["sym_dp%d" % lobe] = sat16(exact)
+            if exact != sat16(exact):
+                clipped = True
+                hits["sym_dp%d_%s" % (lobe, "high" if exact > 0 else "low")] += 1
+        if op["s"][0] >> (9 + k) != out["sym_dp"]:
+            clipped = True
+        # the lobe terms add up to the split data prompt within the halving of C_DP, which
+        # W scales up by 2^(sh_r - 10 - k)
+        tolerance = max(2, 1 << max(0, op["shift"] - 10 - k))
+        if not clipped and abs(out["sym_dp0"] + out["sym_dp1"] - out["sym_dp"]) > tolerance:
+            raise SystemExit("lobe data terms %d and %d against sym_dp %d" % (
+                out["sym_dp0"], out["sym_dp1"], out["sym_dp"]))
+    else:
+        out["sym_dp0"], out["sym_dp1"] = out["sym_dp"], 0
+
+    # data indices, the lobe's data code or else the lobe 0 pilot
+    indices = [(dump["sec_idx"] >> (11 * code)) & 0x7FF for code in range(4)]
+    out["data_idx"] = 0
+    for lobe in range(2):
+        own = (dump["data_sec"] >> lobe) & 1
+        out["data_idx"] |= (indices[2 * lobe + 1] if own else indices[0]) << (11 * lobe)
+        hits["data_idx%d_sec%d_%s" % (lobe, own, "split" if split else "single")] += 1
 
     # prompt angle, lobe angles, envelope and lock quotient
     p, prompt_shift = scaled_group(list(op["x"]))
@@ -478,12 +505,12 @@ def dump_word(dump):
 def disc_word(dump, disc):
     fields = [(dump["ch"], 7), (dump["gen"], 2), (dump["chunk"], 32), (dump["offset"], 10),
               (dump["split"], 1), (dump["sync_applied"], 1)] + sync_fields(dump) + [
-              (disc.get("data_idx", 0), 22), (dump["int_len"], 8),
+              (disc["data_idx"], 22), (dump["int_len"], 8),
               (dump["sec_base"], 11), (dump["sec_len"], 12), (dump["sec_idx"] & 0x7FF, 11),
               (0, 1),
               (disc["prev_valid"], 1), (disc["code_lock"], 1),
-              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc.get("sym_dp1", 0), 16),
-              (disc.get("sym_dp0", 0), 16), (disc["sym_p0"], 16), (disc["sym_dp"], 16),
+              (disc["phase_lock"], 1), (disc["cn0"], 16), (disc["sym_dp1"], 16),
+              (disc["sym_dp0"], 16), (disc["sym_p0"], 16), (disc["sym_dp"], 16),
               (disc["sym_p"], 16), (disc["sp"], 16), (disc["sc"], 16), (disc["code"], 16),
               (disc["fll"], 16), (disc["pll"], 16)] + ctl_fields(dump["ctl"]) + \
         cfg_fields(dump["cfg"])
@@ -780,7 +807,8 @@ class Case:
             sums = [lobe, [(0, 0)] * 6]
             trial_cfg = dict(cfg, pll_k1=13 << 11)
             dump = dict(ch=ch, gen=gen, split=0, cfg=trial_cfg, ctl=random_ctl(rng), sums=sums,
-                        lobe_ratio=0, int_len=1, sec_base=0, sec_len=0, **sync_settings())
+                        lobe_ratio=0, int_len=1, sec_base=0, sec_len=0, sec_idx=0,
+                        **sync_settings())
             disc = comb_dump(copy.deepcopy(self.comb[ch]), dump)
             state = copy.deepcopy(self.loop[ch])
             loop_update(state, dump, disc)
@@ -898,6 +926,8 @@ def build(name, seed, lanes, cn0_ctl=(4, 0)):
             for round_index in range(25):
                 for ch in rng.sample(channels, len(channels)):
                     case.dump(ch, gens[ch], cfgs[ch], signals[ch], rng.randrange(lanes))
+        required = ["data_idx%d_sec%d_%s" % (lobe, own, form) for lobe in range(2)
+                    for own in range(2) for form in ("split", "single")]
     elif name == "reset":
         channels = list(range(0, 80, 5))
         cfgs = {ch: random_cfg(rng, closed=1) for ch in channels}
@@ -1053,6 +1083,9 @@ def build(name, seed, lanes, cn0_ctl=(4, 0)):
         required = ["envelope", "coherent", "envelope_fll", "form_change", "rotate_shift_17",
                     "physics_sc",
                     "physics_pll", "physics_code"]
+        required += ["sym_dp%d_%s" % (lobe, side) for lobe in range(2) for side in ("high", "low")]
+        required += ["data_idx%d_sec%d_%s" % (lobe, own, form) for lobe in range(2)
+                     for own in range(2) for form in ("split", "single")]
     elif name == "cn0_blocks":
         # strong signals through an outage, so code lock is gained at a block close and lost
         # on a short block inside the next one
