@@ -485,17 +485,6 @@ module tb_combloop;
   end
 
   // discriminator set monitor
-  // the reference forms neither the per-lobe data terms nor the data indices, so they are left
-  // out of the comparison
-  function automatic disc_t comparable(input disc_t value);
-    disc_t result;
-    result = value;
-    result.data_idx = '0;
-    result.sym_dp0 = '0;
-    result.sym_dp1 = '0;
-    return result;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n && !resetting && disc_link.valid && disc_link.ready) begin
       int ch;
@@ -504,12 +493,8 @@ module tb_combloop;
         fail($sformatf("unexpected discriminator set of channel %0d", ch));
       end else begin
         int index;
-        disc_t got;
-        disc_t want;
         index = disc_expect[ch].pop_front();
-        got   = comparable(disc_link.disc);
-        want  = comparable(dump_disc[index]);
-        if (got !== want) begin
+        if (disc_link.disc !== disc_t'(dump_disc[index])) begin
           fail(
               $sformatf(
               "dump %0d ch %0d set: got %h expected %h", index, ch, disc_link.disc, dump_disc[index]
