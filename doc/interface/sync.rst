@@ -201,9 +201,10 @@ Moves
 A move, of the epoch count or of code 0's secondary index, is pending from
 the update that carries it until the first set of the channel's generation
 with ``sync_applied`` set. That set ends the pending move before anything
-else is decided for it. While a move is pending the unit makes no other move,
-applies no search result and forms no symbol, because a second inversion of
-``sync_toggle`` before the lane applies the first would cancel both.
+else is decided for it. While a move is pending the unit makes no other move
+and applies no search result, because a second inversion of ``sync_toggle``
+before the lane applies the first would cancel both. Symbols during a pending
+move follow the rules of each timing mode below.
 
 An update that carries a move has every other delta at zero: ``sec_delta`` of
 every code for an epoch move, and ``epoch_delta`` and ``sec_delta[1]`` to
@@ -347,7 +348,8 @@ Lock
 A set of a searching channel with no move pending, for which a search result
 of the channel's generation exists, applies the result instead of the window
 steps. The channel is secondary-locked, the update leaves with
-``sync_toggle`` inverted and ``sec_delta[0] = h*``, a move is pending, the
+``sync_toggle`` inverted and ``sec_delta[0] = h*``, a move is pending with
+``delta = 0``, the
 result is consumed, ``n`` becomes 0, and an event record is written. The
 relation between the lane's index and the signal does not change while the
 lane's index runs on, so ``h*`` applies whatever number of dumps passed since
