@@ -155,11 +155,6 @@ Weaknesses
        alone decides. The case ``gate_two_lane`` is built so that chunks of
        two channels wait for both lanes at once, but the run does not check
        that the second lane took chunks
-   * - stale records after a core reset in the older reset tests
-     - ``top_core_reset`` and ``top_core_reset_held`` mark the records
-       expected before the reset as optional rather than striking them, so
-       a stale record that arrived after the reset would pass there.
-       ``top_reset_core_dma`` strikes them and fails on such a record
    * - coverage reach
      - ``make coverage`` counts a ranked subset of the tests, and the one-lane
        top is its only top-level build, so code that only another size

@@ -626,8 +626,11 @@ that a sample is taken in the first cycle after it.
 beat, once on a burst's first beat and once after the first beat was
 taken. It checks the reset values and ring pointers, that the first burst
 after each reset starts at the ring base, and every later record against
-the model, with the records from before the reset struck off the expected
-list so that a stale record fails.
+the model.
+
+At every core reset the testbench strikes the records expected before it
+off the expected list, so in all three core reset tests a stale record that
+arrives after the reset fails the scoreboard.
 
 C/N0 estimate and code lock
 ---------------------------

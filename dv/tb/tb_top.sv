@@ -961,6 +961,16 @@ module tb_top;
       );
   endtask
 
+  // Records expected before a core reset are struck off, so a stale record that comes out
+  // afterwards fails the scoreboard.
+  function automatic void strike_expected(input int unsigned limit);
+    foreach (pending[channel]) begin
+      while (pending[channel].size() != 0 && pending[channel][0] < limit) begin
+        void'(pending[channel].pop_front());
+      end
+    end
+  endfunction
+
   task automatic reset_core(input int unsigned cycles, input int unsigned limit);
     @(posedge core_clk);
     reset_core_now(cycles, limit, 1'b0);
@@ -982,10 +992,7 @@ module tb_top;
     core_release_tick = fe_cycle - fe_release_cycle;
     ring_read = 0;
     received_since_reset = 0;
-    foreach (pending[channel])
-      for (int position = 0; position < pending[channel].size(); position++)
-        if (pending[channel][position] < limit)
-          expected_flags[pending[channel][position]][0] = 1'b1;
+    strike_expected(limit);
     if (write_first) begin
       host.write(RegE5Mode, 32'd1, 4'hf, resp);
       if (resp != 0)
@@ -1028,8 +1035,7 @@ module tb_top;
 
   // A core reset while the memory holds a W beat of a burst whose address it has taken. With
   // `mid_burst` set the first beat of a burst goes through before WREADY falls, so the reset cuts
-  // the burst. Records expected before the reset are struck off, so a stale record that comes
-  // out afterwards fails the scoreboard.
+  // the burst.
   int unsigned restart_burst = 0;
 
   function automatic bit beat_held(input bit mid_burst);
@@ -1069,9 +1075,6 @@ module tb_top;
     reset_core_now(cycles, limit, 1'b0);
     memory.w_stall = 0;
     restart_burst  = memory.bursts;
-    foreach (pending[channel])
-      while (pending[channel].size() != 0 && pending[channel][0] < limit)
-        void'(pending[channel].pop_front());
   endtask
 
   // the first burst after the last core reset starts the ring at its base
