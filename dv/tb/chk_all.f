@@ -5,6 +5,7 @@
 -F ../../rtl/chk/host_chk.f
 -F ../../rtl/chk/intake_chk.f
 -F ../../rtl/chk/lane_chk.f
+-F ../../rtl/chk/lane_job_chk.f
 -F ../../rtl/chk/loop_chk.f
 -F ../../rtl/chk/meas_chk.f
 -F ../../rtl/chk/ring_chk.f
