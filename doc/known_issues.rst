@@ -151,10 +151,10 @@ Weaknesses
        are not laid out
    * - gate-level checks
      - the netlist has no unit modules, so no checker or probe is bound in
-       ``make gate-test``, and the testbench's comparison with the model
-       alone decides. The case ``gate_two_lane`` is built so that chunks of
-       two channels wait for both lanes at once, but the run does not check
-       that the second lane took chunks
+       ``make gate-test``, and the testbench's comparison with the model and
+       its register reads alone decide. That the second lane took chunks of
+       ``gate_two_lane`` is shown by three channels seen held by lanes at
+       once through their status registers
    * - coverage reach
      - ``make coverage`` counts a ranked subset of the tests, and the one-lane
        top is its only top-level build, so code that only another size
@@ -172,6 +172,8 @@ Weaknesses
 Checks not yet run
 ------------------
 
-None listed. ``make pnr``, ``make equivalence``, ``make gate-synth``,
-``make gate-test`` and ``make gate-xreset`` stay outside CI, and their
-latest results are in the layout document.
+``make gate-test`` has not been run since ``gate_two_lane`` gained the
+register check that the second lane took chunks. The check passes at RTL in
+``top_gate_two_lane``. ``make pnr``, ``make equivalence``, ``make
+gate-synth``, ``make gate-test`` and ``make gate-xreset`` stay outside CI,
+and their latest results are in the layout document.

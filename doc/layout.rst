@@ -181,6 +181,15 @@ wait for the two lanes at once, with two required dumps a channel, over
 ``top_two_lane``, which on the netlist had used 5 minutes of processor
 time without finishing when it was stopped after 30 minutes on a loaded
 machine. The same case runs at RTL as the test ``top_gate_two_lane``.
+
+While the channels run, the testbench reads each channel's STATUS and
+NEXT_CHUNK registers until three channels are seen held by lanes at one
+time. A lane holds at most two jobs, so this shows that the second lane took
+chunks, with no probe of the lanes, and a one-lane build fails the check.
+The check is testbench code and runs in both ``make gate-test`` and
+``top_gate_two_lane``. At RTL the lane job checker also prints each lane's
+job count. The gate-level results in the table below were taken before the
+check was added, and ``make gate-test`` has not been run with it.
 ``top_two_lane`` itself stays an RTL test, and it also passes on the
 netlist when ``make gate-test`` is given ``GATE_TEST=top_two_lane``,
 ``GATE_CASE=two_lane``, ``GATE_GEN=dv/tests/top/gen_top.py`` and

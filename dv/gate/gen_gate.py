@@ -42,6 +42,9 @@ def case_gate_two_lane():
     for channel in channels:
         case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
                    channel.state["code_rate"], lfsr=channel.lfsr)
+    script.note("three channels held at once, so the second lane holds jobs")
+    mask = sum(1 << channel.ch for channel in channels)
+    script.add("busy_together", "3", "%x" % mask, "%x" % 0x20000)
     for channel in channels:
         case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk, channel.state,
                    channel.chunks, channel.dumps)

@@ -899,6 +899,66 @@ module tb_top;
     end
   endtask
 
+  // Channels held by lanes at one time, seen through register reads alone. A channel whose
+  // STATUS shows BUSY at two reads, with the same NEXT_CHUNK before the first and after the
+  // second, was held throughout, because only a dispatch sets BUSY and it also advances
+  // NEXT_CHUNK. Every first read comes before every second one, so the channels held
+  // throughout were held together. A lane holds at most two jobs, so three channels held
+  // together show that two lanes held jobs.
+  task automatic busy_together(input int unsigned count, input logic [31:0] mask,
+                               input longint unsigned timeout, input int line_number);
+    int unsigned members[$];
+    logic [31:0] next_first[$];
+    logic [31:0] status_first[$];
+    logic [31:0] status_second[$];
+    logic [31:0] value;
+    int unsigned held;
+    int unsigned best = 0;
+    int unsigned rounds = 0;
+    longint unsigned limit;
+    for (int channel = 0; channel < 32; channel++) if (mask[channel]) members.push_back(channel);
+    limit = core_cycle + timeout;
+    forever begin
+      next_first.delete();
+      status_first.delete();
+      status_second.delete();
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h50, value);
+        next_first.push_back(value);
+      end
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h4C, value);
+        status_first.push_back(value);
+      end
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h4C, value);
+        status_second.push_back(value);
+      end
+      held = 0;
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h50, value);
+        if (value == next_first[k] && status_first[k][1] && status_second[k][1]) held++;
+      end
+      rounds++;
+      if (held > best) best = held;
+      if (held >= count) begin
+        $display("%0d: %0d channels held by lanes together, after %0d rounds of reads", core_cycle,
+                 held, rounds);
+        return;
+      end
+      if (core_cycle >= limit) begin
+        report($sformatf(
+               "line %0d: at most %0d channels held together in %0d rounds of reads, want %0d",
+               line_number,
+               best,
+               rounds,
+               count
+               ));
+        return;
+      end
+    end
+  endtask
+
   // Line the L1 file up with the stream numbering: with the samples held, single samples are
   // sent until the count steps by a ring word, and the file is then moved to the stream index.
   task automatic align_l1(input int unsigned limit);
@@ -1524,6 +1584,10 @@ module tb_top;
         "busy": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           await_busy(int'(a), b, 64'(c), line_number);
+        end
+        "busy_together": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          busy_together(a, b, 64'(c), line_number);
         end
         "align": begin
           fields = $sscanf(line, "%s %h", command, a);
