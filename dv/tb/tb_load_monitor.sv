@@ -20,6 +20,8 @@ module tb_load_monitor #(
   int unsigned reads = 0;
   int unsigned skipped_chunks = 0;
   int unsigned repeated_chunks = 0;
+  int unsigned job_queued[Lanes];
+  int unsigned job_idle[Lanes];
   real least_slack = 1.0;
   stream_t least_slack_stream = STREAM_L1;
 
@@ -45,6 +47,12 @@ module tb_load_monitor #(
     assign stream = tb_top.dut.g_lane[lane].u_lane.ring.req_stream;
     assign wpos = tb_top.dut.g_lane[lane].u_lane.ring.req_wpos;
     assign written = tb_top.dut.u_ring.status.written[stream];
+
+    // spans of the lane's jobs, from its job checker
+    always @(posedge clk) begin
+      job_queued[lane] = tb_top.dut.g_lane[lane].u_lane.u_lane_job_chk.longest_queued;
+      job_idle[lane]   = tb_top.dut.g_lane[lane].u_lane.u_lane_job_chk.longest_idle;
+    end
 
     // every job takes the chunk after the channel's last one
     always @(posedge clk) begin
@@ -117,6 +125,28 @@ module tb_load_monitor #(
     if (worst_latency > 64'(latency_limit)) problems++;
     if (skipped_chunks != 0 || repeated_chunks != 0) problems++;
     return problems;
+  endfunction
+
+  // every job's span, also that of a job taken by an idle lane, which the checker reports only
+  function automatic int unsigned job_check(input int unsigned limit);
+    int unsigned longest = 0;
+    int unsigned longest_lane = 0;
+    bit idle = 1'b0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (job_queued[lane] > longest) begin
+        longest = job_queued[lane];
+        longest_lane = lane;
+        idle = 1'b0;
+      end
+      if (job_idle[lane] > longest) begin
+        longest = job_idle[lane];
+        longest_lane = lane;
+        idle = 1'b1;
+      end
+    end
+    $display("load: longest lane job span %0d cycles (lane %0d, a job taken by %s lane), limit %0d",
+             longest, longest_lane, idle ? "an idle" : "a busy", limit);
+    return longest > limit || longest == 0;
   endfunction
 
 endmodule

@@ -959,6 +959,41 @@ module tb_top;
     end
   endtask
 
+  function automatic logic [31:0] samples_sent(input string stream);
+    case (stream)
+      "l1": return samples.l1_sent;
+      "e5": return samples.e5_sent;
+      "e5l": return samples.e5l_sent;
+      default: return samples.e5u_sent;
+    endcase
+  endfunction
+
+  // Code RAM words written while a stream runs up to a sample count, words `first` to
+  // `first + words - 1` in turn. Each write goes to the last register of a word, which sends
+  // the staged word at once, so every write reaches the code RAM.
+  task automatic code_writes(input int unsigned first, input int unsigned words,
+                             input string stream, input logic [31:0] last_sample,
+                             input longint unsigned timeout, input int line_number);
+    logic [2:0] resp;
+    int unsigned count = 0;
+    longint unsigned limit;
+    limit = core_cycle + timeout;
+    while (samples_sent(
+        stream
+    ) < last_sample && core_cycle < limit) begin
+      host.write(20'h20000 + 20'(32 * (first + count % words) + 28), 32'(count), 4'hf, resp);
+      if (resp != 0)
+        report($sformatf("line %0d: code RAM write %0d answered %0d", line_number, count, resp));
+      count++;
+    end
+    if (samples_sent(stream) < last_sample)
+      report($sformatf(
+             "line %0d: %s stream stopped at %0d samples", line_number, stream, samples_sent(stream)
+             ));
+    $display("%0d: %0d code RAM words written while the %s stream ran to sample %0d", core_cycle,
+             count, stream, last_sample);
+  endtask
+
   // Line the L1 file up with the stream numbering: with the samples held, single samples are
   // sent until the count steps by a ring word, and the file is then moved to the stream index.
   task automatic align_l1(input int unsigned limit);
@@ -1585,6 +1620,10 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           await_busy(int'(a), b, 64'(c), line_number);
         end
+        "code_writes": begin
+          fields = $sscanf(line, "%s %h %h %s %h %h", command, a, b, word, c, d);
+          code_writes(a, b, word, c, 64'(d), line_number);
+        end
         "busy_together": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           busy_together(a, b, 64'(c), line_number);
@@ -1647,6 +1686,11 @@ module tb_top;
             report($sformatf("line %0d: full-load figures outside their limits", line_number));
           $display("load: %0d snapshot reads, least snapshot ring slack %0.1f%%",
                    tb_snap_pkg::reads, 100.0 * tb_snap_pkg::least_slack);
+        end
+        "job_check": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          if (load_monitor.job_check(a) != 0)
+            report($sformatf("line %0d: a lane job longer than %0d cycles", line_number, a));
         end
 `endif
         "final": begin

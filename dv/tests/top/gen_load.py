@@ -17,7 +17,7 @@ from dv.model.lane import CHUNK, MASK32, LaneCfg, NcoState  # noqa: E402
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                pass_stream)
 from gen_acq import AcqCase, reg_acq  # noqa: E402
-from gen_top import (REG_E5_MODE, REG_FE_STATUS, REG_LATE, REG_OVERRUN,  # noqa: E402
+from gen_top import (PACKAGE, REG_E5_MODE, REG_FE_STATUS, REG_LATE, REG_OVERRUN,  # noqa: E402
                      REG_REFUSED, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, RING_STATUS,
                      default_loop_cfg, gain_field, reg_chan, reg_ring, start_state)
 from gen_track import COMB_SYNC_BIT, LOOP_STATUS, LoopSettings, RING_SYM  # noqa: E402
@@ -50,6 +50,7 @@ CHECKED = (5, L1_CHANNELS + 7)
 SETTLE_THRESHOLD = 0xFFFF
 SETTLE_DUMPS = 1
 SECONDARY_CHIPS = 25
+DATA_SECONDARY_CHIPS = 20
 BIT_EPOCHS = 4
 BIT_WIN = 8
 ALTBOC_HALF, BOC11_HALF = 21845, 32768
@@ -94,11 +95,14 @@ def closed_loop_cfg(cfg, rate, chip_rate, carrier, lobe_phase, half_period):
         pli_threshold=int(0.5 * 32768))
 
 
-def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
-    """Sine-phased BOC(1,1) on a 1,023-chip RAM code, tracked as two BPSK lobes."""
-    slot = ch % L1_SLOTS
+def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False, slots=L1_SLOTS,
+               data=False, secondaries=False):
+    """Sine-phased BOC(1,1) on a 1,023-chip RAM code, tracked as two BPSK lobes. With `data`
+    the data prompt reads another slot's RAM code, and with `secondaries` every code the
+    lane reads has a secondary code."""
+    slot = ch % slots
     bits = random_code(1023, 4000 + slot)
-    if ch < L1_SLOTS:
+    if ch < slots:
         base = slot * 1024
         case.codes.load_ram(base, bits)
         case.codes.set_slot(slot, CodeSlot(source=0, ram_base=base, length=1023))
@@ -108,15 +112,26 @@ def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
     doppler = -3000.0 + 125.0 * ch
     secondary = None
     sec_len = [0, 0, 0, 0]
+    sec_base = [0, 0, 0, 0]
     if closed and ch % 2:
         secondary = random_code(SECONDARY_CHIPS, 7000 + ch)
         case.codes.load_secondary(ch, 0, secondary)
         sec_len[0] = SECONDARY_CHIPS
+    if secondaries:
+        # both lobes' pilots follow the signal's secondary code, the data codes one of their own
+        secondary = random_code(SECONDARY_CHIPS, 7000 + ch)
+        case.codes.load_secondary(ch, 0, secondary)
+        case.codes.load_secondary(ch, 64, random_code(DATA_SECONDARY_CHIPS, 7100 + ch))
+        sec_len = [SECONDARY_CHIPS, DATA_SECONDARY_CHIPS] * 2
+        sec_base = [0, 64, 0, 64]
     signal = signals.boc_signal(bits, 2, secondary_bits=secondary, chip_rate=signals.F_CHIP_L1,
                                 carrier=signals.F_L1, doppler=doppler, code_phase=code_phase,
                                 cn0_dbhz=CN0_DBHZ)
     cfg = LaneCfg(split=1, int_len=1, code_len=1023, el_off=512, vel_off=1024, lobe_ratio=2048,
-                  pilot_slot0=slot, pilot_slot1=slot, sec_base=[0, 0, 0, 0], sec_len=sec_len)
+                  pilot_slot0=slot, pilot_slot1=slot, sec_base=sec_base, sec_len=sec_len)
+    if data:
+        cfg.data_en = 1
+        cfg.data_slot0 = cfg.data_slot1 = (slot + slots // 2) % slots
     loop_cfg = None
     if closed:
         loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_L1, signals.F_L1, 32768,
@@ -125,9 +140,11 @@ def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
 
 
 def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False, run_chunks=E5_RUN_CHUNKS,
-               doppler=None):
+               doppler=None, data_slots=None, secondaries=False):
     """AltBOC(15,10) on 10,230-chip LFSR pilot codes, tracked as two BPSK lobes. In sideband
-    mode `stream` is the lower path, whose samples give the start state."""
+    mode `stream` is the lower path, whose samples give the start state. With `data_slots`
+    the data prompts of the two lobes read those slots, and with `secondaries` every code
+    the lane reads has a secondary code."""
     index = ch - L1_CHANNELS
     slot_a = L1_SLOTS + index
     slot_b = L1_SLOTS + (index + 1) % E5_SLOTS
@@ -140,11 +157,25 @@ def e5_channel(case, ch, stream, start_chunk, shift=0.0, closed=False, run_chunk
     data_b = random_code(10230, 6001 + 2 * index)
     code_phase = 10230 * 2 + 300.5 + shift + 3.5 * index
     doppler = 2500.0 - 150.0 * index if doppler is None else doppler
-    signal = signals.altboc_signal([data_a, pilot_a, data_b, pilot_b], doppler=doppler,
+    sec_len = [0, 0, 0, 0]
+    sec_base = [0, 0, 0, 0]
+    pilot_secondaries = None
+    if secondaries:
+        sec_len = [SECONDARY_CHIPS, DATA_SECONDARY_CHIPS] * 2
+        sec_base = [0, 64, 128, 192]
+        codes = [random_code(length, 7200 + 4 * index + j) for j, length in enumerate(sec_len)]
+        for base, bits in zip(sec_base, codes):
+            case.codes.load_secondary(ch, base, bits)
+        pilot_secondaries = (None, codes[0], None, codes[2])
+    signal = signals.altboc_signal([data_a, pilot_a, data_b, pilot_b],
+                                   secondaries=pilot_secondaries, doppler=doppler,
                                    code_phase=code_phase, cn0_dbhz=CN0_DBHZ)
     cfg = LaneCfg(split=1, altboc=1, int_len=1, code_len=10230, el_off=128, vel_off=256,
                   lobe_ratio=3072, pilot_slot0=slot_a, pilot_slot1=slot_b,
-                  sec_base=[0, 0, 0, 0], sec_len=[0, 0, 0, 0])
+                  sec_base=sec_base, sec_len=sec_len)
+    if data_slots:
+        cfg.data_en = 1
+        cfg.data_slot0, cfg.data_slot1 = data_slots
     loop_cfg = None
     if closed:
         loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_E5, signals.F_E5, 0,
@@ -190,13 +221,14 @@ def bursts(members, stream, chunks):
     return [len({chunk_list[k] for chunk_list in lists}) for k in range(len(lists[0]))]
 
 
-def e5_burst_with_l1(case, e5, e5_start, l1_chunk, closed):
+def e5_burst_with_l1(case, e5, e5_start, l1_chunk, closed, **options):
     """E5 channels whose first boundaries share one E5 chunk inside the time of L1 chunk
     `l1_chunk`, so both bands' bursts come together. A chip of code delay moves an E5
     boundary by eight samples."""
     lead = 0.0
     for _ in range(8):
-        members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift + lead, closed)
+        members = aligned(lambda shift: [e5_channel(case, ch, e5, e5_start, shift + lead, closed,
+                                                    **options)
                                          for ch in range(L1_CHANNELS, L1_CHANNELS + E5_CHANNELS)])
         offset = boundary_chunk(members[0]) - 2 * l1_chunk
         if offset in (0, 1):
@@ -240,7 +272,7 @@ def search_record(cfg):
     depend on when the search starts and are left unchecked."""
     header = 4 | cfg.ch << 8 | 4 << 18 | acq.FLAG_DONE << 56
     mask = (1 << 64) - 1 | 3 << 106
-    return header | STREAM_L1 << 106, mask
+    return header | cfg.stream << 106, mask
 
 
 def track_closed(case, channel, band, settings, chunks, mandatory):
@@ -397,17 +429,145 @@ def case_full_load(closed=False, sideband=False):
     return case
 
 
+# Contention run: thirty L1 RAM codes, so that two slots hold 10,230-chip RAM data codes for
+# the E5 lobes, and code RAM words that hold no code for the host to write meanwhile.
+CONTENTION_L1_SLOTS = 30
+E5_DATA_SLOTS = (30, 31)
+E5_DATA_WORDS = (256, 320)
+FREE_WORDS = (128, 128)
+CONTENTION_DECIMATION = 12
+CONTENTION_TAIL_CHUNKS = 3
+
+
+def e5_search_cfg():
+    """An E5 snapshot and search of the 1,023-chip RAM code in slot 0, one Doppler bin."""
+    rate = signals.FS_FULL / CONTENTION_DECIMATION
+    period = 4092
+    cfg = acq.AcqCfg(stream=STREAM_E5, decim=CONTENTION_DECIMATION, shift=8, freq=0, slot=0,
+                     sym=1, ch=0, code_len=1023, period=period,
+                     code_rate=(1023 << 32) // period, bin_first=0,
+                     bin_step=signals.rate_word(500.0, rate), bins=1, mask_d=0x1F,
+                     mask_c=0x1FFF, mask_i=0x1FFF, psh=5)
+    cfg.words = -(-cfg.needed_samples() // 32)
+    return cfg
+
+
+def case_contention(job_bound=False):
+    """Every lane on two-pass jobs of both bands at once, the E5 band on the full band, L1
+    lobes on two RAM codes and E5 lobes on an LFSR pilot and a RAM data code, a secondary
+    code on every code, an E5 snapshot and search, and host writes into the code RAM
+    throughout. Both bands' first boundary bursts fall in one chunk. The run ends a few
+    chunks after the bursts. With `job_bound` every lane job, also one taken by an idle
+    lane, must end within the worst-case job."""
+    name = "full_load_job_bound" if job_bound else "full_load_contention"
+    case = AcqCase(name, lanes=LANES, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+    l1 = signals.l1_stream(seed=84)
+    e5 = signals.e5_stream(seed=85)
+    l1_start = 8
+    e5_start = 2 * l1_start
+    for slot, word in zip(E5_DATA_SLOTS, E5_DATA_WORDS):
+        case.codes.load_ram(256 * word, random_code(10230, 6100 + slot))
+        case.codes.set_slot(slot, CodeSlot(source=0, ram_base=256 * word, length=10230))
+    l1_members = aligned(lambda shift: [l1_channel(case, ch, l1, l1_start, shift,
+                                                   slots=CONTENTION_L1_SLOTS, data=True,
+                                                   secondaries=True)
+                                        for ch in range(L1_CHANNELS)])
+    burst = boundary_chunk(l1_members[0])
+    e5_members = e5_burst_with_l1(case, e5, e5_start, burst, False, data_slots=E5_DATA_SLOTS,
+                                  secondaries=True)
+    channels = l1_members + e5_members
+    print("full_load: contention bursts in L1 chunk %d and E5 chunk %d"
+          % (burst, boundary_chunk(e5_members[0])))
+
+    cfg = e5_search_cfg()
+    snapshot_chunks = -(-32 * cfg.words * cfg.decim // CHUNK)
+    l1_end = burst + CONTENTION_TAIL_CHUNKS
+    e5_end = 2 * l1_end
+    l1_chunks = l1_end + 4
+    e5_chunks = max(e5_end + 8, 2 * (l1_start + 1) + snapshot_chunks + 4)
+    case.add_stream(STREAM_L1, l1, [channel.signal for channel in l1_members], l1_chunks)
+    case.add_stream(STREAM_E5, e5, [channel.signal for channel in e5_members], e5_chunks)
+
+    script = case.script
+    script.wait(0x1000)
+    case.setup(ring_size_log2=17)
+    case.load_codes()
+    for channel in channels:
+        case.commit(channel.ch, channel.cfg, channel.loop_cfg)
+    case.acq_ring()
+    case.configure(cfg)
+    script.note("both streams from sample 0, starts a few chunks ahead")
+    script.add("samples", "l1", "1")
+    script.add("samples", "e5", "1")
+    script.add("wait_samples", "l1", "%x" % ((l1_start - START_LEAD_CHUNKS) * CHUNK),
+               "%x" % 0x40000)
+    for channel in channels:
+        case.start(channel.ch, channel.start_chunk, channel.nco, channel.state["carr_rate"],
+                   channel.state["code_rate"], lfsr=channel.lfsr)
+    script.note("an E5 snapshot and search beside the load")
+    script.wr(reg_acq(acq.REG_CTRL), acq.CTRL_START)
+    case.acq_records.append(search_record(cfg))
+
+    for channel in channels:
+        if channel.ch not in CHECKED:
+            continue
+        stream_chunks = l1_chunks if channel.ch < L1_CHANNELS else e5_chunks
+        case.track(channel.ch, channel.cfg, channel.loop_cfg, channel.start_chunk,
+                   channel.state, stream_chunks - channel.start_chunk, 1)
+    floors = {}
+    for band, members in ((0, l1_members), (1, e5_members)):
+        mine = [record for record in case.records
+                if ((record[0] >> 8) & 0x7F) in [channel.ch for channel in members]]
+        floors[band] = prompt_floor(mine)
+    for channel in channels:
+        if channel.ch not in CHECKED:
+            script.add("loose", "%x" % channel.ch, "%x" % floors[int(channel.ch >= L1_CHANNELS)])
+
+    script.note("host writes into code RAM words of no code while the load runs")
+    script.add("code_writes", "%x" % FREE_WORDS[0], "%x" % FREE_WORDS[1], "l1",
+               "%x" % (l1_end * CHUNK), "%x" % 0x200000)
+    script.add("wait_samples", "e5", "%x" % (e5_end * CHUNK), "%x" % 0x100000)
+    script.add("dumps", "%x" % (L1_CHANNELS + E5_CHANNELS), "%x" % 0x100000)
+    script.add("acq_records", "1", "%x" % 0x400000)
+    script.add("load_check", "%x" % SLACK_LIMIT_PERCENT, "%x" % LATENCY_LIMIT)
+    if job_bound:
+        script.add("job_check", "%x" % PACKAGE.params["WORST_JOB_CYCLES"])
+    for channel in channels:
+        case.stop(channel.ch)
+    script.add("acq_final")
+    script.add("final", "%x" % 0x8000)
+    script.rd(REG_LATE, 0)
+    script.rd(REG_OVERRUN, 0)
+    script.rd(REG_REFUSED, 0)
+    script.rd(reg_ring(0, RING_STATUS), 0, 0x7)
+    return case
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--loops", choices=("open", "closed"), default="open")
     parser.add_argument("--e5", choices=("full", "sideband"), default="full",
                         help="E5 mode of the open-loop run")
+    parser.add_argument("--contention", action="store_true",
+                        help="the short open-loop run with the most ring and code traffic")
+    parser.add_argument("--job-bound", action="store_true",
+                        help="with --contention, hold every lane job to the worst-case job")
     args = parser.parse_args(argv)
     if args.loops == "closed" and args.e5 == "sideband":
         parser.error("the closed-loop run is on the full band only")
-    case = case_full_load(args.loops == "closed", args.e5 == "sideband")
-    command = "dv/tests/top/gen_load.py --loops %s" % args.loops
+    if args.contention and (args.loops == "closed" or args.e5 == "sideband"):
+        parser.error("the contention run is open loop on the full band")
+    if args.job_bound and not args.contention:
+        parser.error("--job-bound goes with --contention")
+    if args.contention:
+        case = case_contention(args.job_bound)
+        command = "dv/tests/top/gen_load.py --contention"
+        if args.job_bound:
+            command += " --job-bound"
+    else:
+        case = case_full_load(args.loops == "closed", args.e5 == "sideband")
+        command = "dv/tests/top/gen_load.py --loops %s" % args.loops
     if args.e5 == "sideband":
         command += " --e5 sideband"
     case.write(args.out, command)
