@@ -203,7 +203,9 @@ First review
      - ``sched_window_small``, ``sched_window_small_sideband`` and
        ``top_start_window``. The 544-cycle job is not proved formally: the
        bound counted from ``lane:bmc`` and ``lane:step`` is 656 cycles
-       (known issues)
+       (known issues). The lane job checker holds every queued job to it in
+       the top-level tests, and a job taken by an idle lane exceeds it in
+       ``top_full_load_job_bound`` (known issues)
    * - DR12
      - The context does not fit two macros, and owners sharing a word need
        read-modify-write.

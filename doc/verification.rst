@@ -758,9 +758,10 @@ is written again.
      - the ``dumplevel_*`` runs and ``model_selftest``
    * - Left out, the full-size build, which compiles for over ten minutes.
        Its units are the same modules as in the one-lane build at other
-       sizes, and the scheduler runs at full size in its own testbench (3)
+       sizes, and the scheduler runs at full size in its own testbench (5)
      - ``top_full_load``, ``top_full_load_closed``,
-       ``top_full_load_sideband``
+       ``top_full_load_sideband``, ``top_full_load_contention``,
+       ``top_full_load_job_bound``
 
 Every unit test that once failed only in the coverage build failed on a
 testbench fault, now fixed. A testbench drives each handshake port from one
@@ -1196,6 +1197,73 @@ at the end. The results table of the README takes its full-load figures
 from this run. ``top_full_load_sideband`` runs the open-loop load with the
 E5 channels on the two sideband streams.
 
+``top_full_load_contention`` loads the ring and code servers as hard as the
+specification allows, for 1 ms of tracking. Every channel of the full build
+is split, so all eight lanes take two-pass jobs of both bands from the start,
+with the E5 band on the full band, whose ring has the highest read rate. The
+L1 lobes read a pilot and a data code from the code RAM (30 codes), and the
+E5 lobes an LFSR pilot and a 10,230-chip data code from the code RAM, so
+windows of both generators meet. Every code the lanes read has a secondary
+code, so each window makes all six secondary reads. An E5 acquisition
+snapshot (decimation 12, 3,072 ring words) runs beside the load, followed by
+its search of a RAM code. Meanwhile the host writes code RAM words that hold
+no code, as the specification allows during tracking, one word for every
+AXI4-Lite write through the window's last register (about 46,000 words in
+the run). Both bands' first boundary bursts fall in one chunk. The run checks
+what ``top_full_load`` checks, with one required record a channel and the
+acquisition record's header. ``top_full_load_job_bound`` runs the same case
+and also holds every lane job to the worst-case job, as below.
+
+Lane job span
+~~~~~~~~~~~~~
+
+The scheduler dispatches each chunk against its deadline less one
+worst-case job of 544 core cycles (``WORST_JOB_CYCLES``), the time allowed
+from a dispatch to the chunk's last ring read. ``rb_lane_job_chk``, bound to
+every lane in the top-level builds only, measures the span of each job. A
+span starts when the lane takes the job or, if the job ahead in the lane
+still has ring words to come, when the last of them arrives. It ends with
+the response to the job's own last ring word. The lane requests ring words
+in job order, so the spans of one lane follow each other and never overlap.
+The writeback is not taken as the end, because it follows the last ring read
+by the drain of the datapath and has no bearing on the ring deadline.
+
+A job taken while the job ahead still reads is queued, and its set-up and
+first chip window overlap the job ahead. The checker asserts that the span
+of every queued job is at most 544 cycles. A job taken by an idle lane also
+spends its set-up (24 cycles to its chip request) and its first chip window
+inside its span, which the worst-case job of two passes of 272 cycles leaves
+out. The checker prints these spans without asserting them, and
+``top_full_load_job_bound`` fails when one exceeds the bound (known
+issues). At the end of every top-level test each lane's checker prints its
+job count, its longest queued span, its longest span of a job taken idle and
+its longest time from a job's acceptance to its writeback.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Longest queued span
+     - Longest span taken idle
+   * - ``top_split`` (one lane, two RAM codes a pass)
+     - 256 cycles
+     - 538 cycles
+   * - ``top_acq_load`` (two lanes, two RAM codes a pass)
+     - 512 cycles
+     - 543 cycles
+   * - ``top_full_load``, ``top_full_load_closed``
+     - 533 cycles
+     - 552 cycles
+   * - ``top_full_load_sideband``
+     - 512 cycles
+     - 551 cycles
+   * - ``top_full_load_contention``
+     - 538 cycles
+     - 569 cycles
+   * - ``top_full_load_job_bound``
+     - 513 cycles
+     - 570 cycles
+
 Formal proofs
 -------------
 
@@ -1206,9 +1274,11 @@ failed, undecided or cut-off proof fails the target. Every harness resets
 the design in its first cycle and states its environment as assumptions. A
 bounded proof holds for every input sequence up to its depth from reset, and
 each harness has cover points or an assertion of its own that show the
-depth reaches the case that matters. Every property but the lane's bounds,
-which hold only for the harness's servers, is also a concurrent assertion in
-a bound checker, so each simulation checks it at full size.
+depth reaches the case that matters. Every property but the lane's bounds is
+also a concurrent assertion in a bound checker, so each simulation checks it
+at full size. The lane's bounds hold only for the harness's servers, and the
+lane job checker checks the worst-case job against the real servers instead
+(see "Lane job span").
 
 The table gives each task as measured in one ``make formal`` run, which took
 6 min 3 s of wall time with three tasks at a time on a machine shared with
@@ -1510,7 +1580,8 @@ count rests on one assumption the proofs do not cover: the cut run fetches
 only two ring words of each pass, so the words in flight at a pass boundary
 can differ from those of a full chunk. The 544-cycle worst-case job of the
 dispatch margin is not proved. The lane's bounds depend on the harness's
-servers and have no checker.
+servers. With the real servers, the lane job checker asserts the worst-case
+job on every queued job of every top-level test (see "Lane job span").
 
 Commit progress
 ~~~~~~~~~~~~~~~
