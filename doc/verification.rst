@@ -1198,7 +1198,7 @@ from this run. ``top_full_load_sideband`` runs the open-loop load with the
 E5 channels on the two sideband streams.
 
 ``top_full_load_contention`` loads the ring and code servers as hard as the
-specification allows, for 1 ms of tracking. Every channel of the full build
+specification allows, over 0.75 ms of tracking. Every channel of the full build
 is split, so all eight lanes take two-pass jobs of both bands from the start,
 with the E5 band on the full band, whose ring has the highest read rate. The
 L1 lobes read a pilot and a data code from the code RAM (30 codes), and the
@@ -1210,8 +1210,8 @@ its search of a RAM code. Meanwhile the host writes code RAM words that hold
 no code, as the specification allows during tracking, one word for every
 AXI4-Lite write through the window's last register (about 46,000 words in
 the run). Both bands' first boundary bursts fall in one chunk. The run checks
-what ``top_full_load`` checks, with one required record a channel and the
-acquisition record's header. ``top_full_load_job_bound`` runs the same case
+what ``top_full_load`` checks, over the 80 dump records of the bursts, and
+the acquisition record's header. ``top_full_load_job_bound`` runs the same case
 and also holds every lane job to the worst-case job, as below.
 
 Lane job span
