@@ -899,6 +899,101 @@ module tb_top;
     end
   endtask
 
+  // Channels held by lanes at one time, seen through register reads alone. A channel whose
+  // STATUS shows BUSY at two reads, with the same NEXT_CHUNK before the first and after the
+  // second, was held throughout, because only a dispatch sets BUSY and it also advances
+  // NEXT_CHUNK. Every first read comes before every second one, so the channels held
+  // throughout were held together. A lane holds at most two jobs, so three channels held
+  // together show that two lanes held jobs.
+  task automatic busy_together(input int unsigned count, input logic [31:0] mask,
+                               input longint unsigned timeout, input int line_number);
+    int unsigned members[$];
+    logic [31:0] next_first[$];
+    logic [31:0] status_first[$];
+    logic [31:0] status_second[$];
+    logic [31:0] value;
+    int unsigned held;
+    int unsigned best = 0;
+    int unsigned rounds = 0;
+    longint unsigned limit;
+    for (int channel = 0; channel < 32; channel++) if (mask[channel]) members.push_back(channel);
+    limit = core_cycle + timeout;
+    forever begin
+      next_first.delete();
+      status_first.delete();
+      status_second.delete();
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h50, value);
+        next_first.push_back(value);
+      end
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h4C, value);
+        status_first.push_back(value);
+      end
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h4C, value);
+        status_second.push_back(value);
+      end
+      held = 0;
+      foreach (members[k]) begin
+        checked_read(20'h10000 + 20'(256 * members[k]) + 20'h50, value);
+        if (value == next_first[k] && status_first[k][1] && status_second[k][1]) held++;
+      end
+      rounds++;
+      if (held > best) best = held;
+      if (held >= count) begin
+        $display("%0d: %0d channels held by lanes together, after %0d rounds of reads", core_cycle,
+                 held, rounds);
+        return;
+      end
+      if (core_cycle >= limit) begin
+        report($sformatf(
+               "line %0d: at most %0d channels held together in %0d rounds of reads, want %0d",
+               line_number,
+               best,
+               rounds,
+               count
+               ));
+        return;
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] samples_sent(input string stream);
+    case (stream)
+      "l1": return samples.l1_sent;
+      "e5": return samples.e5_sent;
+      "e5l": return samples.e5l_sent;
+      default: return samples.e5u_sent;
+    endcase
+  endfunction
+
+  // Code RAM words written while a stream runs up to a sample count, words `first` to
+  // `first + words - 1` in turn. Each write goes to the last register of a word, which sends
+  // the staged word at once, so every write reaches the code RAM.
+  task automatic code_writes(input int unsigned first, input int unsigned words,
+                             input string stream, input logic [31:0] last_sample,
+                             input longint unsigned timeout, input int line_number);
+    logic [2:0] resp;
+    int unsigned count = 0;
+    longint unsigned limit;
+    limit = core_cycle + timeout;
+    while (samples_sent(
+        stream
+    ) < last_sample && core_cycle < limit) begin
+      host.write(20'h20000 + 20'(32 * (first + count % words) + 28), 32'(count), 4'hf, resp);
+      if (resp != 0)
+        report($sformatf("line %0d: code RAM write %0d answered %0d", line_number, count, resp));
+      count++;
+    end
+    if (samples_sent(stream) < last_sample)
+      report($sformatf(
+             "line %0d: %s stream stopped at %0d samples", line_number, stream, samples_sent(stream)
+             ));
+    $display("%0d: %0d code RAM words written while the %s stream ran to sample %0d", core_cycle,
+             count, stream, last_sample);
+  endtask
+
   // Line the L1 file up with the stream numbering: with the samples held, single samples are
   // sent until the count steps by a ring word, and the file is then moved to the stream index.
   task automatic align_l1(input int unsigned limit);
@@ -961,6 +1056,16 @@ module tb_top;
       );
   endtask
 
+  // Records expected before a core reset are struck off, so a stale record that comes out
+  // afterwards fails the scoreboard.
+  function automatic void strike_expected(input int unsigned limit);
+    foreach (pending[channel]) begin
+      while (pending[channel].size() != 0 && pending[channel][0] < limit) begin
+        void'(pending[channel].pop_front());
+      end
+    end
+  endfunction
+
   task automatic reset_core(input int unsigned cycles, input int unsigned limit);
     @(posedge core_clk);
     reset_core_now(cycles, limit, 1'b0);
@@ -982,10 +1087,7 @@ module tb_top;
     core_release_tick = fe_cycle - fe_release_cycle;
     ring_read = 0;
     received_since_reset = 0;
-    foreach (pending[channel])
-      for (int position = 0; position < pending[channel].size(); position++)
-        if (pending[channel][position] < limit)
-          expected_flags[pending[channel][position]][0] = 1'b1;
+    strike_expected(limit);
     if (write_first) begin
       host.write(RegE5Mode, 32'd1, 4'hf, resp);
       if (resp != 0)
@@ -1028,8 +1130,7 @@ module tb_top;
 
   // A core reset while the memory holds a W beat of a burst whose address it has taken. With
   // `mid_burst` set the first beat of a burst goes through before WREADY falls, so the reset cuts
-  // the burst. Records expected before the reset are struck off, so a stale record that comes
-  // out afterwards fails the scoreboard.
+  // the burst.
   int unsigned restart_burst = 0;
 
   function automatic bit beat_held(input bit mid_burst);
@@ -1069,9 +1170,6 @@ module tb_top;
     reset_core_now(cycles, limit, 1'b0);
     memory.w_stall = 0;
     restart_burst  = memory.bursts;
-    foreach (pending[channel])
-      while (pending[channel].size() != 0 && pending[channel][0] < limit)
-        void'(pending[channel].pop_front());
   endtask
 
   // the first burst after the last core reset starts the ring at its base
@@ -1522,6 +1620,14 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           await_busy(int'(a), b, 64'(c), line_number);
         end
+        "code_writes": begin
+          fields = $sscanf(line, "%s %h %h %s %h %h", command, a, b, word, c, d);
+          code_writes(a, b, word, c, 64'(d), line_number);
+        end
+        "busy_together": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          busy_together(a, b, 64'(c), line_number);
+        end
         "align": begin
           fields = $sscanf(line, "%s %h", command, a);
           align_l1(a);
@@ -1580,6 +1686,11 @@ module tb_top;
             report($sformatf("line %0d: full-load figures outside their limits", line_number));
           $display("load: %0d snapshot reads, least snapshot ring slack %0.1f%%",
                    tb_snap_pkg::reads, 100.0 * tb_snap_pkg::least_slack);
+        end
+        "job_check": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          if (load_monitor.job_check(a) != 0)
+            report($sformatf("line %0d: a lane job longer than %0d cycles", line_number, a));
         end
 `endif
         "final": begin
