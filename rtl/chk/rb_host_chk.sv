@@ -184,8 +184,10 @@ module rb_host_chk
       (record_start ? w_header.length_beats == REC_LENGTH_W'(1) :
           record_left_q == REC_LENGTH_W'(1)));
 
-  // dump records of one channel and generation leave in sequence order
+  // dump records of one channel and generation leave in sequence order; a start forgets the
+  // channel's last record, because four starts bring its generation back to the old value
   logic [CH_W-1:0] w_ch;
+  logic start_taken;
   logic [(1<<CH_W)-1:0] seq_seen_q;
   logic [SEQ_W-1:0] last_seq_q[1<<CH_W];
   logic [GEN_W-1:0] last_gen_q[1<<CH_W];
@@ -196,14 +198,18 @@ module rb_host_chk
   assign dump_header = w_fire && record_start && w_ring == AXI_ID_W'(RING_DUMP) &&
       w_header.rec_type == REC_DUMP;
   assign seq_step = w_header.seq - last_seq_q[w_ch];
+  assign start_taken = ctl_req_valid && ctl_req_ready && ctl_req_op == CTL_START;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seq_seen_q <= '0;
-    end else if (dump_header) begin
-      seq_seen_q[w_ch] <= 1'b1;
-      last_seq_q[w_ch] <= w_header.seq;
-      last_gen_q[w_ch] <= w_header.gen[GEN_W-1:0];
+    end else begin
+      if (start_taken) seq_seen_q[ctl_req_ch] <= 1'b0;
+      if (dump_header) begin
+        seq_seen_q[w_ch] <= 1'b1;
+        last_seq_q[w_ch] <= w_header.seq;
+        last_gen_q[w_ch] <= w_header.gen[GEN_W-1:0];
+      end
     end
   end
 
