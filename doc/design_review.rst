@@ -338,3 +338,47 @@ Second review
      - ``intake_sideband`` and ``top_intake_sideband`` (unequal DC and
        levels on the two paths, each with its own DC estimate and gain
        word)
+
+Review of the synchronization rework
+------------------------------------
+
+The rework of the synchronization unit (settings per channel, symbol timing
+from the secondary phase, a stream per lobe, the windowed search and the
+symbol link) was reviewed in the same way before its design work began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR19
+     - Galileo E1 lengthened to five-epoch integrations sums five E1-B
+       symbols in each dump. GPS L5 with ``int_len`` = ``N`` = 10 keeps the
+       grid of its start, because a secondary lock moved only the index,
+       so for nine channels in ten every dump spans two I5 symbols.
+     - serious
+     - The secondary lock also moves the epoch count onto data indices
+       that are multiples of ``N``, and with symbol timing on a commit is
+       refused whose ``int_len`` does not divide ``N`` (both streams' ``N``
+       for a channel with two).
+     - ``top_sync_mixed_sky_l1`` (L5-like channels with ten-epoch
+       integrations committed after the lock at every grid offset, each
+       moved onto the symbol grid, every record checked bit for bit),
+       ``top_sync_commit_refused`` (``CFG_ERR_SYNC`` for ``N0``, ``N1`` and
+       the invalid mode, the channel running on), ``host_commit_checks``,
+       and the unit tests ``sync_secondary_symbols`` and
+       ``sync_secondary_streams``
+   * - DR22
+     - A queued window search of the old run finishes after a restart and
+       is counted forward onto the new run.
+     - minor
+     - Requests and results carry the generation, and a start drops the
+       channel's request, its result and a search under way.
+     - ``sync_restart_search`` (queued and running searches and a written
+       result at the start, with the generation wrapped),
+       ``sync_search_directed`` (drops at every stage of the engine), and
+       ``top_sync_restart_search`` at the top level
