@@ -163,7 +163,7 @@ def operands(dump, sb_cal=0, e5_mode=0):
         lobe = tap[0]
         return {"Ea": lobe[TAP_E], "Pa": lobe[TAP_P], "La": lobe[TAP_L], "Eb": zero, "Pb": zero,
                 "Lb": zero, "VEa": lobe[TAP_VE], "VLa": lobe[TAP_VL], "VEb": zero, "VLb": zero,
-                "X": lobe[TAP_P], "Xd": zero, "S": lobe[TAP_DP]}
+                "X": lobe[TAP_P], "Xd": zero, "S": lobe[TAP_DP], "Sa": zero, "Sb": zero}
 
     angles = lobe_angles(dump, sb_cal, e5_mode)
     rotated_taps = (TAP_E, TAP_P, TAP_L, TAP_DP)
@@ -187,7 +187,7 @@ def operands(dump, sb_cal=0, e5_mode=0):
             "Pb": widen(rotated[0][TAP_P]), "Lb": widen(rotated[0][TAP_L]),
             "VEa": tap[1][TAP_VE], "VLa": tap[1][TAP_VL], "VEb": tap[0][TAP_VE],
             "VLb": tap[0][TAP_VL], "X": widen(coherent), "Xd": widen(difference),
-            "S": widen(data)}
+            "S": widen(data), "Sa": widen(rotated[1][TAP_DP]), "Sb": widen(rotated[0][TAP_DP])}
 
 
 def to_signed32(value):
@@ -288,7 +288,20 @@ class Combiner:
                "sec_base": dump.get("sec_base", 0), "sec_len": dump.get("sec_len", 0),
                "sec_idx": (dump.get("sec_idx") or [0])[0],
                "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
-        out["sym_p0"] = sat16(ops["Pb"][0] >> (10 + k)) if split else out["sym_p"]
+        if split:
+            out["sym_p0"] = sat16(ops["Pb"][0] >> (10 + k))
+            out["sym_dp0"] = sat16(ops["Sb"][0] >> (10 + k))
+            out["sym_dp1"] = sat16(ops["Sa"][0] >> (10 + k))
+        else:
+            out["sym_p0"], out["sym_dp0"], out["sym_dp1"] = out["sym_p"], out["sym_dp"], 0
+        indices = list(dump.get("sec_idx") or [0, 0, 0, 0])
+        data_sec = dump.get("data_sec") or [0, 0]
+        out["data_idx"] = [indices[1] if data_sec[0] else indices[0],
+                           indices[3] if data_sec[1] else indices[0]]
+        out["sym"] = dump.get("sym", 0)
+        out["bit_win"] = dump.get("bit_win", 0)
+        out["sec_win"] = dump.get("sec_win", 0)
+        out["data_en"] = dump.get("data_en", 0)
 
         p, _ = scaled(list(ops["X"]))
         theta = cordic(p[0], p[1])

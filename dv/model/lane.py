@@ -47,6 +47,14 @@ class LaneCfg:
     sec_len: list = field(default_factory=lambda: [0, 0, 0, 0])
     sec_offset: list = field(default_factory=lambda: [0, 0, 0, 0])
     sec_follow: list = field(default_factory=lambda: [0, 0, 0, 0])
+    sym: int = 0
+    bit_win: int = 0
+    sec_win: int = 0
+
+
+def data_sec(cfg):
+    """Whether each lobe's data code (codes 1 and 3) has a secondary code."""
+    return [int(cfg.sec_len[1] != 0), int(cfg.sec_len[3] != 0)]
 
 
 @dataclass

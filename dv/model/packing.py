@@ -4,6 +4,8 @@ import os
 import re
 from dataclasses import dataclass
 
+import numpy as np
+
 PKG_PATH = os.path.join(os.path.dirname(__file__), "..", "..", "rtl", "pkg", "rb_pkg.sv")
 
 
@@ -121,6 +123,8 @@ def pack(kind, value):
     if value is None:
         return 0
     if kind.fields is not None:
+        if isinstance(value, (int, np.integer)):
+            return int(value) & ((1 << kind.width) - 1)
         result = 0
         for name, field_type in kind.fields:
             part = value.get(name) if isinstance(value, dict) else getattr(value, name, None)

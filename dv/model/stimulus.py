@@ -4,7 +4,7 @@ import os
 
 import numpy as np
 
-from .lane import N_CODES, N_LOBES, N_TAPS, WORD_SAMPLES, signed
+from .lane import N_CODES, N_LOBES, N_TAPS, WORD_SAMPLES, data_sec, signed
 from .packing import hex_line
 
 STREAM_L1, STREAM_E5, STREAM_E5L, STREAM_E5U = range(4)
@@ -67,6 +67,8 @@ def dump_value(job, result, loop_cfg=None):
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
             "split": job.cfg.split, "lobe_ratio": job.cfg.lobe_ratio, "int_len": job.cfg.int_len,
             "sec_base": job.cfg.sec_base[0], "sec_len": job.cfg.sec_len[0],
+            "sym": job.cfg.sym, "bit_win": job.cfg.bit_win, "sec_win": job.cfg.sec_win,
+            "data_en": job.cfg.data_en, "data_sec": data_sec(job.cfg),
             "saturated": result.dump_saturated,
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": result.dump_sec_idx, "code_idx": result.boundary_idx,

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .comb import Combiner
-from .lane import CHUNK, WORD_SAMPLES, DynState, Job, LaneCfg, NcoCtl, run_job
+from .lane import CHUNK, WORD_SAMPLES, DynState, Job, LaneCfg, NcoCtl, data_sec, run_job
 from .loop import Loop
 from .stimulus import STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1, pass_stream, ring_words
 from .sync import Sync
@@ -69,9 +69,9 @@ def dump_of(job, result, loop_cfg):
     return {"ch": job.ch, "gen": job.gen, "chunk": result.dump_chunk, "offset": result.offset,
             "split": job.cfg.split, "band": job.band, "lobe_ratio": job.cfg.lobe_ratio,
             "int_len": job.cfg.int_len, "sec_base": job.cfg.sec_base[0],
-            "sec_len": job.cfg.sec_len[0], "sec_base": job.cfg.sec_base[0],
-            "sec_len": job.cfg.sec_len[0],
-            "saturated": list(result.dump_saturated),
+            "sec_len": job.cfg.sec_len[0], "sym": job.cfg.sym, "bit_win": job.cfg.bit_win,
+            "sec_win": job.cfg.sec_win, "data_en": job.cfg.data_en,
+            "data_sec": data_sec(job.cfg), "saturated": list(result.dump_saturated),
             "overrun": result.dump_overrun, "sync_applied": result.sync_applied,
             "sec_idx": list(result.dump_sec_idx), "code_idx": result.boundary_idx,
             "code_frac": result.boundary_frac,
@@ -95,6 +95,7 @@ class Channel:
     records: list = field(default_factory=list)
     updates: list = field(default_factory=list)
     symbols: list = field(default_factory=list)
+    items: list = field(default_factory=list)
     active: bool = False
 
 
@@ -129,10 +130,12 @@ class Block:
             gen = (channel.gen + 1) & 3 if channel else 1
         channel = Channel(ch=ch, band=band, cfg=cfg, loop_cfg=loop_cfg, gen=gen, chunk=chunk)
         update = self.loop.start(ch, gen, carr_rate, code_rate)
+        first_item = len(self.sync.items)
         self.sync.start(ch, gen)
         self.events.append(("init", {"ch": ch, "gen": gen, "carr_rate": carr_rate & 0xFFFFFFFF,
                                      "code_rate": code_rate & 0xFFFFFFFF}))
         channel.updates.append(update)
+        channel.items.extend(self.sync.items[first_item:])
         channel.ctl = NcoCtl(**{**update["ctl"], "sec_delta": list(update["ctl"]["sec_delta"])})
         channel.dyn = DynState(nco=nco, lfsr=list(lfsr or [0, 0, 0, 0]))
         channel.active = True
@@ -197,7 +200,9 @@ class Block:
         self.events.append(("dump", dump))
         disc, beats = self.combiner.process(dump)
         update = self.loop.update(disc)
+        first_item = len(self.sync.items)
         channel.symbols.extend(self.sync.observe(disc, update))
+        channel.items.extend(self.sync.items[first_item:])
         channel.dumps.append(dump)
         channel.discs.append(disc)
         channel.records.append(beats)

@@ -169,6 +169,31 @@ class Combination(unittest.TestCase):
         single = Combiner().process(dict(split_dump(lower, upper), split=0))[0]
         self.assertEqual(single["sym_p0"], single["sym_p"])
 
+    def test_lobe_data_symbols(self):
+        # each lobe's data prompt carries a message of its own
+        lower, upper = lobes(3e6, 0.0, 0.0)
+        lower[TAP_DP] = -lower[TAP_DP]
+        upper[TAP_DP] = 2 * upper[TAP_DP]
+        disc = self.process(split_dump(lower, upper, cfg=loop_cfg(dump_ms_log2=1)))
+        self.assertAlmostEqual(disc["sym_dp0"], -1.5e6 / 2048, delta=4)
+        self.assertAlmostEqual(disc["sym_dp1"], 3e6 / 2048, delta=4)
+        self.assertAlmostEqual(disc["sym_dp"], disc["sym_dp0"] + disc["sym_dp1"], delta=2)
+        big = self.process(split_dump(*lobes(1e9, 0.5, 0.0)))
+        self.assertEqual((big["sym_dp0"], big["sym_dp1"]), (-32768, -32768))
+        single = Combiner().process(dict(split_dump(lower, upper), split=0))[0]
+        self.assertEqual((single["sym_dp0"], single["sym_dp1"]), (single["sym_dp"], 0))
+
+    def test_passed_fields_and_data_indices(self):
+        dump = dict(split_dump(*lobes(3e6, 0.0, 0.0)), sym=0x2A5A5, bit_win=9, sec_win=3,
+                    data_en=1, sec_idx=[17, 5, 9, 2], data_sec=[1, 0])
+        disc = self.process(dump)
+        self.assertEqual((disc["sym"], disc["bit_win"], disc["sec_win"], disc["data_en"]),
+                         (0x2A5A5, 9, 3, 1))
+        # lobe 1's data code has no secondary code, so it takes code 0's index
+        self.assertEqual(disc["data_idx"], [5, 17])
+        disc = self.process(dict(dump, data_sec=[0, 1]))
+        self.assertEqual(disc["data_idx"], [17, 2])
+
 
 class Forms(unittest.TestCase):
     def test_envelope_detectors_and_restarts(self):
