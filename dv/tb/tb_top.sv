@@ -529,6 +529,77 @@ module tb_top;
     $display("symbol scoreboard: %0d records checked", sym_received);
   endtask
 
+  // symbol link items, checked by the probe in the synchronization unit as they leave
+  task automatic load_items(input string dir);
+    int handle;
+    int found;
+    int unsigned count;
+    handle = $fopen({dir, "/sym_items.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", count);
+    $fclose(handle);
+    if (found != 1 || count > tb_sym_pkg::MaxItems) $fatal(1, "unreadable sym_items.txt");
+    if (count != 0) begin
+      $readmemh({dir, "/sym_items.hex"}, tb_sym_pkg::expected);
+      $readmemh({dir, "/sym_item_flags.hex"}, tb_sym_pkg::expected_flags);
+    end
+    for (int unsigned index = 0; index < count; index++)
+      tb_sym_pkg::pending[tb_sym_pkg::expected[index].ch].push_back(index);
+    tb_sym_pkg::loaded = 1'b1;
+  endtask
+
+  task automatic items_final();
+    if (!tb_sym_pkg::loaded) report("no link items were loaded for this case");
+    else if (tb_sym_pkg::left() != 0)
+      report($sformatf("%0d required link items never left the unit", tb_sym_pkg::left()));
+    $display("link scoreboard: %0d items checked, %0d mismatches", tb_sym_pkg::received,
+             tb_sym_pkg::errors);
+  endtask
+
+  // A restart must reach the synchronization unit while the window search of the watched
+  // channel's set `index` is queued or under way: before the engine's first read of the
+  // channel's memory after that set, or less than `span` cycles after it.
+  realtime window_set_time;
+
+  task automatic await_set(input int unsigned channel, input int unsigned index,
+                           input longint unsigned timeout, input int line_number);
+    longint unsigned limit = core_cycle + timeout;
+    tb_sym_pkg::watch_ch = int'(channel);
+    tb_sym_pkg::read_time.delete();
+    wait (tb_track_pkg::set_count[channel] >= index || core_cycle >= limit);
+    if (tb_track_pkg::set_count[channel] < index)
+      report($sformatf("line %0d: channel %0d reached set %0d of %0d", line_number, channel,
+                       tb_track_pkg::set_count[channel], index));
+    window_set_time = tb_track_pkg::set_time[channel];
+    tb_sym_pkg::clear_count = 0;
+  endtask
+
+  task automatic restart_check(input int unsigned span, input int line_number);
+    realtime period = 2 * core_half;
+    realtime first_read = 0;
+    bit read_before = 1'b0;
+    if (tb_sym_pkg::clear_count == 0) begin
+      report($sformatf("line %0d: no start initialization after the window set", line_number));
+      return;
+    end
+    foreach (tb_sym_pkg::read_time[position])
+    if (!read_before && tb_sym_pkg::read_time[position] > window_set_time &&
+        tb_sym_pkg::read_time[position] < tb_sym_pkg::clear_time) begin
+      read_before = 1'b1;
+      first_read  = tb_sym_pkg::read_time[position];
+    end
+    if (!read_before)
+      $display("%0d: restart %0d cycles after the window set, while its search was queued",
+               core_cycle, int'((tb_sym_pkg::clear_time - window_set_time) / period));
+    else if ((tb_sym_pkg::clear_time - first_read) / period < real'(span))
+      $display("%0d: restart %0d cycles into the window search", core_cycle,
+               int'((tb_sym_pkg::clear_time - first_read) / period));
+    else
+      report($sformatf("line %0d: the restart came %0d cycles after the search began", line_number,
+                       int'((tb_sym_pkg::clear_time - first_read) / period)));
+    tb_sym_pkg::watch_ch = -1;
+  endtask
+
   // software reading the dump ring
   task automatic drain();
     logic [31:0] write_index;
@@ -1392,6 +1463,15 @@ module tb_top;
                    ));
         end
         "symbols_final": symbols_final();
+        "items_final": items_final();
+        "await_set": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          await_set(a, b, 64'(c), line_number);
+        end
+        "restart_check": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          restart_check(a, line_number);
+        end
         "acq_ring": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           acq_ring_base = {b[7:0], a[31:12]};
@@ -1601,6 +1681,7 @@ module tb_top;
     samples.load(dir);
     load_expected(dir);
     load_symbols(dir);
+    load_items(dir);
     load_acq_expected(dir);
     load_meas_expected(dir);
 
@@ -1627,7 +1708,7 @@ module tb_top;
 
     tb_snap_pkg::armed = 1'b1;
     run_script(dir);
-    errors += memory.failures + host.failures;
+    errors += memory.failures + host.failures + tb_sym_pkg::errors;
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "test failed with %0d problems", errors);
     $finish;
