@@ -135,7 +135,7 @@ class Block:
         self.events.append(("init", {"ch": ch, "gen": gen, "carr_rate": carr_rate & 0xFFFFFFFF,
                                      "code_rate": code_rate & 0xFFFFFFFF}))
         channel.updates.append(update)
-        channel.items.extend(self.sync.items[first_item:])
+        channel.items.extend((item, None) for item in self.sync.items[first_item:])
         channel.ctl = NcoCtl(**{**update["ctl"], "sec_delta": list(update["ctl"]["sec_delta"])})
         channel.dyn = DynState(nco=nco, lfsr=list(lfsr or [0, 0, 0, 0]))
         channel.active = True
@@ -202,7 +202,8 @@ class Block:
         update = self.loop.update(disc)
         first_item = len(self.sync.items)
         channel.symbols.extend(self.sync.observe(disc, update))
-        channel.items.extend(self.sync.items[first_item:])
+        sample = dump["chunk"] * CHUNK + dump["offset"]
+        channel.items.extend((item, sample) for item in self.sync.items[first_item:])
         channel.dumps.append(dump)
         channel.discs.append(disc)
         channel.records.append(beats)

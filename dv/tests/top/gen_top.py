@@ -102,6 +102,9 @@ class Case:
         self.script = Script()
         self.records = []
         self.gen = {}
+        # model channels whose symbol link items are expected, with the last boundary sample
+        # up to which every item is required
+        self.links = []
 
     # streams
     def add_stream(self, stream_id, stream, signal_list, chunks):
@@ -260,6 +263,17 @@ class Case:
             handle.write("// %s\n" % banner)
             for _, flags in self.records:
                 handle.write("%02x\n" % flags)
+        if self.links:
+            items = [(PACKAGE.pack("sym_item_t", item), int(sample is not None and sample > last))
+                     for channel, last in self.links for item, sample in channel.items]
+            with open(os.path.join(directory, "sym_items.txt"), "w") as handle:
+                handle.write("%d\n" % len(items))
+            with open(os.path.join(directory, "sym_items.hex"), "w") as handle:
+                handle.write("// %s\n" % banner)
+                handle.write("".join("%023x\n" % value for value, _ in items))
+            with open(os.path.join(directory, "sym_item_flags.hex"), "w") as handle:
+                handle.write("// %s\n" % banner)
+                handle.write("".join("%02x\n" % flags for _, flags in items))
         with open(os.path.join(directory, "script.txt"), "w") as handle:
             handle.write("# %s\n" % banner)
             handle.write("\n".join(self.script.lines))
@@ -474,12 +488,14 @@ def await_records(case, timeout=0x100000):
     case.script.add("records", "%x" % timeout, "%x" % len(case.records))
 
 
-def closing_checks(case):
+def closing_checks(case, refused=0):
     script = case.script
     script.add("final", "%x" % 0x8000)
+    if case.links:
+        script.add("items_final")
     script.rd(REG_LATE, 0)
     script.rd(REG_OVERRUN, 0)
-    script.rd(REG_REFUSED, 0)
+    script.rd(REG_REFUSED, refused)
     script.rd(reg_ring(0, RING_STATUS), 0, 0x7)
 
 

@@ -4,6 +4,7 @@ subcarrier-delay loop with its sequencing and side-peak check, aiding and synchr
 
 import argparse
 import copy
+import itertools
 import os
 import sys
 from pathlib import Path
@@ -23,12 +24,14 @@ from dv.model.loop import (MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_PLL,  # no
 from dv.model.stimulus import (STREAM_E5, STREAM_E5L, STREAM_E5U, STREAM_L1,  # noqa: E402
                                pass_stream)
 from dv.model.stimulus import lane_cfg_value  # noqa: E402
+from dv.model.sync import SYM_HISTOGRAM, search, sym_value  # noqa: E402
 from gen_top import (CHAN_COMMIT, CHAN_STATUS, PACKAGE, REG_E5_MODE, REG_FE_STATUS,  # noqa: E402
                      REG_IRQ_RAW, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE, ST_ACTIVE,
                      ST_COMMIT, ST_ERROR, ST_OUTSTANDING, Case, closing_checks, gain_field,
                      reg_chan, reg_ring, start_state)
 
-LOOP_BASE, COMB_SB_CAL, COMB_SYNC_BIT = 0x05000, 0x04000, 0x04004
+LOOP_BASE, COMB_SB_CAL, COMB_SYNC_SEARCH = 0x05000, 0x04000, 0x04004
+SYNC_SEARCH_RESET = 64 | 80 << 8
 RING_SYM = 2
 LOOP_SETTLE, LOOP_FLOCK, LOOP_COAST, LOOP_SIDEPEAK, LOOP_AID_LIMIT, LOOP_EVENTS = \
     0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
@@ -221,7 +224,12 @@ def follow(case, split, settings, chunks, mandatory, hooks=None, commits=None, k
                          % (case.name, split.ch, len(channel.records), chunks, mandatory))
     for index, beats in enumerate(channel.records):
         case.records.append((record_word(beats), 0 if index < mandatory else 1))
+    case.links.append([channel, dump_sample(channel.dumps[mandatory - 1]) if mandatory else -1])
     return block, channel
+
+
+def dump_sample(dump):
+    return dump["chunk"] * CHUNK + dump["offset"]
 
 
 def modes_of(channel):
@@ -590,6 +598,7 @@ def case_aid_collide():
     _, early = follow(case, channel_spec, settings, chunks, dumps,
                       {0: first, moved: move, switched + 1: switch_off})
     del case.records[kept:]
+    case.links.pop()
     step = tlm_signed(early.updates[moved + 1]["ctl"]["carr_rate"]) \
         - tlm_signed(channel.updates[moved + 1]["ctl"]["carr_rate"])
     if step != tlm_signed(aid_moved) - tlm_signed(aid_first) \
@@ -626,15 +635,15 @@ def case_sync():
     case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
                     channel_spec.start_chunk + chunks + 4)
 
-    def sync_settings(model):
-        model.sync.bit_epochs, model.sync.bit_win, model.sync.symbols_on = bit_epochs, bit_win, 1
+    channel_spec.cfg.sym = sym_value(mode=SYM_HISTOGRAM, len0=bit_epochs, out=1)
+    channel_spec.cfg.bit_win = bit_win
 
     # a trial run finds the dump that wins, and the commit follows five dumps later
     kept, generations = len(case.records), dict(case.gen)
     case.gen[channel_spec.ch] = 1
-    _, trial = follow(case, channel_spec, settings, int(40 * period_chunks), 0,
-                      {0: sync_settings})
+    _, trial = follow(case, channel_spec, settings, int(40 * period_chunks), 0)
     del case.records[kept:]
+    case.links.pop()
     case.gen = generations
     won = next(index for index, disc in enumerate(trial.discs)
                if any(record[0] >> 64 & ((1 << 42) - 1) == disc["chunk"] * CHUNK + disc["offset"]
@@ -652,21 +661,18 @@ def case_sync():
     script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
     script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
     script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
-    sync_bit = bit_epochs | bit_win << 8 | 1 << 16
-    script.wr(COMB_SYNC_BIT, sync_bit)
-    script.rd(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_SEARCH, SYNC_SEARCH_RESET)
     case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
                channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
-    block, channel = follow(case, channel_spec, settings, chunks, 0, {0: sync_settings},
-                            commits={held + 1: longer})
+    block, channel = follow(case, channel_spec, settings, chunks, 0, commits={held + 1: longer})
 
     # every record up to the twelfth dump of four epochs is required
     long_dumps = [index for index, dump in enumerate(channel.dumps) if dump["chunk"] > held]
     mandatory = long_dumps[10] + 1
     for index, beats in enumerate(channel.records):
         case.records[kept + index] = (case.records[kept + index][0], 0 if index < mandatory else 1)
-    limit = channel.dumps[mandatory - 1]
-    last_sample = limit["chunk"] * CHUNK + limit["offset"]
+    last_sample = dump_sample(channel.dumps[mandatory - 1])
+    case.links[-1][1] = last_sample
     records, flags = [], []
     for beats in channel.symbols:
         records.append(beats[0] | beats[1] << 128)
@@ -719,17 +725,15 @@ def case_sync():
 
 def case_secondary():
     """Secondary-code synchronization of an open-loop L1 pilot started with its secondary
-    index three chips off: the search tries one shift per code period, takes the shift that
-    the prompt signs confirm, and the lane's secondary index moves onto the code, after which
-    every prompt has the same sign."""
+    index three chips off: a window of sixteen prompt signs is scored against every shift of
+    the code with a tolerance written to SYNC_SEARCH, and at the set after the window the
+    lane's secondary index moves onto the code, after which every prompt has the same sign."""
     case = Case("track_secondary")
-    length, shift = 10, 3
-    for seed in range(1, 40):
-        bits = random_code(length, 500 + seed)
-        if all(sum(bits[i] != bits[(i + k) % length] for i in range(length)) > length >> 3
-               for k in range(1, length)):
-            break
+    length, shift, width, tolerance = 10, 3, 16, 48
+    bits = distinct_code(length, 501, width=width, tolerance=tolerance)
     channel_spec = Single(case, 2, 0, 997, 3, doppler=-700.0, secondary=bits)
+    channel_spec.cfg.sym = sym_value(sec_search=1)
+    channel_spec.cfg.sec_win = width // 16
     channel_spec.loop_cfg["loop_closed"] = 0
     truth = channel_spec.nco["sec_idx"][0]
     channel_spec.nco["sec_idx"][0] = (truth - shift) % length
@@ -738,7 +742,7 @@ def case_secondary():
         - (1 << 32) // 10
     channel_spec.nco["code_idx"], channel_spec.nco["code_frac"] = phase >> 32, phase & MASK32
     channel_spec.state["carr_rate"] = signals.rate_word(channel_spec.doppler, channel_spec.rate)
-    dumps = (shift + 2) * length + 4
+    dumps = width + 16
     settings = LoopSettings()
     chunks = int((dumps + 3) * channel_spec.period * channel_spec.rate / CHUNK) + 3
     case.add_stream(STREAM_L1, channel_spec.streams[STREAM_L1], [channel_spec.signal],
@@ -752,15 +756,16 @@ def case_secondary():
     script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
     script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
     script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
-    script.wr(COMB_SYNC_BIT, 1 << 17)
-    script.rd(COMB_SYNC_BIT, 1 << 17)
+    # bits other than the two tolerances read as zero
+    script.wr(COMB_SYNC_SEARCH, 0xFFFF0000 | tolerance | 96 << 8)
+    script.rd(COMB_SYNC_SEARCH, tolerance | 96 << 8)
     case.start(channel_spec.ch, channel_spec.start_chunk, channel_spec.nco,
                channel_spec.state["carr_rate"], channel_spec.state["code_rate"])
 
-    def sync_settings(model):
-        model.sync.sec_on = 1
+    def tolerances(model):
+        model.sync.tol_signed, model.sync.tol_magnitude = tolerance, 96
 
-    block, channel = follow(case, channel_spec, settings, chunks, dumps, {0: sync_settings})
+    block, channel = follow(case, channel_spec, settings, chunks, dumps, {0: tolerances})
     moves = [index for index in range(1, len(channel.updates))
              if channel.updates[index]["ctl"]["sync_toggle"]
              != channel.updates[index - 1]["ctl"]["sync_toggle"]]
@@ -869,21 +874,22 @@ def symbol_ring(script, base):
     script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
 
 
-def run_secondary(case, spec, settings, dumps, sync_bit, sync_settings):
-    """Start a channel with the secondary-code search on, run the model over `dumps` dumps and
-    more, and expect every symbol record up to the last required dump."""
+def run_secondary(case, spec, settings, dumps, width=16):
+    """Start a channel with the secondary-code search of a window of `width` sets on, run the
+    model over `dumps` dumps and more, and expect every symbol record up to the last required
+    dump."""
+    spec.cfg.sym = sym_value(sec_search=1)
+    spec.cfg.sec_win = width // 16 & 15
     chunks = int((dumps + 3) * spec.period * spec.rate / CHUNK) + 3
     add_streams(case, spec, chunks)
     begin(case, spec, settings)
     script = case.script
     symbol_ring(script, 0x12_3470_0000)
-    script.wr(COMB_SYNC_BIT, sync_bit)
-    script.rd(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_SEARCH, SYNC_SEARCH_RESET)
     case.start(spec.ch, spec.start_chunk, spec.nco, spec.state["carr_rate"],
                spec.state["code_rate"])
-    block, channel = follow(case, spec, settings, chunks, dumps, {0: sync_settings})
-    last = channel.dumps[dumps - 1]
-    last_sample = last["chunk"] * CHUNK + last["offset"]
+    block, channel = follow(case, spec, settings, chunks, dumps)
+    last_sample = dump_sample(channel.dumps[dumps - 1])
     case.symbols = []
     for beats in channel.symbols:
         sample = (beats[0] >> 64) & ((1 << 42) - 1)
@@ -902,35 +908,34 @@ def end_secondary(case, spec):
     closing_checks(case)
 
 
-def wrong_score(bits, magnitude):
-    """Best window score of a wrong hypothesis, over every window start and, on magnitude,
-    every pair of data bits on the two true code periods that a window can hold."""
+def window_locks(bits, width, magnitude, symbol, tolerance):
+    """Whether every window of `width` sets locks on the true shift, whatever its first index
+    and the true shift and, on magnitude, whatever data bits of `symbol` epochs it holds."""
     length = len(bits)
-    best = 0
-    for step in range(1, length):
+    for shift in range(length):
         for first in range(length):
-            for data in ((0, 0), (0, 1)) if magnitude else ((0, 0),):
-                score = agree = count = period = 0
-                for k in range(length):
-                    true = (first + k) % length
-                    period |= int(true == 0 and k > 0)
-                    predicted = (true + step) % length
-                    if predicted == 0 and count:
-                        score += max(agree, count - agree) if magnitude else agree
-                        agree = count = 0
-                    agree += int(data[period] ^ bits[true] == bits[predicted])
-                    count += 1
-                score += max(agree, count - agree) if magnitude else agree
-                best = max(best, score)
-    return best
+            periods = 1
+            if magnitude and symbol:
+                periods = (first + shift + width - 1) // symbol - (first + shift) // symbol + 1
+            for data in itertools.product((0, 1), repeat=periods - 1):
+                bit = [0, *data]
+                signs = [bits[(first + i) % length] ^ bits[(first + i + shift) % length]
+                         ^ bit[(first + shift + i) // symbol - (first + shift) // symbol
+                               if symbol else 0] ^ int(magnitude)
+                         for i in range(width)]
+                locked, hypothesis, _, _ = search(bits, signs, first, not magnitude, tolerance)
+                if not locked or hypothesis != shift:
+                    return False
+    return True
 
 
-def distinct_code(length, seed, magnitude=False):
-    """A team-made secondary code whose wrong hypotheses all score below the lock threshold."""
-    threshold = length - (length >> 4 if magnitude else length >> 3)
-    for attempt in range(200):
+def distinct_code(length, seed, magnitude=False, width=16, symbol=0, tolerance=None):
+    """A team-made secondary code on which every window locks on the true shift."""
+    if tolerance is None:
+        tolerance = SYNC_SEARCH_RESET >> 8 if magnitude else SYNC_SEARCH_RESET & 0xFF
+    for attempt in range(400):
         bits = random_code(length, seed + attempt)
-        if wrong_score(bits, magnitude) < threshold:
+        if window_locks(bits, width, magnitude, symbol, tolerance):
             return bits
     raise SystemExit("no secondary code of %d chips from seed %d" % (length, seed))
 
@@ -938,9 +943,9 @@ def distinct_code(length, seed, magnitude=False):
 def case_secondary_altboc(kind="altboc"):
     """An open-loop E5 AltBOC channel on the full band, or on the two sideband streams, whose
     four codes, each with a secondary code of its own, all start off their secondary phase.
-    The search finds the E5a pilot's phase on lobe 0's prompt, and the E5a data code and both
-    E5b codes follow it by their offsets, so after the one move every prompt of both lobes
-    keeps its sign and the lane's four indices are the signal's."""
+    The search finds the E5a pilot's phase from a window of lobe 0's prompt signs, and the E5a
+    data code and both E5b codes follow it by their offsets, so after the one move every prompt
+    of both lobes keeps its sign and the lane's four indices are the signal's."""
     case = Case("track_secondary_" + kind)
     lengths, offsets, shifts = (8, 4, 8, 2), (0, 3, 4, 1), (2, 3, 5, 1)
     codes = [distinct_code(length, seed) for length, seed in zip(lengths, (610, 650, 700, 730))]
@@ -953,13 +958,9 @@ def case_secondary_altboc(kind="altboc"):
     split.nco["carr_cycles"], split.nco["carr_phase"] = (phase >> 32) & MASK32, phase & MASK32
     truth = list(split.nco["sec_idx"])
     split.nco["sec_idx"] = [(truth[j] - shifts[j]) % lengths[j] for j in range(4)]
-    dumps = (shifts[0] + 1) * lengths[0] + 4
+    dumps = 16 + 12
     settings = LoopSettings()
-
-    def sync_settings(model):
-        model.sync.sec_on = 1
-
-    block, channel = run_secondary(case, split, settings, dumps, 1 << 17, sync_settings)
+    block, channel = run_secondary(case, split, settings, dumps)
     moves = sync_moves(channel)
     final = list(channel.dyn.nco.sec_idx)
     expected = true_indices(split, channel)
@@ -982,15 +983,16 @@ def case_secondary_altboc(kind="altboc"):
 def case_secondary_data():
     """A data-only L5 channel on the lower sideband path, tracked with a Costas PLL, whose
     ten-chip secondary code starts three chips off. The prompt's sign carries the data bit, one
-    per secondary period, so the search works on the magnitude of the correlation with each
-    shift of the code, and after the move the prompt changes sign only between bits."""
+    per secondary period, so the window is scored on the sign changes of the prompt against
+    those of each shift of the code, and after the move the prompt changes sign only between
+    bits."""
     case = Case("track_secondary_data")
     length, shift = 10, 3
-    code = distinct_code(length, 820, magnitude=True)
+    code = distinct_code(length, 820, magnitude=True, symbol=length)
     # the bits alternate, so a signed count would fail on every window that holds an edge
     spec = Bpsk(case, 5, "l5", 811, 3, code, data=np.arange(64) & 1, epochs_per_symbol=length,
                 flip=0.1, shift=shift)
-    dumps = (shift + 1) * length + 12
+    dumps = 16 + 24
     return finish_costas(case, spec, dumps, LoopSettings(), inverted=False)
 
 
@@ -999,11 +1001,11 @@ def case_secondary_costas():
     wiped prompt is negative once the secondary code is aligned. The search on the correlation
     magnitude finds the shift whatever the sign, and the lane's index moves onto the code."""
     case = Case("track_secondary_costas")
-    length, shift = 25, 2
-    code = distinct_code(length, 840, magnitude=True)
+    length, shift, width = 25, 2, 32
+    code = distinct_code(length, 840, magnitude=True, width=width)
     spec = Bpsk(case, 1, "l1", 831, 3, code, flip=0.45, shift=shift)
-    dumps = (shift + 1) * length + 6
-    return finish_costas(case, spec, dumps, LoopSettings(), inverted=True)
+    dumps = width + 14
+    return finish_costas(case, spec, dumps, LoopSettings(), inverted=True, width=width)
 
 
 def case_secondary_bits():
@@ -1013,26 +1015,23 @@ def case_secondary_bits():
     must carry its own delta alone, or the lane would move the secondary index a second time."""
     case = Case("track_secondary_bits")
     length, shift, bit_win = 10, 3, 3
-    code = distinct_code(length, 850, magnitude=True)
+    code = distinct_code(length, 850, magnitude=True, symbol=length)
     spec = Bpsk(case, 6, "l5", 857, 3, code, data=signals.random_bits(256, 857),
                 epochs_per_symbol=length, flip=0.1, shift=shift, code_len=1023)
+    spec.cfg.sym = sym_value(mode=SYM_HISTOGRAM, len0=length, out=1, sec_search=1)
+    spec.cfg.bit_win, spec.cfg.sec_win = bit_win, 1
     settings = LoopSettings()
     period_chunks = spec.period * spec.rate / CHUNK
-    sync_bit = length | bit_win << 8 | 1 << 16 | 1 << 17
-
-    def sync_settings(model):
-        model.sync.bit_epochs, model.sync.bit_win = length, bit_win
-        model.sync.symbols_on, model.sync.sec_on = 1, 1
 
     # a trial run finds the dump that wins the bit edge, and the commit follows five dumps later
-    trial_dumps = (shift + 1) * length + 12 * length
+    trial_dumps = 16 + 12 * length
     chunks = int((trial_dumps + 8 * length) * period_chunks) + 3
     add_streams(case, spec, chunks)
     kept, generations = len(case.records), dict(case.gen)
     case.gen[spec.ch] = 1
-    _, trial = follow(case, spec, settings, int(trial_dumps * period_chunks), 0,
-                      {0: sync_settings})
+    _, trial = follow(case, spec, settings, int(trial_dumps * period_chunks), 0)
     del case.records[kept:]
+    case.links.pop()
     case.gen = generations
     edges = [beats for beats in trial.symbols if beats[0] >> 56 & 0b101 == 0b001]
     if not edges:
@@ -1046,20 +1045,18 @@ def case_secondary_bits():
     begin(case, spec, settings)
     script = case.script
     symbol_ring(script, 0x12_3480_0000)
-    script.wr(COMB_SYNC_BIT, sync_bit)
-    script.rd(COMB_SYNC_BIT, sync_bit)
+    script.rd(COMB_SYNC_SEARCH, SYNC_SEARCH_RESET)
     case.start(spec.ch, spec.start_chunk, spec.nco, spec.state["carr_rate"],
                spec.state["code_rate"])
-    block, channel = follow(case, spec, settings, chunks, 0, {0: sync_settings},
-                            commits={held + 1: longer})
+    block, channel = follow(case, spec, settings, chunks, 0, commits={held + 1: longer})
 
     long_dumps = [index for index, dump in enumerate(channel.dumps) if dump["chunk"] > held]
     mandatory = long_dumps[5] + 1
     for index in range(len(channel.records)):
         record_value = case.records[kept + index][0]
         case.records[kept + index] = (record_value, 0 if index < mandatory else 1)
-    last = channel.dumps[mandatory - 1]
-    last_sample = last["chunk"] * CHUNK + last["offset"]
+    last_sample = dump_sample(channel.dumps[mandatory - 1])
+    case.links[-1][1] = last_sample
     case.symbols = []
     for beats in channel.symbols:
         sample = (beats[0] >> 64) & ((1 << 42) - 1)
@@ -1091,15 +1088,11 @@ def case_secondary_bits():
     return case
 
 
-def finish_costas(case, spec, dumps, settings, inverted):
+def finish_costas(case, spec, dumps, settings, inverted, width=16):
     """Run a Costas-tracked channel through its search and check that it ends on the signal's
     secondary index, with the prompt's sign changing after the move only at bit edges, or never
     and negative for a carrier held half a cycle off."""
-
-    def sync_settings(model):
-        model.sync.sec_on = 1
-
-    block, channel = run_secondary(case, spec, settings, dumps, 1 << 17, sync_settings)
+    block, channel = run_secondary(case, spec, settings, dumps, width)
     moves = sync_moves(channel)
     final = channel.dyn.nco.sec_idx[0]
     expected = true_indices(spec, channel)[0]
