@@ -1,6 +1,8 @@
 import random
 import unittest
 
+import numpy as np
+
 from dv.model.codes import CodeStore
 from dv.model.lane import DynState, Job, LaneCfg, NcoCtl, NcoState, aligned_state
 from dv.model.packing import Package
@@ -243,9 +245,7 @@ class Engine(unittest.TestCase):
             chips = [generator.randrange(2) for _ in range(length)]
             signs = [generator.randrange(2) for _ in range(width)]
             first = generator.randrange(length)
-            self.assertEqual(list(window_scores(__import__("numpy").array(chips),
-                                                __import__("numpy").array(signs), first,
-                                                signed)),
+            self.assertEqual(list(window_scores(np.array(chips), np.array(signs), first, signed)),
                              window_reference(chips, signs, first, signed))
 
     def test_threshold_and_second_score(self):

@@ -865,13 +865,13 @@ def true_indices(spec, channel):
             in zip(truth["sec_idx"], cfg.sec_offset, cfg.sec_len)]
 
 
-def symbol_ring(script, base):
+def symbol_ring(script, base, size_log2=12):
     script.note("symbol ring")
     script.wr(reg_ring(RING_SYM, RING_BASE_LO), base & 0xFFFFF000)
     script.wr(reg_ring(RING_SYM, RING_BASE_HI), base >> 32)
-    script.wr(reg_ring(RING_SYM, RING_SIZE), 12)
+    script.wr(reg_ring(RING_SYM, RING_SIZE), size_log2)
     script.wr(reg_ring(RING_SYM, RING_CTRL), 1)
-    script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "c")
+    script.add("symring", "%x" % (base & MASK32), "%x" % (base >> 32), "%x" % size_log2)
 
 
 def run_secondary(case, spec, settings, dumps, width=16):
