@@ -246,6 +246,7 @@ def l5_like(case, slots, ch, stream, start_chunk, seed, epoch, shift):
                   sym=sym_value(mode=SYM_SECONDARY, len0=10, out=1, sec_search=1), sec_win=2)
     coded(slots, ch, cfg, 0, nh20)
     coded(slots, ch, cfg, 1, nh10, follow=1)
+    # I5 is put in phase with Q5, as the AltBOC data are with their pilots
     return Sky(case, ch, STREAM_E5, stream, cfg, open_loop(1),
                [(-1, [(pilot, nh20, None, 1), (data_code, nh10, data, 10)])], start_chunk,
                signals.F_CHIP_E5, signals.F_E5, -800.0 - 300.0 * (ch % 4), epoch, shift=shift,
