@@ -10,6 +10,8 @@ package tb_sym_pkg;
   logic [7:0] expected_flags[MaxItems];
   int unsigned pending[Channels][$];
   bit loaded = 1'b0;
+  // set once every reset has been held long enough for the design state to be defined
+  bit armed = 1'b0;
   int unsigned received = 0;
   int unsigned errors = 0;
 
@@ -37,6 +39,7 @@ package tb_sym_pkg;
   function automatic void check(input sym_item_t item);
     int unsigned index;
     received++;
+    if ($test$plusargs("show_items")) $display("%0t: link item %s", $realtime, item_text(item));
     if (!loaded) return;
     forever begin
       if (pending[item.ch].size() == 0) begin
@@ -56,8 +59,7 @@ package tb_sym_pkg;
   // required items not yet seen
   function automatic int unsigned left();
     int unsigned count = 0;
-    foreach (pending[channel])
-    foreach (pending[channel][position])
+    foreach (pending[channel, position])
     if (!expected_flags[pending[channel][position]][0]) count++;
     return count;
   endfunction
@@ -68,6 +70,7 @@ module tb_sync_probe
   import rb_pkg::*;
 (
     input logic            clk,
+    input logic            rst_n,
     input logic            item_valid,
     input sym_item_t       item,
     input logic            clear,
@@ -77,20 +80,22 @@ module tb_sync_probe
     input logic [CH_W-1:0] read_ch
 );
 
-  always @(posedge clk) begin
-    if (item_valid) tb_sym_pkg::check(item);
-    if (clear && int'(clear_ch) == tb_sym_pkg::watch_ch) begin
-      if (tb_sym_pkg::clear_count == 0) tb_sym_pkg::clear_time = $realtime;
-      tb_sym_pkg::clear_count++;
+  always @(posedge clk)
+    if (tb_sym_pkg::armed && rst_n) begin
+      if (item_valid) tb_sym_pkg::check(item);
+      if (clear && int'(clear_ch) == tb_sym_pkg::watch_ch) begin
+        if (tb_sym_pkg::clear_count == 0) tb_sym_pkg::clear_time = $realtime;
+        tb_sym_pkg::clear_count++;
+      end
+      if (read_valid && read_ready && int'(read_ch) == tb_sym_pkg::watch_ch)
+        tb_sym_pkg::read_time.push_back($realtime);
     end
-    if (read_valid && read_ready && int'(read_ch) == tb_sym_pkg::watch_ch)
-      tb_sym_pkg::read_time.push_back($realtime);
-  end
 
 endmodule
 
 bind rb_sync tb_sync_probe u_sync_probe (
     .clk(clk),
+    .rst_n(rst_n),
     .item_valid(symbols.valid),
     .item(symbols.item),
     .clear(disc.clear),

@@ -1707,6 +1707,7 @@ module tb_top;
     join
 
     tb_snap_pkg::armed = 1'b1;
+    tb_sym_pkg::armed  = 1'b1;
     run_script(dir);
     errors += memory.failures + host.failures + tb_sym_pkg::errors;
     if (errors == 0) $display("TEST PASSED");
