@@ -34,6 +34,8 @@ CORE_HZ = 409.2e6
 SEARCH_READ, JOB_CYCLES = 64, 544
 SYMBOL_BASE = 0x12_3490_0000
 RECORD_TIMEOUT = 0x4000000
+# the testbench's sample files hold at most 2^20 samples a stream
+STREAM_LIMIT = 1 << 20
 
 
 class Sky:
@@ -94,6 +96,10 @@ class Sky:
                                 commits=commits)
         self.block, self.channel = block, channel
         return channel
+
+    def check_length(self, case):
+        samples = len(case.streams[self.stream_id][0])
+        expect(samples <= STREAM_LIMIT, "%s: %d samples in a stream" % (case.name, samples))
 
     def epochs_per_chunk(self):
         return CHUNK / (self.period * self.rate)
@@ -347,6 +353,8 @@ def begin_run(case, skies, stream_name):
 
 
 def end_run(case, skies, refused=0):
+    for sky in skies:
+        sky.check_length(case)
     script = case.script
     required = sum(1 for _, flags in case.symbols if not flags & 1)
     script.add("records", "%x" % RECORD_TIMEOUT, "%x" % len(case.records))
@@ -457,7 +465,7 @@ def case_mixed_e5():
     l5 = [l5_like(case, slots, 5 + k, stream, 4 + k, 1320 + 10 * k, epoch=epoch, shift=shift)
           for k, (epoch, shift) in enumerate(((2, 5), (5, 13), (8, 1)))]
     skies = [altboc, *l5]
-    wanted = {4: 126}
+    wanted = {4: 110}
     long_wanted = 4
     horizon = altboc.start_chunk + chunks_for(altboc, wanted[4])
     case.add_stream(STREAM_E5, stream, [sky.signal for sky in skies], horizon + 6)
@@ -476,7 +484,7 @@ def case_mixed_e5():
         del case.records[kept:]
         case.links.pop()
         locked = trial.dumps[moves_of(trial)[0]]["chunk"]
-        chunk = max(locked + int(24 / sky.epochs_per_chunk()), earliest)
+        chunk = max(locked + int(16 / sky.epochs_per_chunk()), earliest)
         while True:
             offset = (last_dump_before(trial, chunk)["sec_idx"][1] + 1) % 10
             if offset and offset not in used:
@@ -486,7 +494,7 @@ def case_mixed_e5():
         held[sky.ch] = chunk
         earliest = chunk + 8
     case.gen = generations
-    last = max(horizon, max(held.values()) + int((long_wanted + 3) * 10 / l5[0].epochs_per_chunk()))
+    last = max(horizon, max(held.values()) + int((long_wanted + 2) * 10 / l5[0].epochs_per_chunk()))
     if last > horizon:
         case.add_stream(STREAM_E5, stream, [sky.signal for sky in skies], last + 6)
 
