@@ -377,14 +377,16 @@ def chunks_for(sky, dumps):
 def case_mixed_l1():
     """Four L1 channels with synchronization settings of their own in one run: a C/A-like
     data-only channel whose bit edges come from the histogram, an E1-like split channel whose
-    pilot overlay is searched signed and whose data gives one symbol an epoch, an L1C-like
+    pilot overlay is searched signed and whose data gives one symbol an epoch on the symbol
+    link alone, with its records off, an L1C-like
     pilot whose 1,800-chip overlay is found within one window of 256 dumps, and a B1I-like
     data-only channel whose NH code is found on magnitude before its bits by histogram."""
     case = Case("sync_mixed_sky_l1")
     slots = Slots(case)
     stream = signals.l1_stream(seed=1201)
     skies = [ca_like(case, slots, 0, stream, 3, 1210),
-             e1_like(case, slots, 1, stream, 4, 1220),
+             e1_like(case, slots, 1, stream, 4, 1220,
+                     sym=sym_value(mode=SYM_SECONDARY, len0=1, out=0, sec_search=1)),
              l1c_like(case, slots, 2, stream, 5, 1230),
              b1i_like(case, slots, 3, stream, 6, 1240)]
     wanted = {0: 125, 1: 44, 2: 262, 3: 125}
@@ -412,9 +414,10 @@ def case_mixed_l1():
     width = 256
     expect(moves_of(l1c)[0] == width + 1,
            "%s: the L1C-like lock comes at update %d" % (case.name, moves_of(l1c)[0]))
-    expect(len(symbol_records(e1)) >= 6 and len(symbol_records(l1c)) >= 3,
-           "%s: E1-like %d, L1C-like %d symbols" % (case.name, len(symbol_records(e1)),
-                                                    len(symbol_records(l1c))))
+    e1_items = [item for item, _ in e1.items if not item["flush"]]
+    expect(not symbol_records(e1) and len(e1_items) >= 6 and len(symbol_records(l1c)) >= 3,
+           "%s: E1-like %d symbol records and %d link symbols, L1C-like %d symbols"
+           % (case.name, len(symbol_records(e1)), len(e1_items), len(symbol_records(l1c))))
     b1i_bits = [beats for beats in b1i.symbols if beats[0] >> 56 & 0b101 == 0b001]
     expect(len(b1i_bits) == 1 and len(symbol_records(b1i)) >= 2,
            "%s: B1I-like %d bit events, %d symbols" % (case.name, len(b1i_bits),
@@ -422,7 +425,8 @@ def case_mixed_l1():
     print("%s: %d searches; C/A-like bit edge at dump %d; E1-like, L1C-like and B1I-like locks "
           "at updates %s; symbols %s" % (case.name, searches, event_dump(ca, bit_events[0]),
                                          [moves_of(sky.channel)[0] for sky in skies[1:]],
-                                         [len(symbol_records(sky.channel)) for sky in skies]))
+                                         [len([item for item, _ in sky.channel.items
+                                               if not item["flush"]]) for sky in skies]))
     end_run(case, skies)
     return case
 
