@@ -1,5 +1,3 @@
-// symbol link items checked against the model, and the synchronization unit's events of one
-// watched channel for timing a restart against its window search
 package tb_sym_pkg;
   import rb_pkg::*;
 
@@ -69,15 +67,15 @@ endpackage
 module tb_sync_probe
   import rb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            item_valid,
-    input sym_item_t       item,
-    input logic            clear,
-    input logic [CH_W-1:0] clear_ch,
-    input logic            read_valid,
-    input logic            read_ready,
-    input logic [CH_W-1:0] read_ch
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 item_valid,
+    input sym_item_t            item,
+    input logic                 clear,
+    input logic      [CH_W-1:0] clear_ch,
+    input logic                 read_valid,
+    input logic                 read_ready,
+    input logic      [CH_W-1:0] read_ch
 );
 
   always @(posedge clk)

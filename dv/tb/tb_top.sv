@@ -568,8 +568,13 @@ module tb_top;
     tb_sym_pkg::read_time.delete();
     wait (tb_track_pkg::set_count[channel] >= index || core_cycle >= limit);
     if (tb_track_pkg::set_count[channel] < index)
-      report($sformatf("line %0d: channel %0d reached set %0d of %0d", line_number, channel,
-                       tb_track_pkg::set_count[channel], index));
+      report($sformatf(
+             "line %0d: channel %0d reached set %0d of %0d",
+             line_number,
+             channel,
+             tb_track_pkg::set_count[channel],
+             index
+             ));
     window_set_time = tb_track_pkg::set_time[channel];
     tb_sym_pkg::clear_count = 0;
   endtask
@@ -583,20 +588,29 @@ module tb_top;
       return;
     end
     foreach (tb_sym_pkg::read_time[position])
-    if (!read_before && tb_sym_pkg::read_time[position] > window_set_time &&
+      if (!read_before && tb_sym_pkg::read_time[position] > window_set_time &&
         tb_sym_pkg::read_time[position] < tb_sym_pkg::clear_time) begin
-      read_before = 1'b1;
-      first_read  = tb_sym_pkg::read_time[position];
-    end
+        read_before = 1'b1;
+        first_read  = tb_sym_pkg::read_time[position];
+      end
     if (!read_before)
-      $display("%0d: restart %0d cycles after the window set, while its search was queued",
-               core_cycle, int'((tb_sym_pkg::clear_time - window_set_time) / period));
+      $display(
+          "%0d: restart %0d cycles after the window set, while its search was queued",
+          core_cycle,
+          int'((tb_sym_pkg::clear_time - window_set_time) / period)
+      );
     else if ((tb_sym_pkg::clear_time - first_read) / period < real'(span))
-      $display("%0d: restart %0d cycles into the window search", core_cycle,
-               int'((tb_sym_pkg::clear_time - first_read) / period));
+      $display(
+          "%0d: restart %0d cycles into the window search",
+          core_cycle,
+          int'((tb_sym_pkg::clear_time - first_read) / period)
+      );
     else
-      report($sformatf("line %0d: the restart came %0d cycles after the search began", line_number,
-                       int'((tb_sym_pkg::clear_time - first_read) / period)));
+      report($sformatf(
+             "line %0d: the restart came %0d cycles after the search began",
+             line_number,
+             int'((tb_sym_pkg::clear_time - first_read) / period)
+             ));
     tb_sym_pkg::watch_ch = -1;
   endtask
 

@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-"""Case folders for tb_top on symbol synchronization: channels of several signal families with
-settings of their own in one run, commits refused for their symbol lengths, and restarts during
-a window search and while symbols flow."""
+"""Case folders for tb_top on symbol synchronization."""
 
 import argparse
 import copy
