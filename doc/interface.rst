@@ -359,6 +359,11 @@ written as zero and read back as written.
      - ``sym.len1``
      - symbol length ``N1`` of stream 1 in epochs, 0 for 32
        (synchronization unit)
+   * - CFG3
+     - 29
+     - ``sym.quad``
+     - the data values are the quadrature part of the data prompt
+       (combiner, symbol values)
    * - CFG4 to CFG7
      - 10:0
      - ``sec[j].base``

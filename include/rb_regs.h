@@ -360,6 +360,7 @@
 #define RB_CFG_SYM_SEC_SEARCH       0x00800000u
 #define RB_CFG_SYM_LEN1_SHIFT       24
 #define RB_CFG_SYM_LEN1_MASK        0x1F000000u
+#define RB_CFG_SYM_QUAD             0x20000000u
 #define RB_SYM_OFF                  0u
 #define RB_SYM_HISTOGRAM            1u
 #define RB_SYM_SECONDARY            2u

@@ -383,6 +383,15 @@ up to rounding when nothing saturates. For a single-lobe dump ``sym_dp0 = sym_dp
 ``sym_dp1 = 0``. They give one symbol stream per lobe when the two lobes
 carry different messages.
 
+Where the data component lies in quadrature to the pilot (GPS L5, Galileo E5,
+BeiDou B2a and B1C), a four-quadrant PLL holds the pilot on the in-phase
+axis and the data on the quadrature axis. With ``sym.quad`` = 1 the three data
+values are therefore formed from the quadrature parts instead:
+``sym_dp = sat16(S.Q >> (9 + k))``, ``sym_dp0 = sat16(W(R[0][DP]).Q >> (10 + k))``
+and ``sym_dp1 = sat16(W(R[1][DP]).Q >> (10 + k))`` for a split-lobe dump, and
+``sym_dp0 = sym_dp`` and ``sym_dp1 = 0`` for a single-lobe dump. ``sym_p``
+and ``sym_p0`` are never affected.
+
 CORDIC
 ~~~~~~
 

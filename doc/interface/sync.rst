@@ -94,6 +94,12 @@ reach the unit with each discriminator set.
      - 28:24
      - ``sym.len1``
      - symbol length ``N1`` of stream 1, coded as ``len0``
+   * - CFG3
+     - 29
+     - ``sym.quad``
+     - the data component lies in quadrature to the pilot, so the
+       combiner's data values are formed from the quadrature part of the
+       data prompt (combiner, symbol values)
    * - CFG1
      - 15:12
      - ``bit_win``
@@ -186,8 +192,8 @@ boundary index ``chunk * 1024 + offset``.
 Settings change
 ~~~~~~~~~~~~~~~
 
-The unit keeps a copy of the synchronization fields (``sym``, ``bit_win`` and
-``sec_win``) of each channel. The first set after a start initialization
+The unit keeps a copy of the synchronization fields (``sym`` without its
+reserved bits 31:30, ``bit_win`` and ``sec_win``) of each channel. The first set after a start initialization
 stores them. A later set whose fields differ from the copy clears the
 channel's state as a start initialization does, keeping the generation,
 ``seq`` and a pending move (the lane may not have applied it yet), drops the channel's search request and result, stores the new

@@ -259,7 +259,8 @@ package rb_pkg;
 
   // CFG3 bits 31:14
   typedef struct packed {
-    logic [2:0]           pad;
+    logic [1:0]           pad;
+    logic                 quad;
     logic [SYM_LEN_W-1:0] len1;
     logic                 sec_search;
     logic                 out;
