@@ -37,6 +37,10 @@ module rb_lane_chk
     input logic                                      chip_bank,
     input logic                                      dp_issue,
     input logic                                      dp_bank,
+    input logic                                      dp_stall,
+    input logic                                      read_valid,
+    input logic                                      read_bank,
+    input group_rel_t                                read_rel,
     input logic                                      dp_pop,
     input logic         [           GROUP_IDX_W-1:0] dp_group,
     input logic         [$clog2(RING_CREDITS+1)-1:0] fifo_count,
@@ -167,9 +171,50 @@ module rb_lane_chk
   a_bank_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) chip_load |-> !bank_held[chip_bank]);
 
-  a_bank_issue_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dp_issue |-> bank_held[dp_bank] && bank_ready[dp_bank]);
+  a_bank_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_issue |-> bank_held[dp_bank]);
+
+  // beats in each bank since its window was requested; windows arrive in request order
+  localparam int unsigned BeatsW = $clog2(WINDOW_BEATS + 1);
+
+  logic [BeatsW-1:0] bank_beats     [N_BANKS];
+  logic              fill_bank;
+  logic              read_in_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_bank <= 1'b0;
+      for (int b = 0; b < N_BANKS; b++) begin
+        bank_beats[b] <= '0;
+      end
+    end else begin
+      if (chip_beat_valid && chip_beat_last) begin
+        fill_bank <= !fill_bank;
+      end
+      for (int b = 0; b < N_BANKS; b++) begin
+        if (chip_load && chip_bank == 1'(b)) begin
+          bank_beats[b] <= '0;
+        end else if (chip_beat_valid && fill_bank == 1'(b)) begin
+          bank_beats[b] <= bank_beats[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // every chip that a group in the datapath reads has arrived
+  always_comb begin
+    read_in_window = 1'b1;
+    for (int s = 0; s < SAMPLES_PER_CYCLE; s++) begin
+      for (int t = 0; t < N_PILOT_TAPS; t++) begin
+        if (32'(read_rel[s][t]) >= 32'(bank_beats[read_bank]) * CHIP_BEAT) begin
+          read_in_window = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chips_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !dp_stall |-> read_in_window);
 
   a_bank_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_ready & ~bank_held) == '0);

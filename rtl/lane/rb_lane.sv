@@ -111,6 +111,8 @@ module rb_lane
   logic                                                 dp_bank;
   logic         [      GROUP_IDX_W-1:0]                 dp_group;
   logic                                                 dp_issue;
+  logic                                                 dp_chips_in;
+  logic         [        GROUP_IDX_W:0]                 dp_reach;
   logic                                                 dp_pop;
   logic                                                 dp_stall;
 
@@ -144,8 +146,7 @@ module rb_lane
   assign chip_load = need_chip[chip_slot][chip_pass] && !bank_held[chip_bank] && !chip.req_valid;
   assign ring_load = need_ring[ring_slot][ring_pass] && (!ring.req_valid || ring.req_ready) &&
                      (ring_reserved < CREDIT_W'(RING_CREDITS));
-  assign dp_issue = need_dp[dp_slot][dp_pass] && bank_ready[dp_bank] && (fifo_count != '0) &&
-                    !dp_stall;
+  assign dp_issue = need_dp[dp_slot][dp_pass] && dp_chips_in && (fifo_count != '0) && !dp_stall;
   assign dp_pop = dp_issue && (dp_group[WORD_GROUP_W-1:0] == WORD_GROUP_W'(GROUPS_PER_WORD - 1));
   assign out_ready = !result_full;
   assign out_accept = out_valid && out_ready;
@@ -382,6 +383,12 @@ module rb_lane
   end
 
   // datapath issue
+  // a pass starts before its window is complete: a group issues once the beat that holds its
+  // farthest chip is in, and a window that is not complete is always the one being delivered
+  assign dp_reach = {1'b0, dp_group} + (GROUP_IDX_W + 1)'(GROUP_CHIP_REACH);
+  assign dp_chips_in = bank_ready[dp_bank] ||
+                       (beat_bank == dp_bank && beat_count > BEAT_CNT_W'(dp_reach >> CHIP_BEAT_LOG2));
+
   csample_t [SAMPLES_PER_CYCLE-1:0] issue_samples;
   logic     [      RING_WORD_W-1:0] head_word;
 

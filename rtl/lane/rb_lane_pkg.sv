@@ -8,10 +8,13 @@ package rb_lane_pkg;
   // chip window per pass
   localparam int unsigned WINDOW_BEATS = 9;
   localparam int unsigned WINDOW_CHIPS = WINDOW_BEATS * CHIP_BEAT;
+  localparam int unsigned CHIP_BEAT_LOG2 = $clog2(CHIP_BEAT);
   localparam int unsigned BEAT_CNT_W = 4;
   localparam int unsigned REL_W = 10;
   localparam int unsigned REL_MAX = (1 << REL_W) - 1;
   localparam int unsigned WINDOW_BACK = 2;
+  // a group reads no window chip more than this past its own index, at the highest code rate
+  localparam int unsigned GROUP_CHIP_REACH = WINDOW_BACK + (TAP_OFF_MAX >> TAP_OFF_FRAC) + 1;
 
   // per-sample phase arithmetic
   localparam int unsigned GROUPS = PASS_CYCLES;
@@ -88,6 +91,9 @@ package rb_lane_pkg;
     logic                                      slot;
     logic                                      job_last;
   } lane_pass_t;
+
+  // window positions of a group's pilot taps
+  typedef logic [SAMPLES_PER_CYCLE-1:0][N_PILOT_TAPS-1:0][REL_W-1:0] group_rel_t;
 
   // one pass's correlation result
   typedef logic signed [CHUNK_SUM_W-1:0] chunk_sum_t;

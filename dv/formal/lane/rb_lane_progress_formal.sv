@@ -288,10 +288,20 @@ module rb_lane_progress_formal
         end
       end
 
-      // the pass in progress
+      // the pass in progress, on a complete window or on the one being delivered, whose beats
+      // stay ahead of the groups because each follows the last within Stall + 1 cycles
+      assert (beat_wait_q <= 2'(Stall));
+      assert (beat_q < 4'(rb_lane_pkg::WINDOW_BEATS));
       if (mid_pass) begin
-        assert (done_passes < windows_q);
-        assert (dut.bank_ready[dut.dp_bank] && dut.bank_held[dut.dp_bank]);
+        assert (done_passes <= windows_q);
+        assert (dut.bank_held[dut.dp_bank]);
+        if (done_passes == windows_q) begin
+          assert (chip_pending_q != '0 && beat_q != '0);
+          assert (dut.beat_bank == dut.dp_bank && !dut.bank_ready[dut.dp_bank]);
+          assert (32'(dut.dp_group) <= (Stall + 1) * (32'(beat_q) - 1) + 32'(beat_wait_q));
+        end else begin
+          assert (dut.bank_ready[dut.dp_bank]);
+        end
         assert (!dut.result_full);
         assert (!dut.out_valid || dut.out_bank != dut.dp_bank);
         for (int stage = 1; stage <= 7; stage++) begin
