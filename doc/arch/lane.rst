@@ -39,6 +39,18 @@ constants into the bank of its chip window, so two passes can be in flight
 in the datapath with different constants. A bank is freed when the pass's
 result is taken.
 
+A pass starts on the first beat of its window rather than on the last. Group
+``g`` can read no chip past window chip ``g + 5`` (``GROUP_CHIP_REACH``): the
+window starts two chips before the prompt, the largest tap offset is two
+chips, and at the highest code rate of 2^30 + 2^16 a group moves the phase
+by at most one chip, so one chip covers the rounding. The issue condition
+therefore compares the beat count of the window with ``(g + 5) / 32``. Only a
+window that is not complete can hold back a group, and that is always the
+window being delivered, so the single beat counter serves both banks. A beat
+carries 32 groups, and the code generator delivers the beats of a lane
+window at most 16 cycles apart, so after its first group a pass is held back
+only by its ring words.
+
 The datapath takes one four-sample group a cycle.
 
 =====  =======================================================================
@@ -70,6 +82,22 @@ opens the new ones in the same cycle. When a pass result cannot be taken,
 because the previous job's outputs are still waiting, the whole datapath
 holds.
 
+Start-up
+~~~~~~~~
+
+A job taken by an idle lane spends 24 cycles in set-up before its chip
+request and its first ring requests are issued. Its first group follows one
+cycle after the first beat of its window, and the rest of the window
+arrives while the first pass runs. The chip request of the second pass of a
+split job is issued as soon as the first window is complete, so its window
+is in place long before the first pass ends. The span from the transfer to
+the last ring word of a two-pass job is then the set-up, the latency of the
+first beat and two passes, less the ring words the lane holds ahead of the
+datapath. The verification document gives the spans measured against the
+544-cycle worst-case job of the dispatch margin. A job queued behind another
+overlaps its set-up and chip request with the job ahead, and its first group
+follows the last group of that job.
+
 Outputs
 ~~~~~~~
 
@@ -89,6 +117,7 @@ cycles per pass                        256
 idle cycles between passes, measured   0 to 1 with a ring answering in 24
                                        cycles and the code generator in 150
 transfer to chip request               24 cycles
+first beat of a window to first group  1 cycle
 last group to writeback                10 cycles
 ring words in flight or buffered       at most 4
 chip windows buffered                  2 of 288 chips per code

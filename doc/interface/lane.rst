@@ -108,8 +108,11 @@ The states of codes 2 and 3 of a single-lobe channel are written back
 unchanged.
 
 The lane issues the chip request of a pass only when one of its two chip
-buffers is free, and a pass enters the datapath only when all nine beats of
-its window have arrived.
+buffers is free. A pass does not wait for its whole window. Its four-sample
+group ``g`` (``0 <= g < 256``) enters the datapath only once beat
+``(g + 5) / 32`` of the window has arrived, because at the highest code rate
+no tap of the group lies past chip ``g + 5`` of the window. Groups 251 to 255
+therefore wait for the last beat.
 
 Overrun
 ^^^^^^^
@@ -180,7 +183,7 @@ Timing
 Quantity                                        Cycles
 ==============================================  ==============================
 job transfer to ``chip.req_valid``              24
-last beat of a window to the pass's first       1
+first beat of a window to the pass's first      1
 group, when the pass is next and its first
 ring word has arrived
 last group of the job to writeback ``valid``    10
@@ -193,8 +196,7 @@ and the ring within 24
 
 A channel's next chunk cannot be dispatched before the writeback of its
 current one, so consecutive jobs of one channel are separated by the
-writeback, the set-up and the chip window of the new job (about 90 cycles
-with a code generator answering in 40).
+writeback, the set-up and the first beat of the new job's chip window.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
