@@ -204,8 +204,8 @@ First review
        ``top_start_window``. The 544-cycle job is not proved formally: the
        bound counted from ``lane:bmc`` and ``lane:step`` is 656 cycles
        (known issues). The lane job checker holds every queued job to it in
-       the top-level tests, and a job taken by an idle lane exceeds it in
-       ``top_full_load_job_bound`` (known issues)
+       the top-level tests, and ``top_full_load_job_bound`` holds every job
+       to it, also one taken by an idle lane
    * - DR12
      - The context does not fit two macros, and owners sharing a word need
        read-modify-write.

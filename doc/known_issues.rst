@@ -14,26 +14,7 @@ Failing tests
 
 A failing test stays in the suite, marked as an expected failure in its
 ``tests.yaml`` entry, so that ``make test`` reports it without failing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_full_load_job_bound``
-     - a two-pass job taken by an idle lane spans up to 570 cycles from its
-       acceptance to its last ring word, past the 544-cycle worst-case job
-       of the dispatch margin. Before its first group come its set-up (24
-       cycles to the chip request) and its first chip window (about 35
-       cycles for two RAM codes with no other traffic, 42 with an LFSR
-       pilot, up to about 60 in ``top_full_load_contention``), which the
-       budget of two passes of 272 cycles leaves out. A chunk dispatched at
-       its margin can then be read up to 26 cycles after its deadline
-       without being counted late. It is not lost, because the ring holds it
-       for a quarter of its depth more. Queued jobs stay within the bound.
-       The span of a queued job also leaves out its wait behind the job
-       ahead in its lane, so the margin of one job from dispatch to the last
-       ring read holds only for a job dispatched to a lane with no other job
+None is listed.
 
 Missed targets
 --------------
@@ -142,6 +123,12 @@ Weaknesses
      - the model's package reader (``dv/model/packing.py``) evaluates every
        integer ``localparam`` of ``rb_pkg.sv`` as an expression, so those
        constants must be plain arithmetic, with no system function
+   * - lane job span behind a job ahead
+     - the span of a queued job starts when the job ahead in its lane has
+       read its last ring word, so it leaves out the wait behind that job.
+       The margin of one worst-case job from dispatch to the last ring read
+       therefore holds only for a job dispatched to a lane that holds no
+       other job
    * - formal progress bounds
      - the lane's completion bound on a full chunk is counted from two
        proofs, ``lane:bmc`` (a chunk cut to 16 groups, 120 cycles) and
@@ -152,7 +139,8 @@ Weaknesses
        back two cycles at a time, so the 544-cycle worst-case job behind
        the dispatch margin is not proved. In simulation the lane job
        checker asserts it on every queued job of every top-level test, and
-       a job taken by an idle lane exceeds it (failing tests). The commit
+       ``top_full_load_job_bound`` holds every job to it, also one taken by
+       an idle lane. The commit
        bound (``sched:commit``, 28 cycles at two lanes)
        is a bounded proof of depth 120 with lanes whose jobs last at least
        28 cycles. Commits take the context sequencer's lowest priority, so

@@ -1236,13 +1236,12 @@ by the drain of the datapath and has no bearing on the ring deadline.
 A job taken while the job ahead still reads is queued, and its set-up and
 first chip window overlap the job ahead. The checker asserts that the span
 of every queued job is at most 544 cycles. A job taken by an idle lane also
-spends its set-up (24 cycles to its chip request) and its first chip window
-inside its span, which the worst-case job of two passes of 272 cycles leaves
-out. The checker prints these spans without asserting them, and
-``top_full_load_job_bound`` fails when one exceeds the bound (known
-issues). At the end of every top-level test each lane's checker prints its
-job count, its longest queued span, its longest span of a job taken idle and
-its longest time from a job's acceptance to its writeback.
+spends its set-up (24 cycles to its chip request) and the wait for the first
+beat of its chip window inside its span. The checker prints these spans
+without asserting them, and ``top_full_load_job_bound`` fails when one
+exceeds the bound. At the end of every top-level test each lane's checker
+prints its job count, its longest queued span, its longest span of a job
+taken idle and its longest time from a job's acceptance to its writeback.
 
 .. list-table::
    :header-rows: 1
@@ -1252,22 +1251,22 @@ its longest time from a job's acceptance to its writeback.
      - Longest span taken idle
    * - ``top_split`` (one lane, two RAM codes a pass)
      - 256 cycles
-     - 538 cycles
+     - 524 cycles
    * - ``top_acq_load`` (two lanes, two RAM codes a pass)
      - 512 cycles
-     - 543 cycles
+     - 530 cycles
    * - ``top_full_load``, ``top_full_load_closed``
-     - 533 cycles
-     - 552 cycles
+     - 513 cycles
+     - 528 cycles
    * - ``top_full_load_sideband``
      - 512 cycles
-     - 551 cycles
+     - 519 cycles
    * - ``top_full_load_contention``
-     - 538 cycles
-     - 569 cycles
+     - 524 cycles
+     - 537 cycles
    * - ``top_full_load_job_bound``
-     - 513 cycles
-     - 570 cycles
+     - 514 cycles
+     - 538 cycles
 
 Formal proofs
 -------------
