@@ -1234,12 +1234,12 @@ The writeback is not taken as the end, because it follows the last ring read
 by the drain of the datapath and has no bearing on the ring deadline.
 
 A job taken while the job ahead still reads is queued, and its set-up and
-first chip window overlap the job ahead. The checker asserts that the span
-of every queued job is at most 544 cycles. A job taken by an idle lane also
+first chip window overlap the job ahead. A job taken by an idle lane also
 spends its set-up (24 cycles to its chip request) and the wait for the first
-beat of its chip window inside its span. The checker prints these spans
-without asserting them, and ``top_full_load_job_bound`` fails when one
-exceeds the bound. At the end of every top-level test each lane's checker
+beat of its chip window inside its span. The checker asserts that the span
+of every job, queued or taken idle, is at most 544 cycles, and
+``top_full_load_job_bound`` also checks the longest span of each lane at the
+end of its run. At the end of every top-level test each lane's checker
 prints its job count, its longest queued span, its longest span of a job
 taken idle and its longest time from a job's acceptance to its writeback.
 
@@ -1585,7 +1585,7 @@ only two ring words of each pass, so the words in flight at a pass boundary
 can differ from those of a full chunk. The 544-cycle worst-case job of the
 dispatch margin is not proved. The lane's bounds depend on the harness's
 servers. With the real servers, the lane job checker asserts the worst-case
-job on every queued job of every top-level test (see "Lane job span").
+job on every job of every top-level test (see "Lane job span").
 
 Commit progress
 ~~~~~~~~~~~~~~~

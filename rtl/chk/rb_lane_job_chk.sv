@@ -66,14 +66,13 @@ module rb_lane_job_chk
     end
   end
 
-  // the bound covers queued jobs; a job taken by an idle lane also carries the set-up and
-  // its first chip window, which the worst-case job does not count
-  a_queued_job_bound :
+  // every job, queued or taken by an idle lane with its set-up and first chip window
+  a_job_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reading != '0 && queued[read_ptr] |-> 32'(age) <= WORST_JOB_CYCLES)
+      reading != '0 |-> 32'(age) <= WORST_JOB_CYCLES)
   else
     $error(
-        "lane %0d: queued job %0d cycles into its span without its last ring word, bound %0d",
+        "lane %0d: job %0d cycles into its span without its last ring word, bound %0d",
         LANE,
         $sampled(
             age
