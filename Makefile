@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint format-check elab test coverage formal synth pnr equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -204,6 +204,10 @@ dumplevel-lobes:
 
 dumplevel-cn0:
 	$(DUMPLEVEL) cn0 --trials 64 --ms 2000 --settle 400 $(CN0_SETTING) --cn0-blocks 12 --cn0-channels 12 --cn0-noise 16 --budget 360
+
+# sync-search: Monte Carlo of the secondary-code search on prompt signs at the dump level
+sync-search:
+	python3 dv/dumplevel/sync_search.py
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:
