@@ -609,6 +609,113 @@ bit synchronization and a commit to ten-epoch integrations, whose epoch
 move must not repeat the secondary move. The codes are shortened to fit the
 testbench's streams (``doc/known_issues.rst``).
 
+Secondary-code search figures
+-----------------------------
+
+``make sync-search`` (``dv/dumplevel/sync_search.py``) measures the windowed
+search of the synchronization unit on prompt signs drawn at the dump level.
+Each window is scored as the interface specification words it
+(synchronization unit, Scores and Lock), signed or on magnitude, with
+``T = W - ((W * tol) >> 8)`` and the reset tolerances, 64 for a signed
+search and 80 on magnitude. Before the run the script checks its vector
+scores against a direct count of the rule on 40 random searches.
+
+A trial draws a secondary code of ``K`` chips, the lane's index ``x0`` of
+the first window set and the true phase at random, and searches two
+consecutive windows. Each epoch's prompt sign is wrong with the probability
+of a coherent prompt,
+
+``p = Q(sqrt(2 * C/N0 * T))``
+
+with C/N0 in linear Hz (that of the component searched) and the epoch ``T``
+in seconds. A data-only channel carries a random data bit that spans
+exactly one secondary period, aligned to it. A pilot tracked by a Costas
+PLL carries a random half-cycle sign for the whole window. A trial counts
+when the first window locks on the right hypothesis, or the first does not
+lock and the second does. A noise window holds random signs, and every lock
+of one is false. With no false lock in ``N`` windows the false-lock
+probability of a window is below ``1 - 0.05^(1/N)`` at 95% confidence.
+
+The codes are random and team-made, and each is redrawn until no other
+cyclic shift agrees with it on more than 60% of its chips, nor of its chip
+changes. The standard 10- and 20-chip codes meet this bound, and a search
+needs it: with codes drawn without it, 986 (K = 25), 920 (K = 20 signed),
+766 (K = 10) and 917 (K = 20 on magnitude) trials of 1,000 lock within two
+windows, because another shift of a poor code also reaches ``T`` and the
+window does not lock.
+
+``W`` is chosen as a user would choose it from ``K`` and the tolerance: the
+shortest multiple of 16 for which ``K`` times the chance that one hypothesis
+of a noise window reaches ``T`` stays below 10^-7. Every group runs 1,000
+trials and 100,000 noise windows. The run took 35 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - ``K``
+     - Search
+     - C/N0, epoch
+     - ``W``, ``T``
+     - Locked within two windows (first window)
+     - False locks on noise
+   * - pilot (E1-C like)
+     - 25
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (L5 Q5 like)
+     - 20
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (E5a-Q like)
+     - 100
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (L1C like)
+     - 1,800
+     - signed
+     - 35 dB-Hz, 10 ms
+     - 176, 132
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - data-only (L5 I5 like)
+     - 10
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 224, 154
+     - 1,000 of 1,000 (999)
+     - 0 of 100,000
+   * - data-only (B1I like)
+     - 20
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 240, 165
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot on a Costas PLL
+     - 100
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 256, 176
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+
+The sign error is 0.079 at 30 dB-Hz and 1 ms and below 10^-15 at 35 dB-Hz
+and 10 ms. The target is at least 99% of trials locked on the right
+hypothesis within two windows and no false lock. No trial locked on a wrong
+hypothesis. 100,000 noise windows bound the false-lock probability below
+3.0 x 10^-5 a window at 95% confidence. The script fails when a group misses
+either target, and ``--tolerance`` runs every group at another tolerance.
+
 Resets at the top level
 -----------------------
 
