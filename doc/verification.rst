@@ -617,8 +617,12 @@ search of the synchronization unit on prompt signs drawn at the dump level.
 Each window is scored as the interface specification words it
 (synchronization unit, Scores and Lock), signed or on magnitude, with
 ``T = W - ((W * tol) >> 8)`` and the reset tolerances, 64 for a signed
-search and 80 on magnitude. Before the run the script checks its vector
-scores against a direct count of the rule on 40 random searches.
+search and 80 on magnitude. Every window of a trial is searched by the
+model's function (``search`` in ``dv/model/sync.py``). Noise windows are
+scored by a vector rendering of the same rule, a circular correlation of
+the window folded onto one code period, which must give the model's
+outcome, ``h*``, best and second score on every trial window and on the
+first 1,000 noise windows of each group.
 
 A trial draws a secondary code of ``K`` chips, the lane's index ``x0`` of
 the first window set and the true phase at random, and searches two
@@ -647,7 +651,7 @@ window does not lock.
 ``W`` is chosen as a user would choose it from ``K`` and the tolerance: the
 shortest multiple of 16 for which ``K`` times the chance that one hypothesis
 of a noise window reaches ``T`` stays below 10^-7. Every group runs 1,000
-trials and 100,000 noise windows. The run took 35 s.
+trials and 100,000 noise windows. The run took 73 s.
 
 .. list-table::
    :header-rows: 1

@@ -14,8 +14,10 @@ import numpy as np
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT))
 
-TOL_SIGNED = 64
-TOL_MAGNITUDE = 80
+from dv.model import sync as model_sync  # noqa: E402
+
+TOL_SIGNED = model_sync.TOL_SIGNED_RESET
+TOL_MAGNITUDE = model_sync.TOL_MAGNITUDE_RESET
 WIN_MAX = 256
 WIN_UNIT = 16
 
@@ -24,6 +26,9 @@ CODE_AGREEMENT = 0.6
 
 LOCK_SHARE = 0.99
 CONFIDENCE = 0.95
+
+# noise windows of each group that the model's search also scores
+MODEL_NOISE_WINDOWS = 1000
 
 # the window is the shortest whose noise false-lock bound stays below this, per window
 FALSE_LOCK_DESIGN = 1e-7
@@ -112,7 +117,7 @@ def correlate(sequence, start, reference):
     return np.take_along_axis(circular, lag, axis=1)
 
 
-def search(windows, codes, first, signed, tolerance):
+def vector_search(windows, codes, first, signed, tolerance):
     """The engine's scores of each window (n, W) of sign bits against its code (n, K), the
     window's first set at index `first`. Returns locked, h*, best and second score."""
     count, window = windows.shape
@@ -136,45 +141,21 @@ def search(windows, codes, first, signed, tolerance):
     return (best >= level) & (second < level), best_hypothesis, best, second
 
 
-def search_direct(window_bits, code, first, signed, tolerance):
-    """One search counted as the specification words it, to check `search`."""
-    length = code.size
-    window = window_bits.size
-    chip = [int(code[(first + i) % length]) for i in range(window)]
-    received = [int(window_bits[i]) ^ chip[i] for i in range(window)]
-    scores = []
-    for hypothesis in range(length):
-        true = [int(code[(first + i + hypothesis) % length]) for i in range(window)]
-        if signed:
-            scores.append(sum(received[i] == true[i] for i in range(window)))
-        else:
-            scores.append(sum(received[i] ^ received[i - 1] == true[i] ^ true[i - 1]
-                              for i in range(1, window)))
-    best = max(scores)
-    hypothesis = scores.index(best)
-    second = max(scores[:hypothesis] + scores[hypothesis + 1:])
-    level = threshold(window, tolerance)
-    return best >= level and second < level, hypothesis, best, second
+def model_search(windows, codes, first, signed, tolerance):
+    """The model's search of each window, one at a time."""
+    outcome = [model_sync.search(codes[row], windows[row], int(first[row]), signed, tolerance)
+               for row in range(windows.shape[0])]
+    return tuple(np.array([entry[part] for entry in outcome]) for part in range(4))
 
 
-def self_check(generator, cases=40):
-    for case in range(cases):
-        length = int(generator.choice([2, 3, 10, 25, 100, 300]))
-        window = WIN_UNIT * int(generator.integers(1, WIN_MAX // WIN_UNIT + 1))
-        signed = bool(case % 2)
-        code = generator.integers(0, 2, length, dtype=np.uint8)
-        first = int(generator.integers(0, length))
-        truth = int(generator.integers(0, length))
-        index = (first + truth + np.arange(window)) % length
-        received = code[index] ^ (generator.random(window) < 0.2)
-        bits = (received ^ code[(first + np.arange(window)) % length]).astype(np.uint8)
-        tolerance = int(generator.integers(0, 256))
-        fast = search(bits[None, :], code[None, :], np.array([first]), signed, tolerance)
-        slow = search_direct(bits, code, first, signed, tolerance)
-        if tuple(int(value[0]) for value in fast) != tuple(int(value) for value in slow):
-            raise SystemExit("sync_search: vector scores differ from the direct count, K=%d "
-                             "W=%d signed=%d: %s against %s" % (length, window, signed,
-                                                               fast, slow))
+def checked_search(windows, codes, first, signed, tolerance):
+    """The model's outcome of each window, with the vector scores required to agree."""
+    model = model_search(windows, codes, first, signed, tolerance)
+    vector = vector_search(windows, codes, first, signed, tolerance)
+    if any(not np.array_equal(np.asarray(left, dtype=np.int64), np.asarray(right, dtype=np.int64))
+           for left, right in zip(model, vector)):
+        raise SystemExit("sync_search: the vector scores differ from the model's search")
+    return model
 
 
 def prompt_signs(generator, group, codes, start, error):
@@ -218,8 +199,8 @@ def lock_trials(generator, group, tolerance):
         if group.data == "window":
             signs = signs ^ generator.integers(0, 2, (count, 1), dtype=np.uint8)
         bits = signs ^ codes[rows, (lane[:, None] + np.arange(window)[None, :]) % length]
-        locked, hypothesis, _, _ = search(bits, codes, lane, group.signed, tolerance)
-        locked &= open_trials
+        locked, hypothesis, _, _ = checked_search(bits, codes, lane, group.signed, tolerance)
+        locked = locked.astype(bool) & open_trials
         right |= locked & (hypothesis == truth)
         wrong |= locked & (hypothesis != truth)
         open_trials &= ~locked
@@ -229,16 +210,21 @@ def lock_trials(generator, group, tolerance):
 
 
 def noise_windows(generator, group, tolerance, batch=4000):
-    """Windows of random signs; returns the windows that lock."""
+    """Windows of random signs; returns the windows that lock. The first batch is also run
+    through the model's search, one window at a time."""
     locks = 0
     done = 0
-    codes = np.stack([draw_code(generator, group.length) for _ in range(min(batch, 256))])
+    codes = np.stack([draw_code(generator, group.length) for _ in range(256)])
     while done < group.noise_windows:
         count = min(batch, group.noise_windows - done)
         pick = generator.integers(0, codes.shape[0], count)
         first = generator.integers(0, group.length, count)
         bits = generator.integers(0, 2, (count, group.window), dtype=np.uint8)
-        locked, _, _, _ = search(bits, codes[pick], first, group.signed, tolerance)
+        if done == 0:
+            checked = slice(0, min(count, MODEL_NOISE_WINDOWS))
+            checked_search(bits[checked], codes[pick][checked], first[checked], group.signed,
+                           tolerance)
+        locked, _, _, _ = vector_search(bits, codes[pick], first, group.signed, tolerance)
         locks += int(locked.sum())
         done += count
     return locks
@@ -267,7 +253,6 @@ def main(argv=None):
     args = parser.parse_args(argv)
 
     start = time.time()
-    self_check(np.random.default_rng(args.seed))
     failed = False
     for index, group in enumerate(GROUPS):
         if args.only and args.only not in group.name:
