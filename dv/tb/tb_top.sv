@@ -454,11 +454,39 @@ module tb_top;
       sym_pending[record_channel(sym_expected[index][14:8])].push_back(index);
   endtask
 
+  // channels whose symbol ring records are counted and kept in order, in the full-load run
+  int unsigned sym_loose_symbols[int unsigned];
+  int unsigned sym_loose_events[int unsigned];
+  int unsigned sym_loose_seq[int unsigned];
+  int unsigned sym_count[int unsigned];
+  int unsigned event_count[int unsigned];
+
+  function automatic void check_loose_symbol(input logic [255:0] record);
+    int unsigned channel = int'(record[14:8]);
+    int unsigned seq = int'(record[37:22]);
+    if (sym_loose_seq.exists(channel) && seq != sym_loose_seq[channel])
+      report($sformatf(
+             "symbol record %s out of order, want seq %0d",
+             record_key(
+                 record[37:8]
+             ),
+             sym_loose_seq[channel]
+             ));
+    sym_loose_seq[channel] = (seq + 1) % 65536;
+  endfunction
+
   task automatic check_symbol(input logic [255:0] record);
     int unsigned channel;
     int unsigned index;
     channel = record_channel(record[14:8]);
     sym_received++;
+    if (record[56])
+      event_count[channel] = event_count.exists(channel) ? event_count[channel] + 1 : 1;
+    else sym_count[channel] = sym_count.exists(channel) ? sym_count[channel] + 1 : 1;
+    if (sym_loose_symbols.exists(channel)) begin
+      check_loose_symbol(record);
+      return;
+    end
     if (!sym_pending.exists(channel) || sym_pending[channel].size() == 0) begin
       report($sformatf("unexpected symbol record %s", record_key(record[37:8])));
       return;
@@ -527,6 +555,35 @@ module tb_top;
     checked_read(RegSymDropCount, value);
     if (value != 0) report($sformatf("symbol DROP_COUNT %0d", value));
     $display("symbol scoreboard: %0d records checked", sym_received);
+    if (sym_loose_symbols.size() != 0) symbol_counts();
+  endtask
+
+  // symbol and event records of each channel against the least the case expects
+  task automatic symbol_counts();
+    string counts = "";
+    int unsigned symbols = 0;
+    int unsigned events = 0;
+    int unsigned channels = 0;
+    foreach (sym_count[channel]) symbols += sym_count[channel];
+    foreach (event_count[channel]) events += event_count[channel];
+    foreach (sym_loose_symbols[channel]) begin
+      int unsigned have_symbols = sym_count.exists(channel) ? sym_count[channel] : 0;
+      int unsigned have_events = event_count.exists(channel) ? event_count[channel] : 0;
+      if (have_symbols != 0) channels++;
+      counts = {counts, $sformatf(" %0d:%0d/%0d", channel, have_symbols, have_events)};
+      if (have_symbols < sym_loose_symbols[channel] || have_events < sym_loose_events[channel])
+        report($sformatf(
+               "channel %0d wrote %0d symbol and %0d event records, want at least %0d and %0d",
+               channel,
+               have_symbols,
+               have_events,
+               sym_loose_symbols[channel],
+               sym_loose_events[channel]
+               ));
+    end
+    $display("load: %0d symbol records and %0d event records, %0d counted channels with symbols",
+             symbols, events, channels);
+    $display("symbols: per counted channel, symbol/event records:%s", counts);
   endtask
 
   // software reading the dump ring
@@ -1572,6 +1629,12 @@ module tb_top;
         "loose": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           loose_floor[int'(a)] = b;
+        end
+        "sym_least": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          sym_loose_symbols[int'(a)] = b;
+          sym_loose_events[int'(a)] = c;
+          sym_loose_seq[int'(a)] = 0;
         end
 `ifdef RB_TB_LOAD
 "load_check": begin
