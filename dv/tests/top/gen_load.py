@@ -72,15 +72,18 @@ PLL_COSTAS, PLL_FOUR_QUAD = 0, 1
 L1_SECONDARY_CHIPS = 25
 E5_SECONDARY_BASE = (0, 128)
 
-# searching channels: secondary chips, symbol length, four-quadrant PLL (signed search) and
-# the lane's start index behind the signal's
-SEARCH_CODE_CHIPS = 255
+# searching channels: secondary chips, symbol length, search and the lane's start index
+# behind the signal's. A searching pilot is tracked by a Costas PLL and searched on magnitude,
+# because the prompt wiped at the wrong index changes sign from epoch to epoch; the signed
+# search runs on a channel whose four-quadrant PLL starts at the right index.
+SEARCH_CODE_CHIPS = 511
+SEARCH_CHIP_RATE = 2 * signals.F_CHIP_L1
 SEARCH_WINDOW = 16
 SEARCHING = {
-    28: dict(chips=5, symbol=5, signed=True, behind=2),
-    29: dict(chips=10, symbol=2, signed=True, behind=7),
-    30: dict(chips=8, symbol=4, signed=False, behind=3),
-    31: dict(chips=20, symbol=1, signed=True, behind=11),
+    28: dict(chips=4, symbol=4, signed=False, behind=2),
+    29: dict(chips=8, symbol=2, signed=False, behind=5),
+    30: dict(chips=16, symbol=4, signed=False, behind=11),
+    31: dict(chips=20, symbol=1, signed=True, behind=0),
 }
 
 # E5 channels whose two-epoch integrations start off the symbol grid
@@ -135,8 +138,11 @@ def closed_loop_cfg(cfg, rate, chip_rate, carrier, lobe_phase, half_period, peri
 
 def search_code(chips, signed, seed):
     """A team-made secondary code whose window of SEARCH_WINDOW clean signs locks on the right
-    hypothesis alone from every start index, with the reset tolerance."""
+    hypothesis from every start index, with the reset tolerance and a margin of one sign
+    error."""
     tolerance = TOL_SIGNED_RESET if signed else TOL_MAGNITUDE_RESET
+    level = SEARCH_WINDOW - ((SEARCH_WINDOW * tolerance) >> 8)
+    margin = 1 if signed else 2
     steps = np.arange(SEARCH_WINDOW)
     for attempt in range(1000):
         code = random_code(chips, seed + 97 * attempt).astype(np.int64)
@@ -145,8 +151,9 @@ def search_code(chips, signed, seed):
             for truth in range(chips):
                 received = code[(first + truth + steps) % chips]
                 signs = received ^ code[(first + steps) % chips]
-                locked, hypothesis, _, _ = search(code, signs, first, signed, tolerance)
-                good &= bool(locked) and hypothesis == truth
+                locked, hypothesis, best, second = search(code, signs, first, signed, tolerance)
+                good &= bool(locked) and hypothesis == truth and best - margin >= level \
+                    and second + margin < level
         if good:
             return code.astype(np.int8)
     raise SystemExit("full_load: no %d-chip code locks from every start" % chips)
@@ -208,8 +215,9 @@ def l1_channel(case, ch, stream, start_chunk, shift=0.0, closed=False):
 
 
 def l1_searching(case, ch, stream, start_chunk):
-    """BOC(1,1) on a 255-chip code of its own slot, so a search window fits the run, with the
-    lane's secondary index behind the signal's. Code 2, lobe 1's copy of code 0, follows it."""
+    """BOC(2,2) on a 511-chip code of its own slot, epochs of a quarter millisecond so that a
+    search window fits the run, with the lane's secondary index behind the signal's. Code 2,
+    lobe 1's copy of code 0, follows it."""
     plan = SEARCHING[ch]
     chips = plan["chips"]
     bits = random_code(SEARCH_CODE_CHIPS, 4100 + ch)
@@ -218,7 +226,7 @@ def l1_searching(case, ch, stream, start_chunk):
     case.codes.set_slot(ch, CodeSlot(source=0, ram_base=base, length=SEARCH_CODE_CHIPS))
     secondary = search_code(chips, plan["signed"], 7300 + ch)
     case.codes.load_secondary(ch, 0, secondary)
-    signal = signals.boc_signal(bits, 2, secondary_bits=secondary, chip_rate=signals.F_CHIP_L1,
+    signal = signals.boc_signal(bits, 2, secondary_bits=secondary, chip_rate=SEARCH_CHIP_RATE,
                                 carrier=signals.F_L1, doppler=-1200.0 + 300.0 * (ch - 28),
                                 code_phase=SEARCH_CODE_CHIPS * 8 + 40.25 + 3.5 * ch,
                                 cn0_dbhz=CN0_DBHZ)
@@ -227,8 +235,8 @@ def l1_searching(case, ch, stream, start_chunk):
                   sec_len=[chips, 0, chips, 0], sec_follow=[0, 0, 1, 0],
                   sym=sym_value(mode=SYM_SECONDARY, len0=plan["symbol"], out=1, sec_search=1),
                   sec_win=SEARCH_WINDOW // 16)
-    period = SEARCH_CODE_CHIPS / signals.F_CHIP_L1
-    loop_cfg = closed_loop_cfg(cfg, stream.rate, signals.F_CHIP_L1, signals.F_L1, 32768,
+    period = SEARCH_CODE_CHIPS / SEARCH_CHIP_RATE
+    loop_cfg = closed_loop_cfg(cfg, stream.rate, SEARCH_CHIP_RATE, signals.F_L1, 32768,
                                BOC11_HALF, period=period,
                                pll_type=PLL_FOUR_QUAD if plan["signed"] else PLL_COSTAS)
     channel = LoadChannel(ch, stream, cfg, signal, start_chunk, L1_RUN_CHUNKS, (), loop_cfg)
@@ -462,7 +470,9 @@ def track_closed(case, channel, band, settings, last_chunk):
     model = block.start(channel.ch, band, channel.cfg, channel.loop_cfg, channel.start_chunk,
                         nco, channel.state["carr_rate"], channel.state["code_rate"],
                         lfsr=channel.state.get("lfsr"), gen=case.gen[channel.ch])
-    for chunk in range(channel.start_chunk, channel.start_chunk + channel.chunks - 2):
+    # every chunk of the stream, because the lanes run on until the channel stops
+    stream_chunks = len(case.streams[STREAM_E5 if band else STREAM_L1][0]) // CHUNK
+    for chunk in range(channel.start_chunk, stream_chunks):
         job = block.job_for(model)
         samples = [None, None]
         for lobe in job.passes():
