@@ -82,10 +82,10 @@ Weaknesses
      - in ``top_full_load_closed`` only the first two boundary bursts of
        each band have every channel in one chunk, the later ones span two
        chunks; two of the 80 channels are compared with the model bit for
-       bit and the others for order and a minimum prompt; bit
-       synchronization does not lock on the pilots and the 25-chip
-       secondary search does not finish in 10 ms, so no symbol record and
-       no synchronization move is written under full load
+       bit, the others for order, a minimum prompt and a least count of
+       symbol and event records. The searching channels use 511-chip codes
+       with 0.25 ms epochs and windows of 16 dumps so that a lock fits in
+       10 ms, and the symbol ring is read only at the end of the run
    * - notch adaptation speed depends on the input level
      - the notch filters use plain LMS without power normalization, so the
        convergence time scales with the square of the input level; the AGC

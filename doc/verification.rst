@@ -1297,11 +1297,55 @@ cannot reach. ``make fullload`` prints the figures.
 
 ``top_full_load_closed`` runs the same load with every loop closed. The
 split channels settle at their first dump and track in subcarrier mode with
-the PLL on, the odd L1 pilots run a secondary-code search and the other
-channels bit synchronization, the first boundary bursts of both bands fall
-in one chunk at the same time, and every channel's loop mode is read back
-at the end. The results table of the README takes its full-load figures
-from this run. ``top_full_load_sideband`` runs the open-loop load with the
+the PLL on, the first boundary bursts of both bands fall in one chunk at the
+same time, and every channel's loop mode is read back at the end. Every
+channel writes symbol records, and the settings differ from channel to
+channel so that symbols, locks and moves are written under the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channels
+     - Signal and loop
+     - Symbol timing
+   * - even L1 channels
+     - alternating data bits of two or four epochs on the code, Costas PLL
+     - by histogram with ``Wb`` of 1 or 2, locked within the first few
+       bits
+   * - odd L1 channels
+     - a 25-chip secondary code on both lobes, code 0 started at its index
+     - from the secondary phase, symbols of one or five epochs from the
+       first edge
+   * - L1 channels 28 to 31
+     - BOC(2,2) on 511-chip codes (0.25 ms epochs), secondary codes of 4,
+       8, 16 and 20 chips, the lane's index 2, 5, 11 and 0 chips behind
+     - a search with ``W`` = 16, on magnitude behind a Costas PLL except
+       for the 20-chip code, which is signed from the right index, then
+       the secondary lock, its move and symbols from the secondary phase
+   * - E5 channels
+     - secondary codes of 20, 25 or 100 chips on both pilots, code 2
+       following code 0, both started at their index
+     - from the secondary phase, one stream or both lobes' streams
+   * - E5 channels 54, 62, 70 and 78
+     - as above with two-epoch integrations started one epoch off the
+       symbol grid
+     - an epoch move at the first boundary, then symbols of both lobes
+
+A searching pilot is tracked by a Costas PLL, because its prompt wiped at
+the wrong index changes sign from epoch to epoch and a four-quadrant PLL
+would follow those steps. The short codes of the searching channels are
+chosen so that a window of clean signs locks on the right hypothesis from
+every start index with a margin of one sign error. Channels 29 and 54 are
+compared with the model bit for bit, their symbol records included. Every
+other channel's symbol ring records must keep its sequence, and their count
+must reach the least that the generator works out from the signal: the
+symbols completed by the integrations that end at least 16 chunks before the
+end of the run, after the lock or the move where there is one, and one event
+record for every histogram and searching channel. The testbench prints the
+count of each channel. The symbol ring is read at the end of the run. The
+results table of the README takes its full-load figures from this run, in
+which 451 symbol and 26 event records were written.
+``top_full_load_sideband`` runs the open-loop load with the
 E5 channels on the two sideband streams.
 
 Formal proofs
