@@ -454,11 +454,39 @@ module tb_top;
       sym_pending[record_channel(sym_expected[index][14:8])].push_back(index);
   endtask
 
+  // channels whose symbol ring records are counted and kept in order, in the full-load run
+  int unsigned sym_loose_symbols[int unsigned];
+  int unsigned sym_loose_events[int unsigned];
+  int unsigned sym_loose_seq[int unsigned];
+  int unsigned sym_count[int unsigned];
+  int unsigned event_count[int unsigned];
+
+  function automatic void check_loose_symbol(input logic [255:0] record);
+    int unsigned channel = int'(record[14:8]);
+    int unsigned seq = int'(record[37:22]);
+    if (sym_loose_seq.exists(channel) && seq != sym_loose_seq[channel])
+      report($sformatf(
+             "symbol record %s out of order, want seq %0d",
+             record_key(
+                 record[37:8]
+             ),
+             sym_loose_seq[channel]
+             ));
+    sym_loose_seq[channel] = (seq + 1) % 65536;
+  endfunction
+
   task automatic check_symbol(input logic [255:0] record);
     int unsigned channel;
     int unsigned index;
     channel = record_channel(record[14:8]);
     sym_received++;
+    if (record[56])
+      event_count[channel] = event_count.exists(channel) ? event_count[channel] + 1 : 1;
+    else sym_count[channel] = sym_count.exists(channel) ? sym_count[channel] + 1 : 1;
+    if (sym_loose_symbols.exists(channel)) begin
+      check_loose_symbol(record);
+      return;
+    end
     if (!sym_pending.exists(channel) || sym_pending[channel].size() == 0) begin
       report($sformatf("unexpected symbol record %s", record_key(record[37:8])));
       return;
@@ -527,6 +555,106 @@ module tb_top;
     checked_read(RegSymDropCount, value);
     if (value != 0) report($sformatf("symbol DROP_COUNT %0d", value));
     $display("symbol scoreboard: %0d records checked", sym_received);
+    if (sym_loose_symbols.size() != 0) symbol_counts();
+  endtask
+
+  // symbol and event records of each channel against the least the case expects
+  task automatic symbol_counts();
+    string counts = "";
+    int unsigned symbols = 0;
+    int unsigned events = 0;
+    int unsigned channels = 0;
+    foreach (sym_count[channel]) symbols += sym_count[channel];
+    foreach (event_count[channel]) events += event_count[channel];
+    foreach (sym_loose_symbols[channel]) begin
+      int unsigned have_symbols = sym_count.exists(channel) ? sym_count[channel] : 0;
+      int unsigned have_events = event_count.exists(channel) ? event_count[channel] : 0;
+      if (have_symbols != 0) channels++;
+      counts = {counts, $sformatf(" %0d:%0d/%0d", channel, have_symbols, have_events)};
+      if (have_symbols < sym_loose_symbols[channel] || have_events < sym_loose_events[channel])
+        report($sformatf(
+               "channel %0d wrote %0d symbol and %0d event records, want at least %0d and %0d",
+               channel,
+               have_symbols,
+               have_events,
+               sym_loose_symbols[channel],
+               sym_loose_events[channel]
+               ));
+    end
+    $display("load: %0d symbol records and %0d event records, %0d counted channels with symbols",
+             symbols, events, channels);
+    $display("symbols: per counted channel, symbol/event records:%s", counts);
+  endtask
+
+  // symbol link items, checked by the probe in the synchronization unit as they leave
+  task automatic load_items(input string dir);
+    int handle;
+    int found;
+    int unsigned count;
+    handle = $fopen({dir, "/sym_items.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", count);
+    $fclose(handle);
+    if (found != 1 || count > tb_sym_pkg::MaxItems) $fatal(1, "unreadable sym_items.txt");
+    if (count != 0) begin
+      $readmemh({dir, "/sym_items.hex"}, tb_sym_pkg::expected);
+      $readmemh({dir, "/sym_item_flags.hex"}, tb_sym_pkg::expected_flags);
+    end
+    for (int unsigned index = 0; index < count; index++)
+      tb_sym_pkg::pending[tb_sym_pkg::expected[index].ch].push_back(index);
+    tb_sym_pkg::loaded = 1'b1;
+  endtask
+
+  task automatic items_final();
+    if (!tb_sym_pkg::loaded) report("no link items were loaded for this case");
+    else if (tb_sym_pkg::left() != 0)
+      report($sformatf("%0d required link items never left the unit", tb_sym_pkg::left()));
+    $display("link scoreboard: %0d items checked, %0d mismatches", tb_sym_pkg::received,
+             tb_sym_pkg::errors);
+  endtask
+
+  // A restart must reach the synchronization unit while the window search of the watched
+  // channel's set `index` is queued or under way: before the engine's first read of the
+  // channel's memory after that set, or less than `span` cycles after it.
+  realtime window_set_time;
+
+  task automatic await_set(input int unsigned channel, input int unsigned index,
+                           input longint unsigned timeout, input int line_number);
+    longint unsigned limit = core_cycle + timeout;
+    tb_sym_pkg::watch_ch = int'(channel);
+    tb_sym_pkg::read_time.delete();
+    wait (tb_track_pkg::set_count[channel] >= index || core_cycle >= limit);
+    if (tb_track_pkg::set_count[channel] < index)
+      report($sformatf("line %0d: channel %0d reached set %0d of %0d", line_number, channel,
+                       tb_track_pkg::set_count[channel], index));
+    window_set_time = tb_track_pkg::set_time[channel];
+    tb_sym_pkg::clear_count = 0;
+  endtask
+
+  task automatic restart_check(input int unsigned span, input int line_number);
+    realtime period = 2 * core_half;
+    realtime first_read = 0;
+    bit read_before = 1'b0;
+    if (tb_sym_pkg::clear_count == 0) begin
+      report($sformatf("line %0d: no start initialization after the window set", line_number));
+      return;
+    end
+    foreach (tb_sym_pkg::read_time[position])
+    if (!read_before && tb_sym_pkg::read_time[position] > window_set_time &&
+        tb_sym_pkg::read_time[position] < tb_sym_pkg::clear_time) begin
+      read_before = 1'b1;
+      first_read  = tb_sym_pkg::read_time[position];
+    end
+    if (!read_before)
+      $display("%0d: restart %0d cycles after the window set, while its search was queued",
+               core_cycle, int'((tb_sym_pkg::clear_time - window_set_time) / period));
+    else if ((tb_sym_pkg::clear_time - first_read) / period < real'(span))
+      $display("%0d: restart %0d cycles into the window search", core_cycle,
+               int'((tb_sym_pkg::clear_time - first_read) / period));
+    else
+      report($sformatf("line %0d: the restart came %0d cycles after the search began", line_number,
+                       int'((tb_sym_pkg::clear_time - first_read) / period)));
+    tb_sym_pkg::watch_ch = -1;
   endtask
 
   // software reading the dump ring
@@ -1490,6 +1618,15 @@ module tb_top;
                    ));
         end
         "symbols_final": symbols_final();
+        "items_final": items_final();
+        "await_set": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          await_set(a, b, 64'(c), line_number);
+        end
+        "restart_check": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          restart_check(a, line_number);
+        end
         "acq_ring": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           acq_ring_base = {b[7:0], a[31:12]};
@@ -1679,6 +1816,12 @@ module tb_top;
           fields = $sscanf(line, "%s %h %h", command, a, b);
           loose_floor[int'(a)] = b;
         end
+        "sym_least": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          sym_loose_symbols[int'(a)] = b;
+          sym_loose_events[int'(a)] = c;
+          sym_loose_seq[int'(a)] = 0;
+        end
 `ifdef RB_TB_LOAD
 "load_check": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
@@ -1712,6 +1855,7 @@ module tb_top;
     samples.load(dir);
     load_expected(dir);
     load_symbols(dir);
+    load_items(dir);
     load_acq_expected(dir);
     load_meas_expected(dir);
 
@@ -1738,7 +1882,7 @@ module tb_top;
 
     tb_snap_pkg::armed = 1'b1;
     run_script(dir);
-    errors += memory.failures + host.failures;
+    errors += memory.failures + host.failures + tb_sym_pkg::errors;
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "test failed with %0d problems", errors);
     $finish;
