@@ -609,6 +609,117 @@ bit synchronization and a commit to ten-epoch integrations, whose epoch
 move must not repeat the secondary move. The codes are shortened to fit the
 testbench's streams (``doc/known_issues.rst``).
 
+Secondary-code search figures
+-----------------------------
+
+``make sync-search`` (``dv/dumplevel/sync_search.py``) measures the windowed
+search of the synchronization unit on prompt signs drawn at the dump level.
+Each window is scored as the interface specification words it
+(synchronization unit, Scores and Lock), signed or on magnitude, with
+``T = W - ((W * tol) >> 8)`` and the reset tolerances, 64 for a signed
+search and 80 on magnitude. Every window of a trial is searched by the
+model's function (``search`` in ``dv/model/sync.py``). Noise windows are
+scored by a vector rendering of the same rule, a circular correlation of
+the window folded onto one code period, which must give the model's
+outcome, ``h*``, best and second score on every trial window and on the
+first 1,000 noise windows of each group.
+
+A trial draws a secondary code of ``K`` chips, the lane's index ``x0`` of
+the first window set and the true phase at random, and searches two
+consecutive windows. Each epoch's prompt sign is wrong with the probability
+of a coherent prompt,
+
+``p = Q(sqrt(2 * C/N0 * T))``
+
+with C/N0 in linear Hz (that of the component searched) and the epoch ``T``
+in seconds. A data-only channel carries a random data bit that spans
+exactly one secondary period, aligned to it. A pilot tracked by a Costas
+PLL carries a random half-cycle sign for the whole window. A trial counts
+when the first window locks on the right hypothesis, or the first does not
+lock and the second does. A noise window holds random signs, and every lock
+of one is false. With no false lock in ``N`` windows the false-lock
+probability of a window is below ``1 - 0.05^(1/N)`` at 95% confidence.
+
+The codes are random and team-made, and each is redrawn until no other
+cyclic shift agrees with it on more than 60% of its chips, nor of its chip
+changes. The standard 10- and 20-chip codes meet this bound, and a search
+needs it: with codes drawn without it, 986 (K = 25), 920 (K = 20 signed),
+766 (K = 10) and 917 (K = 20 on magnitude) trials of 1,000 lock within two
+windows, because another shift of a poor code also reaches ``T`` and the
+window does not lock.
+
+``W`` is chosen as a user would choose it from ``K`` and the tolerance: the
+shortest multiple of 16 for which ``K`` times the chance that one hypothesis
+of a noise window reaches ``T`` stays below 10^-7. Every group runs 1,000
+trials and 100,000 noise windows. The run took 73 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - ``K``
+     - Search
+     - C/N0, epoch
+     - ``W``, ``T``
+     - Locked within two windows (first window)
+     - False locks on noise
+   * - pilot (E1-C like)
+     - 25
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (L5 Q5 like)
+     - 20
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (E5a-Q like)
+     - 100
+     - signed
+     - 30 dB-Hz, 1 ms
+     - 144, 108
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot (L1C like)
+     - 1,800
+     - signed
+     - 35 dB-Hz, 10 ms
+     - 176, 132
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - data-only (L5 I5 like)
+     - 10
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 224, 154
+     - 1,000 of 1,000 (999)
+     - 0 of 100,000
+   * - data-only (B1I like)
+     - 20
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 240, 165
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+   * - pilot on a Costas PLL
+     - 100
+     - magnitude
+     - 30 dB-Hz, 1 ms
+     - 256, 176
+     - 1,000 of 1,000 (1,000)
+     - 0 of 100,000
+
+The sign error is 0.079 at 30 dB-Hz and 1 ms and below 10^-15 at 35 dB-Hz
+and 10 ms. The target is at least 99% of trials locked on the right
+hypothesis within two windows and no false lock. No trial locked on a wrong
+hypothesis. 100,000 noise windows bound the false-lock probability below
+3.0 x 10^-5 a window at 95% confidence. The script fails when a group misses
+either target, and ``--tolerance`` runs every group at another tolerance.
+
 Resets at the top level
 -----------------------
 
@@ -1195,11 +1306,55 @@ cannot reach. ``make fullload`` prints the figures.
 
 ``top_full_load_closed`` runs the same load with every loop closed. The
 split channels settle at their first dump and track in subcarrier mode with
-the PLL on, the odd L1 pilots run a secondary-code search and the other
-channels bit synchronization, the first boundary bursts of both bands fall
-in one chunk at the same time, and every channel's loop mode is read back
-at the end. The results table of the README takes its full-load figures
-from this run. ``top_full_load_sideband`` runs the open-loop load with the
+the PLL on, the first boundary bursts of both bands fall in one chunk at the
+same time, and every channel's loop mode is read back at the end. Every
+channel writes symbol records, and the settings differ from channel to
+channel so that symbols, locks and moves are written under the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channels
+     - Signal and loop
+     - Symbol timing
+   * - even L1 channels
+     - alternating data bits of two or four epochs on the code, Costas PLL
+     - by histogram with ``Wb`` of 1 or 2, locked within the first few
+       bits
+   * - odd L1 channels
+     - a 25-chip secondary code on both lobes, code 0 started at its index
+     - from the secondary phase, symbols of one or five epochs from the
+       first edge
+   * - L1 channels 28 to 31
+     - BOC(2,2) on 511-chip codes (0.25 ms epochs), secondary codes of 4,
+       8, 16 and 20 chips, the lane's index 2, 5, 11 and 0 chips behind
+     - a search with ``W`` = 16, on magnitude behind a Costas PLL except
+       for the 20-chip code, which is signed from the right index, then
+       the secondary lock, its move and symbols from the secondary phase
+   * - E5 channels
+     - secondary codes of 20, 25 or 100 chips on both pilots, code 2
+       following code 0, both started at their index
+     - from the secondary phase, one stream or both lobes' streams
+   * - E5 channels 54, 62, 70 and 78
+     - as above with two-epoch integrations started one epoch off the
+       symbol grid
+     - an epoch move at the first boundary, then symbols of both lobes
+
+A searching pilot is tracked by a Costas PLL, because its prompt wiped at
+the wrong index changes sign from epoch to epoch and a four-quadrant PLL
+would follow those steps. The short codes of the searching channels are
+chosen so that a window of clean signs locks on the right hypothesis from
+every start index with a margin of one sign error. Channels 29 and 54 are
+compared with the model bit for bit, their symbol records included. Every
+other channel's symbol ring records must keep its sequence, and their count
+must reach the least that the generator works out from the signal: the
+symbols completed by the integrations that end at least 16 chunks before the
+end of the run, after the lock or the move where there is one, and one event
+record for every histogram and searching channel. The testbench prints the
+count of each channel. The symbol ring is read at the end of the run. The
+results table of the README takes its full-load figures from this run, in
+which 451 symbol and 26 event records were written.
+``top_full_load_sideband`` runs the open-loop load with the
 E5 channels on the two sideband streams.
 
 ``top_full_load_contention`` loads the ring and code servers as hard as the
