@@ -232,13 +232,14 @@ module rb_comb
   // lobe rotations
   logic sideband;
   logic [SlotW-1:0] split_read_slot;
+  logic [SlotW-1:0] split_collect_slot;
   logic split_valid;
   logic [SlotW-1:0] split_slot;
   logic [COMB_SHIFT_W-1:0] split_shift;
   logic signed [COMB_SCALED_W-1:0] rotated[N_LOBES][3][2];
   logic signed [COMB_SCALED_W-1:0] prompt_sum[2];
   logic signed [COMB_SCALED_W-1:0] prompt_diff[2];
-  logic signed [COMB_SCALED_W-1:0] data_sum[2];
+  logic signed [COMB_SCALED_W-1:0] data_sum;
   logic signed [COMB_SCALED_W-1:0] data_lobe[N_LOBES];
 
   assign sideband = int'(taken.ch) >= L1_CHANNELS && e5_mode == E5_SIDEBAND;
@@ -256,6 +257,8 @@ module rb_comb
       .in_calibration (sideband ? sideband_cal_q : '0),
       .read_slot      (split_read_slot),
       .read_sums      (slot_dump_q[split_read_slot].sums),
+      .collect_slot   (split_collect_slot),
+      .collect_quad   (slot_dump_q[split_collect_slot].sym.quad),
       .out_valid      (split_valid),
       .out_slot       (split_slot),
       .out_shift      (split_shift),
@@ -279,7 +282,7 @@ module rb_comb
   comb_op_t very_late_op[N_LOBES];
   comb_op_t coherent_op;
   comb_op_t quadrature_op;
-  comb_op_t data_op;
+  logic signed [COMB_OP_W-1:0] data_op;
   logic signed [COMB_OP_W-1:0] data_lobe_op[N_LOBES];
 
   function automatic comb_op_t raw_op(input csum_t sum);
@@ -321,14 +324,15 @@ module rb_comb
     if (calc_dump.split) begin
       coherent_op = scaled_op(prompt_sum, split_shift);
       quadrature_op = scaled_op(prompt_diff, split_shift);
-      data_op = scaled_op(data_sum, split_shift);
+      data_op = COMB_OP_W'(data_sum) <<< split_shift;
       for (int lobe = 0; lobe < N_LOBES; lobe++) begin
         data_lobe_op[lobe] = COMB_OP_W'(data_lobe[lobe]) <<< split_shift;
       end
     end else begin
       coherent_op = raw_op(calc_dump.sums[0][TAP_P]);
       quadrature_op = '0;
-      data_op = raw_op(calc_dump.sums[0][TAP_DP]);
+      data_op = calc_dump.sym.quad ? COMB_OP_W'(calc_dump.sums[0][TAP_DP].q) :
+          COMB_OP_W'(calc_dump.sums[0][TAP_DP].i);
       for (int lobe = 0; lobe < N_LOBES; lobe++) data_lobe_op[lobe] = '0;
     end
   end

@@ -20,11 +20,10 @@ module rb_comb_calc
     input  comb_op_t                       in_quadrature,
     input  cn0_ctl_t                       in_cn0_ctl,
     // verilator lint_off UNUSEDSIGNAL
-    // the configuration arrives whole and the loop fields are not needed here, nor the data
-    // prompt's quadrature part
+    // the configuration arrives whole and the loop fields are not needed here
     input  loop_cfg_t                      in_cfg,
-    input  comb_op_t                       in_data,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic signed [   COMB_OP_W-1:0] in_data,
     input  logic signed [   COMB_OP_W-1:0] in_data_lobe  [N_LOBES],
     input  logic                           clear,
     input  logic        [        CH_W-1:0] clear_ch,
@@ -193,7 +192,7 @@ module rb_comb_calc
     very_late_q   <= in_very_late;
     prompt_q      <= in_coherent;
     quadrature_q  <= in_quadrature;
-    data_q        <= in_data.i;
+    data_q        <= in_data;
     data_lobe_q   <= in_data_lobe;
   end
 

@@ -13,13 +13,15 @@ module rb_comb_split
     input  logic        [      ANGLE_W-1:0] in_calibration,
     output logic        [ SLOT_INDEX_W-1:0] read_slot,
     input  lobe_sums_t                      read_sums,
+    output logic        [ SLOT_INDEX_W-1:0] collect_slot,
+    input  logic                            collect_quad,
     output logic                            out_valid,
     output logic        [ SLOT_INDEX_W-1:0] out_slot,
     output logic        [ COMB_SHIFT_W-1:0] out_shift,
     output logic signed [COMB_SCALED_W-1:0] out_rotated    [N_LOBES][3][2],
     output logic signed [COMB_SCALED_W-1:0] out_prompt_sum [      2],
     output logic signed [COMB_SCALED_W-1:0] out_prompt_diff[      2],
-    output logic signed [COMB_SCALED_W-1:0] out_data_sum   [      2],
+    output logic signed [COMB_SCALED_W-1:0] out_data_sum,
     output logic signed [COMB_SCALED_W-1:0] out_data_lobe  [N_LOBES]
 );
 
@@ -236,6 +238,9 @@ module rb_comb_split
   logic collected_q;
   logic [SLOT_INDEX_W-1:0] collected_slot_q;
   logic [COMB_SHIFT_W-1:0] collected_shift_q;
+  logic collected_quad_q;
+
+  assign collect_slot = done_tag.slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) collected_q <= 1'b0;
@@ -245,9 +250,10 @@ module rb_comb_split
   always_ff @(posedge clk) begin
     collected_slot_q  <= done_tag.slot;
     collected_shift_q <= done_tag.shift;
+    collected_quad_q  <= collect_quad;
   end
 
-  // lobe sum and difference
+  // lobe sum and difference, data prompt part picked
   logic valid_out_q;
 
   always_ff @(posedge clk) begin
@@ -262,16 +268,16 @@ module rb_comb_split
       out_rotated[lobe][0] <= collect_q[lobe][FeedEarly];
       out_rotated[lobe][1] <= collect_q[lobe][FeedPrompt];
       out_rotated[lobe][2] <= collect_q[lobe][FeedLate];
-      out_data_lobe[lobe]  <= collect_q[lobe][FeedData][0];
+      out_data_lobe[lobe]  <= collect_q[lobe][FeedData][collected_quad_q];
     end
     for (int part = 0; part < 2; part++) begin
       out_prompt_sum[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedPrompt][part]) +
                                               RoundSumW'(collect_q[0][FeedPrompt][part])) >>> 1);
       out_prompt_diff[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedPrompt][part]) -
                                                RoundSumW'(collect_q[0][FeedPrompt][part])) >>> 1);
-      out_data_sum[part] <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedData][part]) +
-                                            RoundSumW'(collect_q[0][FeedData][part])) >>> 1);
     end
+    out_data_sum <= COMB_SCALED_W'((RoundSumW'(collect_q[1][FeedData][collected_quad_q]) +
+                                    RoundSumW'(collect_q[0][FeedData][collected_quad_q])) >>> 1);
   end
 
   assign out_valid = valid_out_q;
