@@ -57,6 +57,7 @@ module rb_sync
               out: disc.disc.sym.out,
               sec_search: disc.disc.sym.sec_search,
               len1: disc.disc.sym.len1,
+              quad: disc.disc.sym.quad,
               bit_win: disc.disc.bit_win,
               sec_win: disc.disc.sec_win
           },

@@ -45,6 +45,7 @@ package rb_sync_pkg;
     logic                 out;
     logic                 sec_search;
     logic [SYM_LEN_W-1:0] len1;
+    logic                 quad;
     logic [SYM_WIN_W-1:0] bit_win;
     logic [SEC_WIN_W-1:0] sec_win;
   } sync_settings_t;
