@@ -36,11 +36,17 @@ Lobe rotation front end
    * - 22 to 25
      - rotated taps collected
    * - 26
-     - lobe sum and difference of the prompt and data prompt, each lobe's
-       rotated data prompt held for its own symbol value
+     - lobe sum and difference of the prompt, lobe sum of the data prompt,
+       each lobe's rotated data prompt held for its own symbol value
    * - 27
      - operands shifted back to the scale of the sums, detector pipeline
        input
+
+From cycle 26 on, only one part of the data prompt is carried: the in-phase
+part, or the quadrature part when ``sym.quad`` is set. The bit is read from
+the slot in cycle 25 and registered, so the select in front of the lobe sum
+is driven by a flop. A single-lobe dump takes its part from the raw slot sum
+at the detector pipeline's input.
 
 The two rotation pipelines are time-shared over four taps, so the combiner
 takes a dump at most every four cycles. The very-early and very-late taps
