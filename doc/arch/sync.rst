@@ -77,7 +77,7 @@ written by a start initialization since reset.
 State word
 ~~~~~~~~~~
 
-The state word (``sync_state_t``, 299 bits used) lives in an ``rb_ram_sp``
+The state word (``sync_state_t``, 300 bits used) lives in an ``rb_ram_sp``
 of 320-bit words. The full build has 128 words in five 128x64 macros. A
 build whose state fits within the wrapper's flop limit (the layout build
 with eight channels) keeps one word per channel in flops.
@@ -92,8 +92,9 @@ with eight channels) keeps one word per channel in flops.
      - 2, 1
      - generation of the run, and whether the settings copy was stored
    * - ``settings``
-     - 23
-     - copy of ``sym``, ``bit_win`` and ``sec_win``
+     - 24
+     - copy of ``sym`` without its reserved bits, ``bit_win`` and
+       ``sec_win``
    * - ``seq``
      - 16
      - record counter
