@@ -17,21 +17,24 @@ TOL_SIGNED_RESET, TOL_MAGNITUDE_RESET = 64, 80
 FLAG_EVENT, FLAG_LOCKED, FLAG_SECONDARY, FLAG_STREAM = 1, 2, 4, 8
 
 
-def sym_value(mode=0, len0=0, lobes=0, out=0, sec_search=0, len1=0):
+SYM_FIELDS = ("mode", "len0", "lobes", "out", "sec_search", "len1", "quad")
+SETTINGS_MASK = 0xFFFF
+
+
+def sym_value(mode=0, len0=0, lobes=0, out=0, sec_search=0, len1=0, quad=0):
     """The 18-bit sym_cfg_t field of CFG3 bits 31:14."""
     return (mode & 3) | (len0 & 31) << 2 | (lobes & 1) << 7 | (out & 1) << 8 \
-        | (sec_search & 1) << 9 | (len1 & 31) << 10
+        | (sec_search & 1) << 9 | (len1 & 31) << 10 | (quad & 1) << 15
 
 
 def sym_fields(value):
     if isinstance(value, dict):
-        value = sym_value(**{name: value.get(name, 0) for name in
-                             ("mode", "len0", "lobes", "out", "sec_search", "len1")}) \
-            | (value.get("pad", 0) & 7) << 15
+        value = sym_value(**{name: value.get(name, 0) for name in SYM_FIELDS}) \
+            | (value.get("pad", 0) & 3) << 16
     value = int(value)
     return {"mode": value & 3, "len0": value >> 2 & 31, "lobes": value >> 7 & 1,
             "out": value >> 8 & 1, "sec_search": value >> 9 & 1, "len1": value >> 10 & 31,
-            "raw": value & 0x3FFFF}
+            "quad": value >> 15 & 1, "raw": value & 0x3FFFF}
 
 
 def symbol_length(coded):
@@ -185,8 +188,8 @@ class Sync:
         if not state.started or disc["gen"] != state.gen:
             return []
         sample = disc["chunk"] * 1024 + disc["offset"]
-        settings = (sym_fields(disc.get("sym", 0))["raw"], disc.get("bit_win", 0) & 15,
-                    disc.get("sec_win", 0) & 15)
+        settings = (sym_fields(disc.get("sym", 0))["raw"] & SETTINGS_MASK,
+                    disc.get("bit_win", 0) & 15, disc.get("sec_win", 0) & 15)
         if state.settings is None:
             state.settings = settings
         elif settings != state.settings:
@@ -307,16 +310,11 @@ class Sync:
         state.pos = position
         stream.pilot += sym_p
         stream.data += sym_dp
-        if state.pending:
-            # a move that the lane has not applied yet forms no symbol
-            if position == 0:
-                self.reopen(stream, sample)
-            return []
         records = []
         if position == 0:
             records += self.complete(state, disc, 0, sample, bits, FLAG_LOCKED)
             self.reopen(stream, sample)
-        elif length > 1 and position % length:
+        elif length > 1 and not state.pending and position % length:
             self.move(state, update, position % length, [0, 0, 0, 0])
             self.reopen(stream, sample)
         return records

@@ -40,11 +40,12 @@ def signed24(value):
 
 class Settings(unittest.TestCase):
     def test_field_layout(self):
-        value = sym_value(mode=2, len0=20, lobes=1, out=1, sec_search=1, len1=4)
+        value = sym_value(mode=2, len0=20, lobes=1, out=1, sec_search=1, len1=4, quad=1)
         cfg = Package().unpack("sym_cfg_t", value)
         self.assertEqual((cfg["mode"], cfg["len0"], cfg["lobes"], cfg["out"], cfg["sec_search"],
-                          cfg["len1"], cfg["pad"]), (2, 20, 1, 1, 1, 4, 0))
+                          cfg["len1"], cfg["quad"], cfg["pad"]), (2, 20, 1, 1, 1, 4, 1, 0))
         self.assertEqual(sym_fields(cfg)["raw"], value)
+        self.assertEqual(sym_fields(dict(cfg, pad=3))["raw"], value | 3 << 16)
         lane = Package().pack("lane_cfg_t", {"sym": value, "bit_win": 9, "sec_win": 5})
         self.assertEqual((lane >> 96 + 14 & 0x3FFFF, lane >> 32 + 12 & 15, lane >> 32 + 28 & 15),
                          (value, 9, 5))
@@ -171,13 +172,31 @@ class Histogram(unittest.TestCase):
                          (300, 22 * 1024 + 5))
         self.assertFalse(self.sync.state[3].pending)
 
-    def test_pending_move_forms_no_symbol(self):
+    def test_pending_move_makes_no_move(self):
         self.feed([100 * bit for bit in (1, -1, 1) for _ in range(4)][:9])
         update = fresh_update()
         self.sync.observe(disc(100, chunk=20, int_len=2), update)
         self.assertTrue(self.sync.state[3].pending)
-        self.assertEqual(self.sync.observe(disc(100, chunk=21, int_len=2), fresh_update(1)), [])
+        update = fresh_update(1, 1)
+        self.assertEqual(self.sync.observe(disc(100, chunk=21, int_len=2), update), [])
+        self.assertEqual(update["ctl"]["sync_toggle"], 1)
         self.assertTrue(self.sync.state[3].pending)
+
+    def test_pending_move_completes_a_bit(self):
+        self.feed([100 * bit for bit in (1, -1, 1) for _ in range(4)][:9])
+        state = self.sync.state[3]
+        state.pending, state.delta = True, 0
+        records = self.feed([100, 100, 100], first=20)
+        self.assertEqual(len(records), 1)
+        symbol = fields(records[0])
+        self.assertEqual((symbol["low"], symbol["sample"], symbol["index"]),
+                         (400, 22 * 1024 + 5, 7 * 1024 + 5))
+        self.assertEqual((state.pos, state.pending), (0, True))
+        # p = 3 is off the grid of L = 2, but the pending move blocks a second one
+        self.feed([100], first=23)
+        update = fresh_update(1)
+        self.assertEqual(self.sync.observe(disc(100, chunk=24, int_len=2), update), [])
+        self.assertEqual((update["ctl"]["sync_toggle"], state.pos), (1, 3))
 
     def test_longer_integrations_before_lock_drop_the_sign(self):
         self.feed([100])
@@ -218,6 +237,16 @@ class Histogram(unittest.TestCase):
         # a change of bit_win alone is a change of the fields
         self.sync.observe(disc(100, chunk=32, sym=longer, bit_win=5), update)
         self.assertEqual(sum(item["flush"] for item in self.sync.items), flushes + 1)
+
+    def test_settings_copy_leaves_out_the_reserved_bits(self):
+        self.feed([100, -100, 100])
+        flushes = sum(item["flush"] for item in self.sync.items)
+        self.feed([100], first=20, sym=HISTOGRAM_4 | 3 << 16)
+        self.assertEqual(sum(item["flush"] for item in self.sync.items), flushes)
+        self.assertEqual(self.sync.state[3].total, 2)
+        self.feed([100], first=21, sym=HISTOGRAM_4 | sym_value(quad=1))
+        self.assertEqual(sum(item["flush"] for item in self.sync.items), flushes + 1)
+        self.assertEqual(self.sync.state[3].total, 0)
 
 
 def window_reference(chips, signs, first, signed):
