@@ -11,6 +11,7 @@ GL_TABLE = (4096, 3160, 2396, 1789, 1319, 962, 696, 501, 358, 256, 182, 129, 92,
             12, 8, 6, 4, 3, 2, 1, 1, 1, 1, 0, 0, 0, 0, 0)
 MASK32 = (1 << 32) - 1
 POWER_MAX = (1 << 22) - 1
+SYM_QUAD = 1 << 15
 
 
 def sat16(value):
@@ -280,6 +281,7 @@ class Combiner:
         split = dump["split"] & 1
         envelope = bool(split) and dump["ctl"]["mode"] in (MODE_OPEN, MODE_CODE_ONLY, MODE_FLL)
         ops = operands(dump, self.sb_cal, self.e5_mode)
+        part = 1 if dump.get("sym", 0) & SYM_QUAD else 0
         out = {"code_disc": code_discriminator(ops, cfg), "pll_disc": 0, "fll_disc": 0,
                "sc_disc": subcarrier_discriminator(ops) if split else 0,
                "sp_disc": side_peak_discriminator(ops), "cn0": 0, "phase_lock": 0,
@@ -287,11 +289,12 @@ class Combiner:
                "sync_applied": dump.get("sync_applied", 0) & 1, "int_len": dump.get("int_len", 1),
                "sec_base": dump.get("sec_base", 0), "sec_len": dump.get("sec_len", 0),
                "sec_idx": (dump.get("sec_idx") or [0])[0],
-               "sym_p": sat16(ops["X"][0] >> (9 + k)), "sym_dp": sat16(ops["S"][0] >> (9 + k))}
+               "sym_p": sat16(ops["X"][0] >> (9 + k)),
+               "sym_dp": sat16(ops["S"][part] >> (9 + k))}
         if split:
             out["sym_p0"] = sat16(ops["Pb"][0] >> (10 + k))
-            out["sym_dp0"] = sat16(ops["Sb"][0] >> (10 + k))
-            out["sym_dp1"] = sat16(ops["Sa"][0] >> (10 + k))
+            out["sym_dp0"] = sat16(ops["Sb"][part] >> (10 + k))
+            out["sym_dp1"] = sat16(ops["Sa"][part] >> (10 + k))
         else:
             out["sym_p0"], out["sym_dp0"], out["sym_dp1"] = out["sym_p"], out["sym_dp"], 0
         indices = list(dump.get("sec_idx") or [0, 0, 0, 0])

@@ -6,6 +6,7 @@ from dv.model import comb
 from dv.model.comb import Combiner
 from dv.model.lane import TAP_DP, TAP_E, TAP_L, TAP_P, TAP_VE, TAP_VL
 from dv.model.loop import MODE_CODE_ONLY, MODE_COAST, MODE_FLL, MODE_OPEN, MODE_SUBCARRIER
+from dv.model.sync import sym_value
 
 ALTBOC_RATIO = 3072
 
@@ -182,6 +183,29 @@ class Combination(unittest.TestCase):
         self.assertEqual((big["sym_dp0"], big["sym_dp1"]), (-32768, -32768))
         single = Combiner().process(dict(split_dump(lower, upper), split=0))[0]
         self.assertEqual((single["sym_dp0"], single["sym_dp1"]), (single["sym_dp"], 0))
+
+    def test_quadrature_data_values(self):
+        # data a quarter cycle from the pilot, lobe 0's message inverted
+        lower, upper = lobes(3e6, 0.0, 0.0)
+        lower[TAP_DP] = -1j * lower[TAP_DP]
+        upper[TAP_DP] = 1j * upper[TAP_DP]
+        cfg = loop_cfg(dump_ms_log2=1)
+        quad = self.process(dict(split_dump(lower, upper, cfg=cfg), sym=sym_value(quad=1)))
+        self.assertAlmostEqual(quad["sym_dp0"], -1.5e6 / 2048, delta=4)
+        self.assertAlmostEqual(quad["sym_dp1"], 1.5e6 / 2048, delta=4)
+        self.assertAlmostEqual(quad["sym_dp"], 0, delta=4)
+        self.assertAlmostEqual(quad["sym_p"], 3e6 / 1024, delta=4)
+        self.assertAlmostEqual(quad["sym_p0"], 3e6 / 2048, delta=4)
+        plain = self.process(split_dump(lower, upper, cfg=cfg))
+        for name in ("sym_dp", "sym_dp0", "sym_dp1"):
+            self.assertAlmostEqual(plain[name], 0, delta=4)
+        self.assertEqual((plain["sym_p"], plain["sym_p0"]), (quad["sym_p"], quad["sym_p0"]))
+
+        single = Combiner().process(dict(split_dump(lower, upper), split=0,
+                                         sym=sym_value(quad=1) | 3 << 16))[0]
+        self.assertEqual(single["sym_dp"], int(round(lower[TAP_DP].imag)) >> 9)
+        self.assertEqual((single["sym_dp0"], single["sym_dp1"]), (single["sym_dp"], 0))
+        self.assertEqual(single["sym_p"], int(round(lower[TAP_P].real)) >> 9)
 
     def test_passed_fields_and_data_indices(self):
         dump = dict(split_dump(*lobes(3e6, 0.0, 0.0)), sym=0x2A5A5, bit_win=9, sec_win=3,
