@@ -21,6 +21,9 @@ ATAN = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0]
 
 TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_DP = range(6)
 
+# sym.quad within the sym field (CFG3 bit 29)
+SYM_QUAD_BIT = 15
+
 SUM_MIN = -(1 << 31)
 SUM_MAX = (1 << 31) - 1
 
@@ -269,18 +272,20 @@ def comb_dump(state, dump, sideband_cal=0, cn0_ctl=(4, 0)):
     v, _ = scaled_group(list(op["vea"] + op["veb"] + op["vla"] + op["vlb"]))
     out["sp"] = divide(sum(value * value for value in v[:4]) - sum(value * value for value in v[4:]),
                        sum(value * value for value in v), "sp_div")
+    quad = (dump["sym"] >> SYM_QUAD_BIT) & 1
+    hits["quad%d_%s" % (quad, "split" if split else "single")] += 1
     out["sym_p"] = sat16(op["x"][0] >> (9 + k))
-    out["sym_dp"] = sat16(op["s"][0] >> (9 + k))
+    out["sym_dp"] = sat16(op["s"][quad] >> (9 + k))
     out["sym_p0"] = sat16(op["pb"][0] >> (10 + k)) if split else out["sym_p"]
     if split:
         clipped = False
         for lobe, name in ((0, "sb"), (1, "sa")):
-            exact = op[name][0] >> (10 + k)
+            exact = op[name][quad] >> (10 + k)
             out["sym_dp%d" % lobe] = sat16(exact)
             if exact != sat16(exact):
                 clipped = True
                 hits["sym_dp%d_%s" % (lobe, "high" if exact > 0 else "low")] += 1
-        if op["s"][0] >> (9 + k) != out["sym_dp"]:
+        if op["s"][quad] >> (9 + k) != out["sym_dp"]:
             clipped = True
         # the lobe terms add up to the split data prompt within the halving of C_DP, which
         # W scales up by 2^(sh_r - 10 - k)
@@ -928,6 +933,8 @@ def build(name, seed, lanes, cn0_ctl=(4, 0)):
                     case.dump(ch, gens[ch], cfgs[ch], signals[ch], rng.randrange(lanes))
         required = ["data_idx%d_sec%d_%s" % (lobe, own, form) for lobe in range(2)
                     for own in range(2) for form in ("split", "single")]
+        required += ["quad%d_%s" % (quad, form) for quad in range(2)
+                     for form in ("split", "single")]
     elif name == "reset":
         channels = list(range(0, 80, 5))
         cfgs = {ch: random_cfg(rng, closed=1) for ch in channels}
@@ -1086,6 +1093,8 @@ def build(name, seed, lanes, cn0_ctl=(4, 0)):
         required += ["sym_dp%d_%s" % (lobe, side) for lobe in range(2) for side in ("high", "low")]
         required += ["data_idx%d_sec%d_%s" % (lobe, own, form) for lobe in range(2)
                      for own in range(2) for form in ("split", "single")]
+        required += ["quad%d_%s" % (quad, form) for quad in range(2)
+                     for form in ("split", "single")]
     elif name == "cn0_blocks":
         # strong signals through an outage, so code lock is gained at a block close and lost
         # on a short block inside the next one
