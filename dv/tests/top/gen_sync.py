@@ -39,12 +39,14 @@ STREAM_LIMIT = 1 << 20
 class Sky:
     """One satellite signal of a case and the channel that follows it open-loop from its true
     state, with code 0's secondary index `shift` chips behind the signal. `components` are
-    the signal's (code bits, secondary bits, data bits, epochs per data bit) on one lobe or,
-    for a split channel, on each of two lobes."""
+    the signal's (code bits, secondary bits, data bits, epochs per data bit and, optionally,
+    quadrature) on one lobe or, for a split channel, on each of two lobes. With
+    `pilot_quadrature` the channel's carrier starts a quarter cycle on, so that pilots carried
+    in quadrature lie on the in-phase prompt."""
 
     def __init__(self, case, ch, stream_id, stream, cfg, loop_cfg, components, start_chunk,
                  chip_rate, carrier, doppler, epoch, shift=0, side=0, sym_per_chip=1,
-                 subcarrier=0.0, cn0=52.0):
+                 subcarrier=0.0, cn0=52.0, pilot_quadrature=False):
         self.ch, self.band, self.e5_mode = ch, int(stream_id != STREAM_L1), 0
         self.stream_id, self.stream, self.rate = stream_id, stream, stream.rate
         self.start_chunk = start_chunk
@@ -53,9 +55,10 @@ class Sky:
         lobes = []
         for lobe_side, parts in components:
             lobe = []
-            for code, secondary, data, epochs in parts:
+            for code, secondary, data, epochs, *quadrature in parts:
                 lobe.append(signals.Component(
                     code=bits_to_signs(code), amplitude=1.0, sym_per_chip=sym_per_chip,
+                    quadrature=bool(quadrature and quadrature[0]),
                     secondary=None if secondary is None else bits_to_signs(secondary),
                     data=None if data is None else bits_to_signs(data),
                     epochs_per_symbol=epochs))
@@ -79,6 +82,9 @@ class Sky:
             self.nco["carr_phase"], self.nco["carr_cycles"] = word & MASK32, word >> 32
             rate = doppler + side * subcarrier * chip_rate * (1 + doppler / carrier)
             self.state["carr_rate"] = signals.rate_word(rate, stream.rate)
+        if pilot_quadrature:
+            word = ((self.nco["carr_cycles"] << 32) | self.nco["carr_phase"]) + (1 << 30)
+            self.nco["carr_phase"], self.nco["carr_cycles"] = word & MASK32, word >> 32 & MASK32
         length = cfg.sec_len[0]
         if length:
             self.truth = self.nco["sec_idx"][0]
@@ -226,16 +232,15 @@ def altboc_like(case, slots, ch, stream, start_chunk, seed, shift=37):
                   data_slot0=slots.code(codes[1]), pilot_slot1=slots.code(codes[2]),
                   data_slot1=slots.code(codes[3]),
                   sym=sym_value(mode=SYM_SECONDARY, len0=20, lobes=1, len1=4, out=1,
-                                sec_search=1), sec_win=4)
+                                sec_search=1, quad=1), sec_win=4)
     for j, bits in enumerate((pilot_a, data_a, pilot_b, data_b)):
         coded(slots, ch, cfg, j, bits, follow=int(j > 0))
-    # each lobe's data is put in phase with its pilot, so that it reaches the in-phase data
-    # prompt that the symbols are summed from
-    lobes = [(-1, [(codes[0], pilot_a, None, 1), (codes[1], data_a, bits_a, 20)]),
-             (1, [(codes[2], pilot_b, None, 1), (codes[3], data_b, bits_b, 4)])]
+    # each lobe carries its pilot in quadrature to its data
+    lobes = [(-1, [(codes[0], pilot_a, None, 1, True), (codes[1], data_a, bits_a, 20, False)]),
+             (1, [(codes[2], pilot_b, None, 1, True), (codes[3], data_b, bits_b, 4, False)])]
     return Sky(case, ch, STREAM_E5, stream, cfg, open_loop(1), lobes, start_chunk,
                signals.F_CHIP_E5, signals.F_E5, 1500.0, 13, shift=shift,
-               subcarrier=signals.ALTBOC_RATIO)
+               subcarrier=signals.ALTBOC_RATIO, pilot_quadrature=True)
 
 
 def l5_like(case, slots, ch, stream, start_chunk, seed, epoch, shift):
@@ -247,14 +252,14 @@ def l5_like(case, slots, ch, stream, start_chunk, seed, epoch, shift):
     data = signals.random_bits(512, seed + 4)
     cfg = LaneCfg(data_en=1, int_len=1, code_len=1022, el_off=256, vel_off=512,
                   pilot_slot0=slots.code(pilot), data_slot0=slots.code(data_code),
-                  sym=sym_value(mode=SYM_SECONDARY, len0=10, out=1, sec_search=1), sec_win=2)
+                  sym=sym_value(mode=SYM_SECONDARY, len0=10, out=1, sec_search=1, quad=1),
+                  sec_win=2)
     coded(slots, ch, cfg, 0, nh20)
     coded(slots, ch, cfg, 1, nh10, follow=1)
-    # I5 is put in phase with Q5, as the AltBOC data are with their pilots
     return Sky(case, ch, STREAM_E5, stream, cfg, open_loop(1),
-               [(-1, [(pilot, nh20, None, 1), (data_code, nh10, data, 10)])], start_chunk,
-               signals.F_CHIP_E5, signals.F_E5, -800.0 - 300.0 * (ch % 4), epoch, shift=shift,
-               side=-1, subcarrier=signals.ALTBOC_RATIO)
+               [(-1, [(pilot, nh20, None, 1, True), (data_code, nh10, data, 10, False)])],
+               start_chunk, signals.F_CHIP_E5, signals.F_E5, -800.0 - 300.0 * (ch % 4), epoch,
+               shift=shift, side=-1, subcarrier=signals.ALTBOC_RATIO, pilot_quadrature=True)
 
 
 # checks on the model's run
@@ -535,6 +540,14 @@ def case_mixed_e5():
     expect(all(beats[1] >> 48 & 0xFF == 20 for beats in lobe0)
            and all(beats[1] >> 48 & 0xFF == 4 for beats in lobe1),
            "%s: symbol lengths of the two streams" % case.name)
+    # the data lie in quadrature to the pilot, so symbols summed from the wrong part of the
+    # data prompt would be noise about zero
+    for sky in skies:
+        for stream in range(2):
+            values = np.abs(soft_values(symbol_records(sky.channel, stream)))
+            expect(not len(values) or values.min() > np.median(values) / 2,
+                   "%s: channel %d stream %d soft values %s" % (case.name, sky.ch, stream,
+                                                                  values.tolist()))
     offsets = []
     for sky in l5:
         channel = sky.channel
