@@ -100,6 +100,8 @@ class Split:
                                data_slot0=slot, pilot_slot1=slot + 3, data_slot1=slot + 2)
             lobe_phase = 0
         self.cfg.data_en = data_en
+        # E5a-I and E5b-I lie in quadrature to their pilots
+        self.cfg.sym = sym_value(quad=int(kind != "boc"))
         base = 0
         for j, code in enumerate(secondaries or ()):
             if code is not None and len(code):
@@ -878,7 +880,7 @@ def run_secondary(case, spec, settings, dumps, width=16):
     """Start a channel with the secondary-code search of a window of `width` sets on, run the
     model over `dumps` dumps and more, and expect every symbol record up to the last required
     dump."""
-    spec.cfg.sym = sym_value(sec_search=1)
+    spec.cfg.sym |= sym_value(sec_search=1)
     spec.cfg.sec_win = width // 16 & 15
     chunks = int((dumps + 3) * spec.period * spec.rate / CHUNK) + 3
     add_streams(case, spec, chunks)
