@@ -144,7 +144,9 @@ module tb_sync #(
       requests[index].index = SCOUNT_W'(field[4]);
       requests[index].split = field[5][0];
       requests[index].applied = field[6][0];
+      // reserved bits at random, which the unit must ignore; quad belongs to the settings copy
       requests[index].sym = sym_cfg_t'($urandom());
+      requests[index].sym.quad = 1'b0;
       requests[index].sym.mode = sym_mode_t'(field[7][1:0]);
       requests[index].sym.len0 = SYM_LEN_W'(field[8]);
       requests[index].sym.lobes = field[9][0];
