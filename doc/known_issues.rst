@@ -50,18 +50,48 @@ Weaknesses
        CORDICs and four dividers for every dump, and the C/N0 estimate adds
        about 11,400 cells (3,600 flops) and raises the combiner's state RAM
        from two to five macros of 128x64 bits
-   * - secondary-code search of long codes
-     - ``sec_on`` applies the search to every channel, and a search takes up
-       to ``K`` windows of ``K`` dumps, so a channel with an 1,800-chip
-       secondary code (GPS L1C, BeiDou B1C pilots) would search for about
-       an hour and skip bit synchronization meanwhile; such channels must
-       run with ``sec_on`` = 0
-   * - secondary-code search on magnitude of short codes
-     - the magnitude search tolerates ``K >> 4`` disagreeing sets, which is
-       0 below 16 chips, so a 10-chip code locks only on a window with no
-       sign error and can take many windows at low C/N0; codes of five
-       chips or fewer cannot be searched on magnitude at all and can only
-       follow code 0
+   * - secondary-code search figures rest on the codes
+     - the figures of ``make sync-search`` use team-made codes drawn again
+       until no other cyclic shift agrees with the code, or with its chip
+       changes, in more than 60% of its chips. With plain random codes the
+       search locks on the right phase within two windows in 986 (``K`` =
+       25), 920 (``K`` = 20, signed), 766 (``K`` = 10 on magnitude) and 917
+       (``K`` = 20 on magnitude) of 1,000 trials. The standard secondary
+       codes are believed to meet the 60% bound, which was not checked
+       against their tables, as none is in the repository
+   * - short search windows on magnitude
+     - with ``W`` = 16 the magnitude search has no margin for one sign
+       error at ``K`` = 5, 6, 9 to 14 and 17 to 20, so short windows suit
+       only some code lengths
+   * - channel that can never align
+     - a channel with ``sym.mode`` = 2, ``sym.sec_search`` = 1 and code 0
+       shorter than two chips never aligns, and the commit is not refused
+   * - two streams on one grid
+     - the epoch move puts boundaries on stream 0's grid. Stream 1 forms
+       symbols only when its data index reaches multiples of ``N1`` on that
+       grid, which holds for the standard signals, whose data codes follow
+       code 0 with the same offset; the commit check does not test it
+   * - histogram after a secondary lock
+     - in histogram mode the sets between a secondary lock and the lane's
+       move of the index (one or two dumps) enter the histogram, wiped at
+       the old index. The first histogram symbol after an epoch move
+       includes the move's partial dump, and its first sample index is the
+       move set's boundary
+   * - histogram symbol during a pending move
+     - a histogram-mode symbol that completes on a set meeting a pending
+       move is checked by the model's unit test only, because no top-level
+       or unit case stalls a move long enough
+   * - unit testbench references
+     - the unit testbenches of the synchronization unit, its search engine
+       and the combiner keep references of their own
+       (``sync_ref.py``, ``search_ref.py``, ``combloop_ref.py``), written
+       from the specification, beside the project's model, which the
+       top-level tests compare. The search engine's rule for the smallest
+       hypothesis on a tie is checked only through its internal decision,
+       because a tied window never locks
+   * - synchronization unit resets
+     - the unit testbench resets the unit with an update in its pipeline
+       before the offer, not while its records are being sent
    * - secondary-code relation limits
      - ``sec[j].offset`` holds 0 to 31 epochs, and the relation of a
        following code holds only when its length divides that of code 0
@@ -73,11 +103,9 @@ Weaknesses
        ``lane_with_code_sync_follow`` align a split channel whose codes 1
        and 2 follow code 0 at random offsets, and every other L1 lane case
        carries random follower fields that must have no effect. The
-       top-level cases use
-       shortened codes (at most 2^20 samples a stream), so the 100-chip E5
-       pilot secondary codes run only in the unit testbench. The unit
-       testbench's synchronization reference is not compared with the
-       model
+       top-level cases use shortened codes (at most 2^20 samples a
+       stream), so the 100-chip E5 pilot secondary codes run only in the
+       unit testbench
    * - full load with the loops closed
      - in ``top_full_load_closed`` only the first two boundary bursts of
        each band have every channel in one chunk, the later ones span two
