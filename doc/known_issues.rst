@@ -79,8 +79,9 @@ Weaknesses
        move set's boundary
    * - histogram symbol during a pending move
      - a histogram-mode symbol that completes on a set meeting a pending
-       move is checked by the model's unit test only, because no top-level
-       or unit case stalls a move long enough
+       move is reached by the model's unit test and by the unit testbench,
+       whose moves land up to two dumps late, but by no top-level case,
+       because the lane ends a move at the next set
    * - unit testbench references
      - the unit testbenches of the synchronization unit, its search engine
        and the combiner keep references of their own
