@@ -6,4 +6,6 @@ rb_cover_loop_regs.sv
 rb_cover_meas.sv
 rb_cover_host_ring.sv
 rb_cover_host_regs.sv
+rb_cover_sync.sv
+rb_cover_sync_search.sv
 rb_cover_bind.sv

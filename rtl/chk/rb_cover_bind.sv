@@ -77,10 +77,41 @@ bind rb_host_ring rb_cover_host_ring u_cover_host_ring (
 );
 
 bind rb_host_regs rb_cover_host_regs u_cover_host_regs (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .write_done  (s_axil_bvalid && s_axil_bready),
+    .write_resp  (axi_resp_t'(s_axil_bresp)),
+    .read_done   (s_axil_rvalid && s_axil_rready),
+    .read_resp   (axi_resp_t'(s_axil_rresp)),
+    .sync_refused(state_q == ST_CHECK && check_count_q == CheckLast && check_error == CFG_ERR_SYNC)
+);
+
+bind rb_sync_step rb_cover_sync u_cover_sync (
     .clk       (clk),
     .rst_n     (rst_n),
-    .write_done(s_axil_bvalid && s_axil_bready),
-    .write_resp(axi_resp_t'(s_axil_bresp)),
-    .read_done (s_axil_rvalid && s_axil_rready),
-    .read_resp (axi_resp_t'(s_axil_rresp))
+    .step      (step_q),
+    .current   (from_set && current_q),
+    .changed   (changed_p_q),
+    .aligned   (aligned_on_p_q),
+    .histogram (hist_on_p_q),
+    .move_epoch(move_epoch_next),
+    .symbol_on (complete_symbol)
+);
+
+bind rb_sync_search rb_cover_sync_search #(
+    .CHANNELS(CHANNELS)
+) u_cover_sync_search (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .request_valid (request_valid),
+    .request_queued(queued_q[request.ch]),
+    .drop_valid    (drop_valid),
+    .drop_ch       (drop_ch),
+    .search_drop   (drop_hit),
+    .search_lock   (score_done && score_lock && !score_abort),
+    .magnitude     (slot_q.magnitude),
+    .write_held    (write_pending_q && result_ch_valid && !write_drop),
+    .write_ch      (write_ch_q),
+    .consume_valid (consume_valid),
+    .consume_ch    (consume_ch)
 );

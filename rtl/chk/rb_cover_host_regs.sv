@@ -6,7 +6,8 @@ module rb_cover_host_regs
     input logic      write_done,
     input axi_resp_t write_resp,
     input logic      read_done,
-    input axi_resp_t read_resp
+    input axi_resp_t read_resp,
+    input logic      sync_refused
 );
 
   default clocking cb @(posedge clk);
@@ -19,5 +20,9 @@ module rb_cover_host_regs
   cover property (write_done && write_resp == AXI_SLVERR);
   c_axil_read_slverr :
   cover property (read_done && read_resp == AXI_SLVERR);
+
+  // commit refused for its symbol settings
+  c_commit_refused_sync :
+  cover property (sync_refused);
 
 endmodule
