@@ -721,17 +721,24 @@ than 0.1 lines and branches a processor second, and ``coverage_summary.py
 --plan`` writes the tests above that point as the counted list. Every other
 test is left out with its reason, which the run prints.
 
-The list was ranked from a run on the present RTL, so a change that moves
-coverage between tests is followed by a new ranking. A test added to a
-``tests.yaml`` list is reported by the run as not yet ranked until the list
-is written again.
+The list was ranked from a run on the RTL before the rework of the
+synchronization unit, so a change that moves coverage between tests is
+followed by a new ranking. A test added to a ``tests.yaml`` list is reported
+by the run as not yet ranked until the list is written again. The sixteen
+unit tests of the reworked unit (``sync_window_signed`` to
+``sync_reset_traffic`` and the ``sync_search_*`` tests) were added to the end
+of the list by hand, unranked, because a new ranking run did not fit the
+time. Together with ``host_commit_checks`` they hit every cover point of the
+reworked unit, and each needs under 15 s of processor time in the coverage
+build. The five ``top_sync_*`` tests are left out by hand until a ranking
+run has measured them in the coverage build.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Names
-   * - Counted (46)
+   * - Counted (62)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
        ``acq_search_l1_small``, ``acq_search_lost``,
        ``acq_search_random_1``, ``acq_search_saturate``,
@@ -749,7 +756,18 @@ is written again.
        ``meas_regs``, ``meas_reset``, ``ring_resets``,
        ``sched_commit_inflight_small``, ``sched_random_small_sideband``,
        ``sync_secondary_data``, ``sync_symbols_off``, ``top_fe_reset``,
-       ``top_intake_sideband``, ``top_reset_core_dma``
+       ``top_intake_sideband``, ``top_reset_core_dma``, and by hand
+       ``sync_window_signed``, ``sync_window_magnitude``,
+       ``sync_restart_search``, ``sync_secondary_symbols``,
+       ``sync_secondary_streams``, ``sync_settings_change``,
+       ``sync_small_build``, ``sync_reset_traffic``, ``sync_search_signed``,
+       ``sync_search_magnitude``, ``sync_search_mixed``,
+       ``sync_search_small``, ``sync_search_busy``, ``sync_search_directed``,
+       ``sync_search_drain``, ``sync_search_drain_small``
+   * - Left out by hand, not yet measured in the coverage build (5)
+     - ``top_sync_commit_refused``, ``top_sync_mixed_sky_e5``,
+       ``top_sync_mixed_sky_l1``, ``top_sync_restart_search``,
+       ``top_sync_restart_symbols``
    * - Left out, adding under 0.1 lines and branches a processor second to
        the tests above them (160)
      - every other test with a testbench top, each named with its reason in
@@ -951,6 +969,36 @@ required as soon as it is written.
      - ``rb_top``
      - a sample is offered in the first cycle after the front-end reset
        pin, or the synchronized front-end reset, is released
+   * - ``c_window_lock_signed``, ``c_window_lock_magnitude``
+     - ``rb_sync_search``
+     - a signed search, or a search on magnitude, ends with a lock and
+       leaves a result
+   * - ``c_lock_after_result_waited``
+     - ``rb_sync_search``
+     - a lock is applied from a result whose write was held for a cycle
+       because the pipeline looked a result up in the same cycle
+   * - ``c_request_replaced``
+     - ``rb_sync_search``
+     - a window completes while the channel's previous request is still
+       queued, and replaces it
+   * - ``c_search_dropped``
+     - ``rb_sync_search``
+     - a start initialization or settings change drops the channel's
+       search while the engine works on it
+   * - ``c_settings_flush``
+     - ``rb_sync_step``
+     - a set of a running channel changes its synchronization settings,
+       which clears its state and sends a flush item
+   * - ``c_epoch_move_secondary_grid``
+     - ``rb_sync_step``
+     - an aligned channel in secondary mode finds its boundary off the
+       symbol grid and moves the epoch count
+   * - ``c_symbols_both_streams``
+     - ``rb_sync_step``
+     - one update completes a symbol on stream 0 and on stream 1
+   * - ``c_commit_refused_sync``
+     - ``rb_host_regs``
+     - a commit is refused with ``CFG_ERR_SYNC``
 
 Mutants
 -------
