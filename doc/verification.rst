@@ -721,24 +721,22 @@ than 0.1 lines and branches a processor second, and ``coverage_summary.py
 --plan`` writes the tests above that point as the counted list. Every other
 test is left out with its reason, which the run prints.
 
-The list was ranked from a run on the RTL before the rework of the
-synchronization unit, so a change that moves coverage between tests is
-followed by a new ranking. A test added to a ``tests.yaml`` list is reported
-by the run as not yet ranked until the list is written again. The sixteen
-unit tests of the reworked unit (``sync_window_signed`` to
-``sync_reset_traffic`` and the ``sync_search_*`` tests) were added to the end
-of the list by hand, unranked, because a new ranking run did not fit the
-time. Together with ``host_commit_checks`` they hit every cover point of the
-reworked unit, and each needs under 15 s of processor time in the coverage
-build. The five ``top_sync_*`` tests are left out by hand until a ranking
-run has measured them in the coverage build.
+The list was last ranked after the rework of the synchronization unit,
+from a run limited to the builds that the change touched: the tests counted
+before and every ``sync_*`` and ``top_sync_*`` test (80 tests, all passing).
+The other tests left out were not run again and keep the reasons of the
+last run of every test, which found each adding under 0.1 lines and
+branches a processor second to the counted list of that run. A change that moves coverage
+between tests is followed by a new ranking. A test added to a ``tests.yaml``
+list is reported by the run as not yet ranked until the list is written
+again.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Names
-   * - Counted (62)
+   * - Counted (48)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
        ``acq_search_l1_small``, ``acq_search_lost``,
        ``acq_search_random_1``, ``acq_search_saturate``,
@@ -753,23 +751,13 @@ run has measured them in the coverage build.
        ``loop_aiding``, ``loop_extremes``, ``loop_regs``,
        ``loop_single``, ``loop_split``, ``meas_epoch_random``,
        ``meas_epoch_sideband``, ``meas_mark``, ``meas_pps``,
-       ``meas_regs``, ``meas_reset``, ``ring_resets``,
-       ``sched_commit_inflight_small``, ``sched_random_small_sideband``,
-       ``sync_secondary_data``, ``sync_symbols_off``, ``top_fe_reset``,
-       ``top_intake_sideband``, ``top_reset_core_dma``, and by hand
-       ``sync_window_signed``, ``sync_window_magnitude``,
-       ``sync_restart_search``, ``sync_secondary_symbols``,
-       ``sync_secondary_streams``, ``sync_settings_change``,
-       ``sync_small_build``, ``sync_reset_traffic``, ``sync_search_signed``,
-       ``sync_search_magnitude``, ``sync_search_mixed``,
-       ``sync_search_small``, ``sync_search_busy``, ``sync_search_directed``,
-       ``sync_search_drain``, ``sync_search_drain_small``
-   * - Left out by hand, not yet measured in the coverage build (5)
-     - ``top_sync_commit_refused``, ``top_sync_mixed_sky_e5``,
-       ``top_sync_mixed_sky_l1``, ``top_sync_restart_search``,
-       ``top_sync_restart_symbols``
+       ``meas_regs``, ``meas_reset``, ``sched_commit_inflight_small``,
+       ``sched_random_small_sideband``, ``sync_reset_traffic``,
+       ``sync_search_directed``, ``sync_secondary_bits``,
+       ``sync_secondary_streams``, ``sync_symbols_off``, ``top_fe_reset``,
+       ``top_intake_sideband``, ``top_reset_core_dma``
    * - Left out, adding under 0.1 lines and branches a processor second to
-       the tests above them (160)
+       the tests above them (179)
      - every other test with a testbench top, each named with its reason in
        ``dv/coverage_tests.yaml``
    * - Left out, no testbench top (the generator is the test) (10)
