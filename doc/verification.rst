@@ -832,17 +832,22 @@ than 0.1 lines and branches a processor second, and ``coverage_summary.py
 --plan`` writes the tests above that point as the counted list. Every other
 test is left out with its reason, which the run prints.
 
-The list was ranked from a run on the present RTL, so a change that moves
-coverage between tests is followed by a new ranking. A test added to a
-``tests.yaml`` list is reported by the run as not yet ranked until the list
-is written again.
+The list was last ranked after the rework of the synchronization unit,
+from a run limited to the builds that the change touched: the tests counted
+before and every ``sync_*`` and ``top_sync_*`` test (80 tests, all passing).
+The other tests left out were not run again and keep the reasons of the
+last run of every test, which found each adding under 0.1 lines and
+branches a processor second to the counted list of that run. A change that moves coverage
+between tests is followed by a new ranking. A test added to a ``tests.yaml``
+list is reported by the run as not yet ranked until the list is written
+again.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Names
-   * - Counted (46)
+   * - Counted (48)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
        ``acq_search_l1_small``, ``acq_search_lost``,
        ``acq_search_random_1``, ``acq_search_saturate``,
@@ -857,12 +862,13 @@ is written again.
        ``loop_aiding``, ``loop_extremes``, ``loop_regs``,
        ``loop_single``, ``loop_split``, ``meas_epoch_random``,
        ``meas_epoch_sideband``, ``meas_mark``, ``meas_pps``,
-       ``meas_regs``, ``meas_reset``, ``ring_resets``,
-       ``sched_commit_inflight_small``, ``sched_random_small_sideband``,
-       ``sync_secondary_data``, ``sync_symbols_off``, ``top_fe_reset``,
+       ``meas_regs``, ``meas_reset``, ``sched_commit_inflight_small``,
+       ``sched_random_small_sideband``, ``sync_reset_traffic``,
+       ``sync_search_directed``, ``sync_secondary_bits``,
+       ``sync_secondary_streams``, ``sync_symbols_off``, ``top_fe_reset``,
        ``top_intake_sideband``, ``top_reset_core_dma``
    * - Left out, adding under 0.1 lines and branches a processor second to
-       the tests above them (160)
+       the tests above them (179)
      - every other test with a testbench top, each named with its reason in
        ``dv/coverage_tests.yaml``
    * - Left out, no testbench top (the generator is the test) (10)
@@ -1062,6 +1068,36 @@ required as soon as it is written.
      - ``rb_top``
      - a sample is offered in the first cycle after the front-end reset
        pin, or the synchronized front-end reset, is released
+   * - ``c_window_lock_signed``, ``c_window_lock_magnitude``
+     - ``rb_sync_search``
+     - a signed search, or a search on magnitude, ends with a lock and
+       leaves a result
+   * - ``c_lock_after_result_waited``
+     - ``rb_sync_search``
+     - a lock is applied from a result whose write was held for a cycle
+       because the pipeline looked a result up in the same cycle
+   * - ``c_request_replaced``
+     - ``rb_sync_search``
+     - a window completes while the channel's previous request is still
+       queued, and replaces it
+   * - ``c_search_dropped``
+     - ``rb_sync_search``
+     - a start initialization or settings change drops the channel's
+       search while the engine works on it
+   * - ``c_settings_flush``
+     - ``rb_sync_step``
+     - a set of a running channel changes its synchronization settings,
+       which clears its state and sends a flush item
+   * - ``c_epoch_move_secondary_grid``
+     - ``rb_sync_step``
+     - an aligned channel in secondary mode finds its boundary off the
+       symbol grid and moves the epoch count
+   * - ``c_symbols_both_streams``
+     - ``rb_sync_step``
+     - one update completes a symbol on stream 0 and on stream 1
+   * - ``c_commit_refused_sync``
+     - ``rb_host_regs``
+     - a commit is refused with ``CFG_ERR_SYNC``
 
 Mutants
 -------
