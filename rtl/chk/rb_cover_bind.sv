@@ -104,7 +104,7 @@ bind rb_sync_search rb_cover_sync_search #(
     .clk           (clk),
     .rst_n         (rst_n),
     .request_valid (request_valid),
-    .request_queued(queued_q[request.ch]),
+    .request_queued(1'(((1 << CH_W)'(queued_q)) >> request.ch)),
     .drop_valid    (drop_valid),
     .drop_ch       (drop_ch),
     .search_drop   (drop_hit),

@@ -24,7 +24,7 @@ module rb_cover_sync_search
   default disable iff (!rst_n);
 
   // channels whose result write waited behind a lookup
-  logic [CHANNELS-1:0] waited_q;
+  logic [(1<<CH_W)-1:0] waited_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

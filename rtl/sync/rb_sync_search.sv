@@ -349,13 +349,22 @@ module rb_sync_search
 
   always_comb begin
     held_next = held_q;
-    looked_up = 1'b0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (consume_valid && consume_ch == CH_W'(ch)) held_next[ch] = 1'b0;
       if (drop_valid && drop_ch == CH_W'(ch)) held_next[ch] = 1'b0;
       if (write_now && write_ch_q == CH_W'(ch)) held_next[ch] = 1'b1;
-      if (result_ch == CH_W'(ch)) looked_up = held_next[ch];
     end
+  end
+
+  logic [(1<<CH_W)-1:0] held_wide;
+
+  assign held_wide = (1 << CH_W)'(held_q);
+
+  // a lookup holds the write back, so only a consume or a drop in the same cycle can change
+  // the flag it reads; taking the flag by index keeps the lookup a mux tree
+  always_comb begin
+    looked_up = held_wide[result_ch] &&
+        !(consume_valid && consume_ch == result_ch) && !(drop_valid && drop_ch == result_ch);
   end
 
   always_ff @(posedge clk) begin
