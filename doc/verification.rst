@@ -1143,64 +1143,64 @@ generator were named.
      - Control rows
    * - intake
      - 155
-     - 5.4
+     - 5.2
      - 6
      - 3
    * - ring
      - 61
-     - 2.1
+     - 2.0
      - 4
      - 2
    * - sched
      - 228
-     - 8.0
+     - 7.6
      - 9
      - 5
    * - lane
-     - 273
-     - 9.6
-     - 10
-     - 5
+     - 276
+     - 9.2
+     - 11
+     - 6
    * - code
      - 212
-     - 7.4
+     - 7.1
      - 8
      - 4
    * - comb
      - 210
-     - 7.4
-     - 10
-     - 5
+     - 7.0
+     - 11
+     - 6
    * - loop
      - 173
-     - 6.1
+     - 5.8
      - 9
      - 5
    * - host
-     - 319
-     - 11.2
-     - 12
-     - 6
+     - 325
+     - 10.9
+     - 13
+     - 7
    * - acq
      - 326
-     - 11.4
+     - 10.9
      - 12
      - 6
    * - meas
      - 214
-     - 7.5
+     - 7.1
      - 8
      - 4
    * - sync
-     - 107
-     - 3.8
+     - 216
+     - 7.2
+     - 8
      - 4
-     - 2
    * - total
-     - 2,278
+     - 2,396
      - 80
-     - 92
-     - 47
+     - 99
+     - 52
 
 The candidate lines are counted in the present RTL. Every unit holds at
 least its share. The ring, combiner and loop hold more, because rows are
@@ -1209,7 +1209,10 @@ datapath rows were added to it. The latest draw took one datapath row from
 the new lines of the lane, code generator and loop each (M083 to M085),
 then rows from the scheduler, code generator, host, acquisition and
 synchronization units up to their shares (M086 to M094), and then the two
-loop rows (M095, M096).
+loop rows (M095, M096). When the synchronization unit was rewritten, its four
+rows M041, M042, M093 and M094 left with their lines, and eight rows were
+drawn from its new lines (M097 to M104), then one from the new lines of the
+lane, the combiner and the host each (M105 to M107).
 
 The combiner row M022 (``if (ctx_q[StageWrite].split) begin``, in
 ``rb_comb_calc.sv``) is gone. Its line was deleted when the split-lobe
@@ -1219,13 +1222,13 @@ the module split that followed found no copy of it. No RTL file holds that
 line. The synchronization row M040 and the loop row M044 left for the same
 reason.
 
-Every row is killed by its test except three survivors. Two are proved
+Every row is killed by its test except four survivors. Two are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
 ``tools/mutant_equiv.sh ROW`` proves a row by comparing the synthesized
 mutant with the reference of its unchanged module, and ``mutants.py run
---proofs`` repeats the proof of every proved row that survives. The third
-is waived in ``dv/mutants/waived.txt``, which allows at most two rows, each
-with its reason. The run reports proved and waived rows apart.
+--proofs`` repeats the proof of every proved row that survives. The other
+two are waived in ``dv/mutants/waived.txt``, which allows at most two rows,
+each with its reason. The run reports proved and waived rows apart.
 
 .. list-table::
    :header-rows: 1
@@ -1255,6 +1258,15 @@ with its reason. The run reports proved and waived rows apart.
        job fields that every job read rewrites are changed. The proof script
        cannot build the scheduler context, whose RAMs are macros, and a
        proof would need the reset length as an assumption.
+   * - M105
+     - ``rb_lane_dp.sv``, output bank taken at the last group, condition
+       inverted
+     - waived
+     - The issue stage gives every group of a pass, and every cycle it waits
+       between them, the pass's bank and changes the bank only after the
+       pass's last group, so the stage one cycle behind the last group holds
+       the same bank. The datapath alone allows any bank on any group, so
+       the module proof finds the mutant different.
 
 M092 makes the search sequencer count its idle frames up, so every gap and
 the final flush last four frames instead of two. The results do not change,
