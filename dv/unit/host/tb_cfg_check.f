@@ -1,0 +1,1 @@
+tb_cfg_check.sv
