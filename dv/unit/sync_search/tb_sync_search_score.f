@@ -1,0 +1,1 @@
+tb_sync_search_score.sv
