@@ -56,6 +56,7 @@ module rb_sync_search_score
   logic [     Groups-1:0] group_on_q;
   logic [     Groups-1:0] group_top_q;
   logic [   ProductW-1:0] product_q;
+  logic [SEC_SCORE_W-1:0] window_q;
   logic [SEC_SCORE_W-1:0] threshold_q;
 
   always_ff @(posedge clk) begin
@@ -73,9 +74,10 @@ module rb_sync_search_score
         group_on_q[group]  <= GroupW'(group) < groups;
         group_top_q[group] <= GroupW'(group + 1) == groups;
       end
+      window_q  <= SEC_SCORE_W'(window);
       product_q <= ProductW'(window) * ProductW'(tolerance);
     end
-    threshold_q <= window - SEC_SCORE_W'(product_q >> 8);
+    threshold_q <= window_q - SEC_SCORE_W'(product_q >> 8);
   end
 
   // chip issue, one code index a cycle modulo the length
