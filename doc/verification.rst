@@ -609,6 +609,59 @@ bit synchronization and a commit to ten-epoch integrations, whose epoch
 move must not repeat the secondary move. The codes are shortened to fit the
 testbench's streams (``doc/known_issues.rst``).
 
+Symbol synchronization
+----------------------
+
+The cases of ``dv/tests/top/gen_sync.py`` run channels with synchronization
+settings of their own and compare every dump and symbol record with the
+model bit for bit. A probe in the synchronization unit (``tb_sync_probe``)
+compares every item of the symbol link, flush items included, with the
+model's, and the bound checker ``rb_sym_link_chk`` matches every symbol
+record with its link item in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channels and events
+   * - ``top_sync_mixed_sky_l1``
+     - a C/A-like data-only channel (histogram, ``N`` = 20), an E1-like
+       channel (25-chip pilot searched signed, ``N`` = 1, symbols on the
+       link only), an L1C-like channel whose 1,800-chip code 0 is found in
+       one window of 256 dumps, and a B1I-like data-only channel (20-chip
+       code searched on magnitude, then 20-epoch bits by histogram)
+   * - ``top_sync_mixed_sky_e5``
+     - a full-band AltBOC channel with one stream per lobe (``N`` = 20 and
+       ``N`` = 4) and three L5-like channels committed to ten-epoch
+       integrations after their lock at different grid offsets, each moved
+       onto the symbol grid; the data of both lie in quadrature to their
+       pilots (``sym.quad`` = 1), and every stream's soft values must be
+       clearly two-signed
+   * - ``top_sync_commit_refused``
+     - commits whose ``int_len`` does not divide ``N0`` or ``N1``, and the
+       invalid mode, each refused with ``CFG_ERR_SYNC`` while the channel
+       runs on; a lower error code wins where one also applies
+   * - ``top_sync_restart_search``
+     - two restarts while the channel's window search is queued or under
+       way, so that the generation comes back to the old run's value; the
+       old run's result never moves the new run
+   * - ``top_sync_restart_symbols``
+     - a stop and a restart in mid-symbol on two channels
+
+The unit testbench ``dv/unit/sync`` drives the unit alone with every setting
+at random per channel, moves that land up to two dumps late, restarts during
+searches, settings changes and resets with an update in the pipeline
+(``sync_*``). The search engine has a testbench of its own
+(``dv/unit/sync_search``): random codes of 2 to 2,048 chips, windows of 16
+to 256 signs with a known true phase and random sign errors, signed and on
+magnitude, drops at every stage, requests replaced, the secondary memory
+held busy, and every channel requesting at once, each search compared with
+``search_ref.py``, the testbench's reference written from the
+specification. ``sync_search_drain`` measures the drain of 80 queued
+searches at ``W`` = 256 and ``K`` = 2,048: 186,347 cycles (455 us). The score
+stage alone is tested with its inputs changed after the start
+(``sync_search_score_settings``, ``sync_search_score_window``).
+
 Secondary-code search figures
 -----------------------------
 
