@@ -94,9 +94,15 @@ within its time budget fails too.
 Results
 -------
 
-Every figure below was measured on the present RTL by ``make pnr``, each row
-by the unit's own ``make layout-UNIT`` target, which ``make pnr`` calls, and
-the equivalence by ``make equivalence-UNIT``. Parameters are those given to
+Every figure below was measured on the present RTL, each row by the unit's
+own ``make layout-UNIT`` target, which ``make pnr`` calls, and the
+equivalence by ``make equivalence-UNIT``. The rows of ``rb_lane``,
+``rb_code``, ``rb_comb``, ``rb_loop``, ``rb_sync`` and ``rb_host``, whose
+RTL or port types changed with the reworked symbol synchronization, come
+from one run of ``make pnr-UNIT`` each on the present RTL, and ``rb_code``,
+whose widths were only named, came out with the same netlist and figures as
+before. The other five rows come from the earlier ``make pnr`` run, and
+their RTL and the package types they use have not changed since. Parameters are those given to
 the unit's top, and a unit with none is the same in both builds. Cells count
 the standard cells of the routed unit, with taps, clock tree and repair
 buffers, and without fill. Area and utilization include the macros.
@@ -107,14 +113,14 @@ Unit       Parameters                                              Cells    Macr
 rb_intake  none                                                    62,138   0       8,233       48%          ``make layout-intake``
 rb_ring    LANES=2                                                 19,128   4       13,335      47%          ``make layout-ring``
 rb_sched   LANES=2, L1_CHANNELS=4, E5_CHANNELS=4                   55,431   3       11,032      54%          ``make layout-sched``
-rb_lane    none                                                    97,069   0       12,419      53%          ``make layout-lane``
+rb_lane    none                                                    95,472   0       12,378      52%          ``make layout-lane``
 rb_code    LANES=2, CHANNELS=8                                     82,110   18      57,028      46%          ``make layout-code``
-rb_comb    LANES=2, L1_CHANNELS=4                                  130,968  5       20,164      49%          ``make layout-comb``
-rb_loop    none                                                    20,973   3       6,058       48%          ``make layout-loop``
-rb_sync    none                                                    9,598    5       2,901       48%          ``make layout-sync``
+rb_comb    LANES=2, L1_CHANNELS=4                                  133,403  5       20,464      49%          ``make layout-comb``
+rb_loop    none                                                    20,654   3       6,037       48%          ``make layout-loop``
+rb_sync    CHANNELS=8                                              54,365   0       7,901       49%          ``make layout-sync``
 rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
 rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
-rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=4  35,469   17      11,388      48%          ``make layout-host``
+rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=4  38,777   17      11,686      49%          ``make layout-host``
 =========  ======================================================  =======  ======  ==========  ===========  ======================
 
 The worst setup slack is given at the slow corner and the worst hold slack
@@ -128,14 +134,14 @@ Unit       WC setup worst (ps)  BC hold worst (ps)  DRC  Nets routed         Equ
 rb_intake  +858.7               +14.0               0    65,350 of 65,350    proved       ``make equivalence-intake``
 rb_ring    +663.4               +8.4                0    17,720 of 17,720    proved       ``make equivalence-ring``
 rb_sched   +228.1               +24.9               0    57,240 of 57,240    proved       ``make equivalence-sched``
-rb_lane    +299.9               +22.6               0    99,851 of 99,851    proved       ``make equivalence-lane``
+rb_lane    +363.5               +28.4               0    98,268 of 98,268    proved       ``make equivalence-lane``
 rb_code    +566.7               +14.6               0    77,818 of 77,818    proved       ``make equivalence-code``
-rb_comb    +235.4               +11.9               0    137,941 of 137,941  proved       ``make equivalence-comb``
-rb_loop    +342.2               +22.8               0    20,586 of 20,586    proved       ``make equivalence-loop``
-rb_sync    +188.3               +13.1               0    9,122 of 9,122      proved       ``make equivalence-sync``
+rb_comb    +214.3               +14.1               0    141,492 of 141,492  proved       ``make equivalence-comb``
+rb_loop    +320.1               +27.5               0    20,556 of 20,556    proved       ``make equivalence-loop``
+rb_sync    +237.3               +15.5               0    53,299 of 53,299    proved       ``make equivalence-sync``
 rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
 rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
-rb_host    +602.5               +20.7               0    34,457 of 34,457    proved       ``make equivalence-host``
+rb_host    +508.2               +26.0               0    38,125 of 38,125    proved       ``make equivalence-host``
 =========  ===================  ==================  ===  ==================  ===========  ===========================
 
 Every unit routes every net with no DRC violation, meets setup and hold at
