@@ -93,9 +93,9 @@ build. The unit rows and the full-build row of this table come from earlier
 runs (the full build then met the clock with 150 ps held back by 1 ps), and
 the layout-build row from a run before the layout build gained the
 acquisition engine. On the present RTL, ``make synth`` meets the core clock
-on the full build with 150 ps held back and 37 ps to spare (see the end of
+on the full build with 150 ps held back and 0 ps to spare (see the end of
 the layout section), ``make gate-synth`` meets it on the layout build with
-150 ps held back and 12 ps to spare (564,006 cells, 130,050 registers), and
+150 ps held back and 20 ps to spare (612,199 cells, 142,830 registers), and
 the synthesis estimate of each unit alone is given beside its routed slack
 in the layout section.
 
@@ -321,10 +321,12 @@ Remaining margins
 -----------------
 
 On the present RTL the full build meets the core clock with 150 ps of setup
-uncertainty held back and 37 ps to spare (``make synth``), so every
-core-clock path has at least 187 ps to spare by the estimate. The latest
-path then runs through a twiddle product of the acquisition transform. An
-earlier run, in which the full build met the clock by 1 ps with 150 ps held
+uncertainty held back and 0 ps to spare (``make synth``), so every
+core-clock path has at least 150 ps to spare by the estimate. The latest
+path then runs through the epoch register of the measurement unit. The run
+before the present search engine missed by 0 ps, within the estimate's
+spread, at the engine's result lookup, which then ran as a chain over every
+channel and is now a mux tree. An earlier run, in which the full build met the clock by 1 ps with 150 ps held
 back, had its latest path in a single 32-bit add of the lane set-up (three
 times the code rate). Hold was not timed in these runs, because synthesis
 does not time it. The layouts of the units time it at the fast corner.
@@ -377,10 +379,15 @@ reaches many macros (``rb_host``, ``rb_sched``, ``rb_acq``) and about
 
 ``make synth`` was run on the full build with the 150 ps held back (the
 figures of the results table above come from earlier runs). Synthesis
-reports 1,057,631 cells, 259,597 of them registers, and an area of 303,397
-square microns, and meets the core clock with 37 ps to spare by its
-estimate of the layout. The late path now runs through a twiddle product of
-the acquisition transform (``u_acq.u_fft.g_stage[10].u_stage``). An earlier
+reports 1,070,956 cells, 266,091 of them registers, and an area of 309,567
+square microns, and meets the core clock with 0 ps to spare by its
+estimate of the layout. The late path now runs through the measurement
+unit's epoch register (``u_meas.u_epoch.instant_q`` to
+``u_meas.u_epoch.rel_lo_q``), and the next ones through the acquisition
+transform's twiddle products and the synchronization unit's histogram
+position. The run before the synchronization rework, with 1,057,631 cells,
+met the clock with 37 ps to spare through a twiddle product of the
+acquisition transform (``u_acq.u_fft.g_stage[10].u_stage``). An earlier
 run on the RTL before the present loop unit missed by 2 ps at the loop's
 aiding cross sum (``u_loop.step_q`` to ``u_loop.u_calc.cross_q``), which the
 present loop RTL no longer shows.
