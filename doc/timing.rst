@@ -383,9 +383,8 @@ reports 1,070,956 cells, 266,091 of them registers, and an area of 309,567
 square microns, and meets the core clock with 0 ps to spare by its
 estimate of the layout. The late path now runs through the measurement
 unit's epoch register (``u_meas.u_epoch.instant_q`` to
-``u_meas.u_epoch.rel_lo_q``), and the next ones through the acquisition
-transform's twiddle products and the synchronization unit's histogram
-position. The run before the synchronization rework, with 1,057,631 cells,
+``u_meas.u_epoch.rel_lo_q``), and the next ones through a twiddle product
+of the acquisition transform and the lane set-up's 32-bit add. The run before the synchronization rework, with 1,057,631 cells,
 met the clock with 37 ps to spare through a twiddle product of the
 acquisition transform (``u_acq.u_fft.g_stage[10].u_stage``). An earlier
 run on the RTL before the present loop unit missed by 2 ps at the loop's
