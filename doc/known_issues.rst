@@ -210,8 +210,11 @@ Weaknesses
 Checks not yet run
 ------------------
 
-``make gate-test`` has not been run since ``gate_two_lane`` gained the
-register check that the second lane took chunks. The check passes at RTL in
-``top_gate_two_lane``. ``make pnr``, ``make equivalence``, ``make
-gate-synth``, ``make gate-test`` and ``make gate-xreset`` stay outside CI,
-and their latest results are in the layout document.
+``make pnr`` did not run as one command on the present RTL. The six units
+whose RTL or port types changed with the synchronization rework were laid
+out and proved again one by one (``make pnr-UNIT``), and the other five keep
+the results of the earlier run. ``top_two_lane`` was not run again on the
+present netlist (``gate_two_lane`` was). ``make pnr``, ``make
+equivalence``, ``make gate-synth``, ``make gate-test`` and ``make
+gate-xreset`` stay outside CI, and their latest results are in the layout
+document.

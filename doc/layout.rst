@@ -162,10 +162,10 @@ Gate level
 ----------
 
 ``make gate-synth`` synthesizes the whole layout build against
-``syn/rb_top.sdc``, with its 150 ps of setup uncertainty. The netlist holds
-564,006 cells, 130,050 of them registers, in 223,663 square microns, and
-meets the core clock with 12 ps to spare by the estimate of the layout. The
-run took 955 s on one thread.
+``syn/rb_top.sdc``, with its 150 ps of setup uncertainty. On the present
+RTL the netlist holds 612,199 cells, 142,830 of them registers, in 228,957
+square microns, and meets the core clock with 20 ps to spare by the
+estimate of the layout. The run took 269 s.
 
 ``make gate-xreset`` runs ``dv/gate/tb_gate_xreset.sv`` against that
 netlist with the ASAP7 cell models, every register starting unknown. Both
@@ -194,24 +194,25 @@ time. A lane holds at most two jobs, so this shows that the second lane took
 chunks, with no probe of the lanes, and a one-lane build fails the check.
 The check is testbench code and runs in both ``make gate-test`` and
 ``top_gate_two_lane``. At RTL the lane job checker also prints each lane's
-job count. The gate-level results in the table below were taken before the
-check was added, and ``make gate-test`` has not been run with it.
-``top_two_lane`` itself stays an RTL test, and it also passes on the
-netlist when ``make gate-test`` is given ``GATE_TEST=top_two_lane``,
+job count. On the present netlist the check saw four channels held by
+lanes at one time. ``top_two_lane`` itself stays an RTL test. It also passed
+on the netlist of the RTL before the synchronization rework, when
+``make gate-test`` was given ``GATE_TEST=top_two_lane``,
 ``GATE_CASE=two_lane``, ``GATE_GEN=dv/tests/top/gen_top.py`` and
-``GATE_MAX_CYCLES=1500000``.
+``GATE_MAX_CYCLES=1500000``, and was not run on the present netlist.
 
 ====================  ===================================  ======  ========
 Target                Run                                  Result  Time
 ====================  ===================================  ======  ========
-``make gate-synth``   layout build, 564,006 cells          met     955 s
-``make gate-xreset``  2,000 core cycles after reset        passed  36 s
-``make gate-test``    ``gate_two_lane``, 8 dump records    passed  1,772 s
+``make gate-synth``   layout build, 612,199 cells          met     269 s
+``make gate-xreset``  2,000 core cycles after reset        passed  9 s
+``make gate-test``    ``gate_two_lane``, 8 dump records    passed  239 s
 ``make gate-test``    ``top_two_lane``, 57 dump records    passed  1,299 s
 ====================  ===================================  ======  ========
 
-The times are wall times on a machine shared with other jobs, whose load
-fell from about 20 to under 10 between the two ``make gate-test`` runs.
+The first three rows are of the present RTL. The ``top_two_lane`` row is of
+the netlist before the synchronization rework. The times are wall times on a
+machine shared with other jobs.
 
 Run time
 --------
