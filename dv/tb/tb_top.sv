@@ -1354,6 +1354,9 @@ module tb_top;
       do @(posedge core_clk); while (!m_axi_awvalid && core_cycle < deadline);
       if (!m_axi_awvalid) report("no DMA burst to hold across the front-end reset");
     end
+    // assert on the edge that presents an L1 sample, so the reset meets a sample in flight
+    @(negedge fe_clk);
+    if (!samples.l1_phase) @(negedge fe_clk);
     @(posedge fe_clk);
     fe_rst_n <= 1'b0;
     // the core side takes accesses while the front end is in reset
