@@ -979,10 +979,10 @@ Results
 
 The figures are those of the coverage step of ``.ci/run`` on a clean clone
 on an eight-core machine, with every model compiled from scratch. The run is
-bound by its longest path, the build of the one-lane top (about 520 s with
-four compile jobs, most of it in one large file of the testbench) followed
-by its longest counted test. On two cores it would be bound by its
-processor time, about 20 minutes by that figure; it was not measured there.
+bound by its longest path, the build of the host unit testbench (712 s, most
+of it in one large generated function of the testbench), while the one-lane
+top builds in about 330 s. On two cores it would be bound by its processor
+time, about 20 minutes by that figure; it was not measured there.
 
 .. list-table::
    :header-rows: 1
@@ -990,17 +990,17 @@ processor time, about 20 minutes by that figure; it was not measured there.
    * - Figure (``make coverage``)
      - Result
    * - tests counted
-     - 46, every one passing
+     - 48, every one passing
    * - RTL lines
-     - 5,963 of 6,051 (98.5%)
+     - 6,429 of 6,529 (98.5%)
    * - RTL branches
-     - 2,587 of 2,698 (95.9%)
+     - 2,734 of 2,850 (95.9%)
    * - cover points
-     - all 45 hit
+     - all 54 hit
    * - processor time
-     - 2,350 s
+     - 2,373 s
    * - wall time, eight cores
-     - 523 s
+     - 712 s
 
 Every test with a testbench top that passes in the coverage build reached
 98.6% of the lines and 96.1% of the branches together in the ranking run,
