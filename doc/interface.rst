@@ -777,6 +777,7 @@ and the configuration-error interrupt is raised.
 .. include:: interface/comb.rst
 .. include:: interface/loop.rst
 .. include:: interface/sync.rst
+.. include:: interface/dec.rst
 .. include:: interface/acq.rst
 .. include:: interface/meas.rst
 .. include:: interface/host.rst

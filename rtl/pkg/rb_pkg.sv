@@ -695,14 +695,15 @@ package rb_pkg;
   localparam int unsigned BEAT_W = 128;
   localparam int unsigned BEAT_BYTES = 16;
 
-  typedef enum logic [1:0] {
-    RING_DUMP = 2'd0,
-    RING_MEAS = 2'd1,
-    RING_SYM  = 2'd2,
-    RING_ACQ  = 2'd3
+  typedef enum logic [2:0] {
+    RING_DUMP = 3'd0,
+    RING_MEAS = 3'd1,
+    RING_SYM  = 3'd2,
+    RING_ACQ  = 3'd3,
+    RING_DEC  = 3'd4
   } ring_id_t;
 
-  localparam int unsigned N_HOST_RINGS = 4;
+  localparam int unsigned N_HOST_RINGS = 5;
   localparam int unsigned DUMP_BEATS = 8;
   localparam int unsigned MEAS_BEATS = 4;
   localparam int unsigned MEAS_EPOCH_W = 32;
@@ -715,7 +716,8 @@ package rb_pkg;
     REC_DUMP = 4'h1,
     REC_MEAS = 4'h2,
     REC_SYM  = 4'h3,
-    REC_ACQ  = 4'h4
+    REC_ACQ  = 4'h4,
+    REC_DEC  = 4'h5
   } rec_type_t;
 
   // record header, beat 0 bits 63:0 of every record
@@ -790,28 +792,33 @@ package rb_pkg;
     IRQ_STREAM_RESTART = 10,
     IRQ_ACQ_DONE       = 11,
     IRQ_COAST_TIMEOUT  = 12,
-    IRQ_TIME_MARK      = 13
+    IRQ_TIME_MARK      = 13,
+    IRQ_DEC_RING       = 14,
+    IRQ_DEC_DROP       = 15
   } irq_cause_t;
 
-  localparam int unsigned N_IRQ = 14;
+  localparam int unsigned N_IRQ = 16;
 
   // register blocks held by the units behind the host's register bus;
   // unit u answers byte offsets REG_UNIT_BASE * (u + 1) to REG_UNIT_BASE * (u + 2) - 1,
-  // and the loop also answers channel block offsets 0xC0 to 0xFF
+  // the loop also answers channel block offsets 0xC0 to 0xFF, and the decoder
+  // its code memory window
   typedef enum logic [2:0] {
     REG_UNIT_INTAKE = 3'd0,
     REG_UNIT_MEAS   = 3'd1,
     REG_UNIT_ACQ    = 3'd2,
     REG_UNIT_COMB   = 3'd3,
-    REG_UNIT_LOOP   = 3'd4
+    REG_UNIT_LOOP   = 3'd4,
+    REG_UNIT_DEC    = 3'd5
   } reg_unit_t;
 
-  localparam int unsigned N_REG_UNITS = 5;
+  localparam int unsigned N_REG_UNITS = 6;
   localparam int unsigned REG_UNIT_BASE = 4096;
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned REG_CHAN_LOOP_OFFSET = 192;
   localparam int unsigned REG_CHAN_LOOP_WORDS = 16;
   localparam int unsigned REG_CHAN_FLAG = 32768;
+  localparam int unsigned REG_DEC_CODE_FLAG = 32768;
 
   // register words
   localparam int unsigned BYTE_W = 8;

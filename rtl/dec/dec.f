@@ -1,0 +1,1 @@
+rb_dec_pkg.sv
