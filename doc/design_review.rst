@@ -382,3 +382,76 @@ symbol link) was reviewed in the same way before its design work began.
        result at the start, with the generation wrapped),
        ``sync_search_directed`` (drops at every stage of the engine), and
        ``top_sync_restart_search`` at the top level
+
+Review of the decoder
+---------------------
+
+The decoder (the symbol link, rb_dec and the fifth ring) was reviewed in the
+same way before its design work began.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR16
+     - A GPS L1C channel's data code has no secondary code, so the data
+       index on the link is constant and every symbol or none looks like a
+       frame start. The subframe 1 decisions and both LDPC codewords fail
+       on every frame, and on GPS L5 the data index cannot give Q5's
+       20-chip phase.
+     - serious
+     - The link and every job carry code 0's secondary index, and frames
+       and symbol pairs align on it (``ALIGN_SECONDARY`` with
+       ``sec_start``).
+     - TESTS_DR16
+   * - DR17
+     - After the Q5 lock the first I5 symbol that reaches the decoder is
+       the second output of a bit half of the time, and with path metrics
+       carried between windows every record of the run is wrong. SBAS has
+       no secondary code at all.
+     - serious
+     - Continuous formats take the pair phase from code 0's index where
+       the signal fixes it, and otherwise slip one symbol after a
+       programmable number of windows whose path cost exceeds a threshold.
+       The record reports the phase.
+     - TESTS_DR17
+   * - DR18
+     - An L1C frame needs at least 1,032 bits of header, time, decisions
+       and information bits, more than an 8-beat record.
+     - serious
+     - A frame is written as one record per section or codeword, each
+       with the stream's frame number and its part index, the last part
+       flagged.
+     - TESTS_DR18
+   * - DR20
+     - An L1C channel 1,700 symbols into a frame is stopped and restarted
+       twice. The generation wraps to its old value before the decoder
+       sees a symbol of the new run, so the new run's first symbols
+       complete the old frame. A format commit changes no generation.
+     - serious
+     - A flush item on the link at every start initialization and every
+       settings change, and a flush at every commit of the stream's
+       decoder registers, drop the alignment, the partial frame and the
+       jobs not yet copied.
+     - TESTS_DR20
+   * - DR21
+     - A sync-pattern frame is confirmed only when the next frame's
+       pattern arrives, so a region sized for one frame loses symbols.
+     - minor
+     - The region holds the next frame's pattern as well, and a commit is
+       refused whose region is smaller than the frame and 192 symbols.
+     - TESTS_DR21
+   * - DR23
+     - A Costas-tracked L1C or B1C pilot has no pattern to fix polarity,
+       and an inverted frame is generally no codeword, so every frame of
+       the lock fails.
+     - minor
+     - A stream commit is refused (``DEC_ERR_POLARITY``) when its format
+       aligns on the secondary index and the channel's code 0 is not
+       tracked by a four-quadrant PLL.
+     - TESTS_DR23
