@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint format-check elab test coverage formal synth pnr equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search dec-figures \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -209,6 +209,10 @@ dumplevel-cn0:
 # sync-search: Monte Carlo of the secondary-code search on prompt signs at the dump level
 sync-search:
 	python3 dv/dumplevel/sync_search.py
+
+# dec-figures: the fixed-point decoders against double-precision decoders of the same algorithms
+dec-figures:
+	python3 dv/model/dec_figures.py
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

@@ -1,6 +1,8 @@
 """Bit-exact symbol decoder: scaling, the K = 7 Viterbi engine, the layered binary LDPC engine
 and team-made random LDPC codes."""
 
+from collections import deque
+
 import numpy as np
 
 MASK24 = (1 << 24) - 1
@@ -199,7 +201,8 @@ def ldpc_make_code(n, m, rng, info_weights=((3, 0.2), (4, 0.8)), parity_extra=0.
                    attempts=50):
     """Rows of a random parity-check matrix, free of 4-cycles, with info columns 0 to k-1 of
     degree profile `info_weights` and a lower-triangular parity part: parity column k + r is on
-    rows r and r + 1 and, with probability `parity_extra`, on one more row below them."""
+    rows r and r + 1 and, with probability `parity_extra`, on one more row below them. The rows
+    are listed even ones first."""
     k = n - m
     if not 0 < m < n:
         raise ValueError("a code needs 0 < m < n")
@@ -248,36 +251,63 @@ def _try_code(n, m, k, rng, info_weights, parity_extra):
             if _place(rows, int(column), range(m), chosen, rng) is None:
                 return None
 
-    result = [sorted(row) for row in rows]
+    # even rows first, so that neighbours on the dual diagonal are not decoded back to back
+    result = [sorted(rows[r]) for r in list(range(0, m, 2)) + list(range(1, m, 2))]
     if max(len(row) for row in result) > LDPC_DEGREE_MAX:
         return None
     return result
 
 
+def ldpc_encode_order(rows, n, m):
+    """(row, parity column) pairs that solve every parity bit from the info bits, one unknown
+    column a row, found by peeling."""
+    k = n - m
+    unknown = [sum(1 for column in row if column >= k) for row in rows]
+    rows_of = {}
+    for r, row in enumerate(rows):
+        for column in row:
+            rows_of.setdefault(column, []).append(r)
+    ready = deque(r for r in range(m) if unknown[r] == 1)
+    solved = set()
+    order = []
+    while ready:
+        r = ready.popleft()
+        columns = [column for column in rows[r] if column >= k and column not in solved]
+        if len(columns) != 1:
+            continue
+        column = columns[0]
+        solved.add(column)
+        order.append((r, column))
+        for other in rows_of[column]:
+            unknown[other] -= 1
+            if unknown[other] == 1:
+                ready.append(other)
+    if len(solved) != m:
+        raise ValueError("the parity part cannot be solved row by row")
+    return order
+
+
 def ldpc_encode(info, rows, n, m):
-    """Codeword bits of `info` (columns 0 to k-1) for a code whose parity part can be solved row
-    by row, each row adding one parity column."""
+    """Codeword bits of `info` (columns 0 to k-1)."""
     k = n - m
     if len(info) != k:
         raise ValueError(f"a ({n}, {k}) code takes {k} info bits")
-    bits = [int(bit) & 1 for bit in info] + [None] * m
-    pending = list(range(m))
-    while pending:
-        progress = []
-        for r in pending:
-            unknown = [column for column in rows[r] if bits[column] is None]
-            if len(unknown) > 1:
-                continue
-            if unknown:
-                bits[unknown[0]] = sum(bits[column] for column in rows[r] if column != unknown[0]) & 1
-            progress.append(r)
-        if not progress:
-            raise ValueError("the parity part cannot be solved row by row")
-        pending = [r for r in pending if r not in progress]
-    if any(bit is None for bit in bits):
-        raise ValueError("a parity column is on no row")
+    bits = [int(bit) & 1 for bit in info] + [0] * m
+    for r, column in ldpc_encode_order(rows, n, m):
+        bits[column] = sum(bits[other] for other in rows[r] if other != column) & 1
     if not ldpc_syndrome_zero(bits, rows):
         raise ValueError("the parity part has a dependent row")
+    return bits
+
+
+def ldpc_encode_batch(info, rows, n, m, order=None):
+    """ldpc_encode on every row of a 2-D array of info bits."""
+    order = order or ldpc_encode_order(rows, n, m)
+    bits = np.zeros((info.shape[0], n), dtype=np.int8)
+    bits[:, :n - m] = info
+    for r, column in order:
+        others = [other for other in rows[r] if other != column]
+        bits[:, column] = np.bitwise_xor.reduce(bits[:, others], axis=1)
     return bits
 
 
@@ -327,20 +357,46 @@ def ldpc_decode(q, rows, n, m, iter_limit):
     return hard[:k], syndrome_zero, iterations
 
 
+def ldpc_levels(rows):
+    """Rows grouped so that each group's rows share no column and every row comes after the
+    earlier rows it shares a column with. Updates on disjoint columns commute, so decoding the
+    groups in order gives exactly the result of the rows in list order."""
+    level_of_column = {}
+    levels = []
+    for r, row in enumerate(rows):
+        level = 1 + max(level_of_column.get(column, 0) for column in row)
+        for column in row:
+            level_of_column[column] = level
+        if level > len(levels):
+            levels.append([])
+        levels[level - 1].append(r)
+    return levels
+
+
 def ldpc_decode_batch(q, rows, n, m, iter_limit, fixed=True, factor=0.75):
     """ldpc_decode on every row of a 2-D array. With `fixed` False the same layered min-sum runs
     on doubles with messages scaled by `factor` and no saturation or magnitude cap. Returns the
     hard decisions of all n columns, syndrome_zero and the iterations of each row."""
     q = np.asarray(q)
     batch = q.shape[0]
-    row_columns = [np.array(row, dtype=np.int64) for row in rows]
+    dtype = np.int16 if fixed else np.float64
+    pad = LDPC_MAG_MAX + 1 if fixed else np.inf
     if fixed:
-        posterior = np.clip(q.astype(np.int16), -LDPC_P_MAX, LDPC_P_MAX)
-        messages = [np.zeros((batch, len(row)), dtype=np.int16) for row in rows]
+        posterior = np.clip(q, -LDPC_P_MAX, LDPC_P_MAX).astype(dtype)
     else:
-        posterior = q.astype(np.float64)
-        messages = [np.zeros((batch, len(row)), dtype=np.float64) for row in rows]
-    entry_columns = np.concatenate(row_columns)
+        posterior = q.astype(dtype)
+
+    groups = []
+    for level in ldpc_levels(rows):
+        width = max(len(rows[r]) for r in level)
+        columns = np.zeros((len(level), width), dtype=np.int64)
+        valid = np.zeros((len(level), width), dtype=bool)
+        for index, r in enumerate(level):
+            columns[index, :len(rows[r])] = rows[r]
+            valid[index, :len(rows[r])] = True
+        groups.append((columns, valid, columns[valid]))
+    messages = [np.zeros((batch,) + columns.shape, dtype=dtype) for columns, _, _ in groups]
+    entry_columns = np.concatenate([np.array(row, dtype=np.int64) for row in rows])
     row_starts = np.cumsum([0] + [len(row) for row in rows[:-1]])
 
     active = np.arange(batch)
@@ -350,36 +406,37 @@ def ldpc_decode_batch(q, rows, n, m, iter_limit, fixed=True, factor=0.75):
 
     for iteration in range(1, iter_limit + 1):
         part = posterior[active]
-        for r, columns in enumerate(row_columns):
-            message = messages[r][active]
+        for group, (columns, valid, flat) in enumerate(groups):
+            message = messages[group][active]
+            extrinsic = part[:, columns] - message
             if fixed:
-                extrinsic = np.clip(part[:, columns] - message, -LDPC_P_MAX, LDPC_P_MAX)
+                extrinsic = np.clip(extrinsic, -LDPC_P_MAX, LDPC_P_MAX)
                 magnitude = np.minimum(np.abs(extrinsic), LDPC_MAG_MAX)
             else:
-                extrinsic = part[:, columns] - message
                 magnitude = np.abs(extrinsic)
-            negative = extrinsic < 0
-            first = np.argmin(magnitude, axis=1)
-            picked = np.arange(len(active))
-            min1 = magnitude[picked, first]
-            others = magnitude.copy()
-            others[picked, first] = LDPC_MAG_MAX if fixed else np.inf
-            min2 = others.min(axis=1) if len(columns) > 1 else others[:, 0]
-            total_sign = np.bitwise_xor.reduce(negative, axis=1)
+            magnitude = np.where(valid, magnitude, pad)
+            negative = (extrinsic < 0) & valid
 
-            use = np.repeat(min1[:, None], len(columns), axis=1)
-            use[picked, first] = min2
+            # argmin returns the first entry in list order on a tie
+            first = np.argmin(magnitude, axis=2)[..., None]
+            min1 = np.take_along_axis(magnitude, first, axis=2)
+            others = magnitude.copy()
+            np.put_along_axis(others, first, pad, axis=2)
+            min2 = others.min(axis=2, keepdims=True)
             if fixed:
-                use = use - (use >> 2)
-            else:
-                use = factor * use
-            flip = negative ^ total_sign[:, None]
-            new_message = np.where(flip, -use, use).astype(part.dtype)
-            messages[r][active] = new_message
+                min2 = np.minimum(min2, LDPC_MAG_MAX)
+            total_sign = np.bitwise_xor.reduce(negative, axis=2, keepdims=True)
+
+            use = np.repeat(min1, columns.shape[1], axis=2)
+            np.put_along_axis(use, first, min2, axis=2)
+            use = use - (use >> 2) if fixed else factor * use
+            new_message = np.where(valid, np.where(negative ^ total_sign, -use, use), 0)
+            new_message = new_message.astype(dtype)
+            messages[group][active] = new_message
             updated = extrinsic + new_message
             if fixed:
                 updated = np.clip(updated, -LDPC_P_MAX, LDPC_P_MAX)
-            part[:, columns] = updated
+            part[:, flat] = updated[:, valid]
         posterior[active] = part
 
         iterations[active] = iteration

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Decoding figures of the fixed-point decoders against double-precision decoders of the same
+algorithms, on BPSK in white Gaussian noise."""
+
+import argparse
+import math
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT))
+
+from dv.model import dec  # noqa: E402
+
+AMPLITUDE = 1 << 16
+VALUE_MAX = (1 << 23) - 1
+WARMUP = 64
+GAP_LIMIT_DB = 0.5
+CONV_BITS = 500
+LDPC_ITERATIONS = 20
+LDPC_FACTOR = 0.75
+
+# interpolation needs this many errors at both points around the target
+BRACKET_ERRORS = 10
+DECODERS = ("fixed", "double")
+
+
+def link_and_llr(symbols, es_n0_db, rng):
+    """24-bit link values with a warm-up lead for the running mean, and the exact LLRs."""
+    rows = symbols.shape[0]
+    sigma = AMPLITUDE / math.sqrt(2 * 10 ** (es_n0_db / 10))
+    lead = rng.integers(0, 2, (rows, WARMUP))
+    sent = 1.0 - 2.0 * np.concatenate([lead, symbols], axis=1)
+    received = AMPLITUDE * sent + rng.normal(0, sigma, sent.shape)
+    values = np.clip(np.round(received), -VALUE_MAX, VALUE_MAX).astype(np.int64)
+    soft = dec.scale_batch(values)[:, WARMUP:]
+    llr = 2 * received[:, WARMUP:] * AMPLITUDE / sigma ** 2
+    return soft, llr
+
+
+class Conv:
+    name = "convolutional K = 7, k = 500, BER"
+    target = 1e-4
+    start_db = 2.5
+    batch = 1000
+    # bit errors come in bursts of several bits, so a point counts more of them
+    min_errors = 500
+    cap_errors = 1000
+
+    def __init__(self, rng):
+        self.rate = CONV_BITS / (2 * (CONV_BITS + dec.VIT_TAIL))
+        self.code = (dec.G0_171, dec.G1_133, 0, 1)
+        self.outputs = np.array(dec.branch_outputs(*self.code))
+
+    def trial(self, eb_n0_db, rng, decoders):
+        bits = rng.integers(0, 2, (self.batch, CONV_BITS))
+        tailed = np.concatenate([bits, np.zeros((self.batch, dec.VIT_TAIL), dtype=bits.dtype)],
+                                axis=1)
+        symbols = self.encode(tailed)
+        es_n0_db = eb_n0_db + 10 * math.log10(self.rate)
+        inputs = dict(zip(DECODERS, link_and_llr(symbols, es_n0_db, rng)))
+        errors = {}
+        for name in decoders:
+            decoded, _ = dec.viterbi_batch(inputs[name], CONV_BITS, *self.code)
+            errors[name] = int((decoded != bits).sum())
+        return errors, self.batch * CONV_BITS
+
+    def encode(self, bits):
+        state = np.zeros(bits.shape[0], dtype=np.int64)
+        symbols = np.empty((bits.shape[0], 2 * bits.shape[1]), dtype=np.int8)
+        for step in range(bits.shape[1]):
+            register = 64 * bits[:, step] + state
+            symbols[:, 2 * step:2 * step + 2] = self.outputs[register]
+            state = register >> 1
+        return symbols
+
+
+class Ldpc:
+    target = 1e-2
+    start_db = 1.0
+    batch = 2000
+    min_errors = 100
+    cap_errors = 200
+
+    def __init__(self, n, m, rng):
+        self.n, self.m = n, m
+        self.name = f"LDPC ({n}, {n - m}), {LDPC_ITERATIONS} iterations, FER"
+        self.rows = dec.ldpc_make_code(n, m, rng)
+        self.order = dec.ldpc_encode_order(self.rows, n, m)
+        self.rate = (n - m) / n
+
+    def trial(self, eb_n0_db, rng, decoders):
+        k = self.n - self.m
+        info = rng.integers(0, 2, (self.batch, k)).astype(np.int8)
+        codewords = dec.ldpc_encode_batch(info, self.rows, self.n, self.m, self.order)
+        es_n0_db = eb_n0_db + 10 * math.log10(self.rate)
+        inputs = dict(zip(DECODERS, link_and_llr(codewords, es_n0_db, rng)))
+        errors = {}
+        for name in decoders:
+            decoded, _, _ = dec.ldpc_decode_batch(inputs[name], self.rows, self.n, self.m,
+                                                  LDPC_ITERATIONS, fixed=name == "fixed",
+                                                  factor=LDPC_FACTOR)
+            errors[name] = int((decoded[:, :k] != info).any(axis=1).sum())
+        return errors, self.batch
+
+
+def measure_point(case, eb_n0_db, rng, cap, decoders):
+    errors = dict.fromkeys(decoders, 0)
+    units = 0
+    while units < cap and min(errors.values()) < case.min_errors:
+        found, count = case.trial(eb_n0_db, rng, decoders)
+        for name in decoders:
+            errors[name] += found[name]
+        units += count
+    return errors, units
+
+
+def crossing(points, target):
+    """Eb/N0 where the rate falls through the target, from the bracketing points."""
+    for (low_db, low_errors, low_units), (high_db, high_errors, high_units) in zip(points,
+                                                                                    points[1:]):
+        low_rate = low_errors / low_units
+        high_rate = high_errors / high_units
+        if low_rate >= target > high_rate:
+            if min(low_errors, high_errors) < BRACKET_ERRORS:
+                return None
+            slope = (math.log10(high_rate) - math.log10(low_rate)) / (high_db - low_db)
+            return low_db + (math.log10(target) - math.log10(low_rate)) / slope
+    return None
+
+
+def run_case(case, rng, step_db, stop_db):
+    """Each decoder is measured up to its first point below the target."""
+    cap = int(math.ceil(case.cap_errors / case.target))
+    print(f"{case.name} target {case.target:g}, a point stops at {case.min_errors} errors "
+          f"or {cap} units", flush=True)
+    points = {name: [] for name in DECODERS}
+    running = list(DECODERS)
+    eb_n0_db = case.start_db
+    while running and eb_n0_db <= stop_db:
+        started = time.monotonic()
+        errors, units = measure_point(case, eb_n0_db, rng, cap, running)
+        line = []
+        for name in running:
+            points[name].append((eb_n0_db, errors[name], units))
+            line.append(f"{name} {errors[name]:6d} errors, rate {errors[name] / units:9.2e}")
+        print(f"  {eb_n0_db:5.2f} dB  {units:9d} units  " + "  ".join(line)
+              + f"  ({time.monotonic() - started:.0f} s)", flush=True)
+        running = [name for name in running if errors[name] / units >= case.target]
+        eb_n0_db = round(eb_n0_db + step_db, 3)
+    return [crossing(points[name], case.target) for name in DECODERS]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--step", type=float, default=0.25, help="Eb/N0 step in dB")
+    parser.add_argument("--stop", type=float, default=8.0, help="highest Eb/N0 tried in dB")
+    parser.add_argument("--only", choices=("conv", "ldpc1200", "ldpc548"), action="append")
+    arguments = parser.parse_args()
+
+    cases = {"conv": lambda rng: Conv(rng), "ldpc1200": lambda rng: Ldpc(1200, 600, rng),
+             "ldpc548": lambda rng: Ldpc(548, 274, rng)}
+    chosen = arguments.only or list(cases)
+    print(f"seed {arguments.seed}, step {arguments.step} dB, scaling warm-up {WARMUP} symbols, "
+          f"interpolation needs {BRACKET_ERRORS} errors at both points around the target",
+          flush=True)
+
+    results = []
+    for name in chosen:
+        # each case has its own generator, so a case gives the same figures run alone
+        rng = np.random.default_rng([arguments.seed, list(cases).index(name)])
+        case = cases[name](rng)
+        fixed, double = run_case(case, rng, arguments.step, arguments.stop)
+        results.append((case.name, case.target, fixed, double))
+
+    print()
+    print(f"{'case':<44} {'target':>7} {'fixed dB':>9} {'double dB':>10} {'gap dB':>7}")
+    failed = False
+    for name, target, fixed, double in results:
+        if fixed is None or double is None:
+            failed = True
+            print(f"{name:<44} {target:7g} {'-':>9} {'-':>10} {'-':>7}  not measured")
+            continue
+        gap = fixed - double
+        verdict = "ok" if gap <= GAP_LIMIT_DB else f"above {GAP_LIMIT_DB} dB"
+        failed |= gap > GAP_LIMIT_DB
+        print(f"{name:<44} {target:7g} {fixed:9.2f} {double:10.2f} {gap:7.2f}  {verdict}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
