@@ -378,6 +378,50 @@ class Frames(unittest.TestCase):
         self.assertEqual(len(decoder.records[0]), 8)
 
 
+class Interleavers(unittest.TestCase):
+    def layout(self, mask_split, by_columns, split):
+        return signals.Layout("split", {
+            "frame_len": 120,
+            "sections": [{"kind": model.SECTION_UNCODED, "length": 30},
+                         {"kind": model.SECTION_INTERLEAVER, "rows": 21, "columns": 4,
+                          "by_columns": by_columns, "two": 1, "mask_split": mask_split,
+                          "split": split, "code0": 1, "code1": 6}]},
+            codes={1: signals.conv_code(10, inv1=0), 6: signals.conv_code(20)})
+
+    def check(self, layout):
+        rng = np.random.default_rng(40)
+        decoder = new_decoder(layout, stream=3, size=6)
+        symbols, parts = frames_of(layout, 3, rng)
+        records = run(decoder, signals.link_items(3, signals.link_values(symbols, None, rng)))
+        self.assertEqual([(record["frame"], record["part"], record["section"],
+                           record["codeword"], record["bits"]) for record in records],
+                         [(frame, part, min(part, 1), max(part - 1, 0), (30, 10, 20)[part])
+                          for frame in range(3) for part in range(3)])
+        for record in records:
+            self.assertEqual(record["data"], parts[record["frame"]][record["part"]])
+            self.assertEqual(record["last_index"], (120 * record["frame"] + 119) * STEP)
+            self.assertEqual(record["cost"], 0)
+
+    def test_count_split(self):
+        for by_columns in (0, 1):
+            self.check(self.layout(0, by_columns, 32))
+
+    def test_row_mask_split(self):
+        rows = np.random.default_rng(41).permutation(21)[:13]
+        mask = sum(1 << int(row) for row in rows)
+        for by_columns in (0, 1):
+            self.check(self.layout(1, by_columns, mask))
+
+    def test_orders_by_hand(self):
+        self.assertEqual(model.interleaver_order(2, 3, 0), [0, 3, 1, 4, 2, 5])
+        self.assertEqual(model.interleaver_order(2, 3, 1), [0, 2, 4, 1, 3, 5])
+        section = {"rows": 3, "columns": 2, "by_columns": 1, "two": 1, "mask_split": 1,
+                   "split": 0b010}
+        self.assertEqual(model.codeword_shares(section), [[0, 3, 2, 5], [1, 4]])
+        section.update(by_columns=0, mask_split=0, split=0xF002)
+        self.assertEqual(model.codeword_shares(section), [[0, 2], [4, 1, 3, 5]])
+
+
 class Continuous(unittest.TestCase):
     def test_slip_finds_phase(self):
         rng = np.random.default_rng(20)
