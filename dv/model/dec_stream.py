@@ -290,9 +290,16 @@ class Stream:
 
 
 class DecoderModel:
-    """Jobs are decoded in queue order and, with `auto_decode`, as soon as they are made, so a
-    queue of more than one job, a copy that meets a flush and an overwrite of a queued frame
-    happen only when the test calls decode_next itself."""
+    """The model has no clock. Jobs are decoded in queue order and, with `auto_decode`, each
+    one as soon as it is made, before the next link item.
+
+    Without timing the model cannot order a copy against link items, so these outcomes depend
+    on the decoder's latency: an overwrite of a queued or copying frame, a full queue, and a
+    flush that meets a queued job. A test that runs with `auto_decode` must keep the decoder
+    clear of them (a region and item spacing that cover the latency, no flush of a stream
+    while its frame may still be queued, fewer than JOBS frames outstanding). A test of those
+    cases turns `auto_decode` off and calls decode_next where the design is known to take the
+    job. The continuous pair phase and saved metrics are read when a window is decoded."""
 
     def __init__(self, l1_channels=4, e5_channels=4, mem_words=256, jobs=16, auto_decode=True):
         self.l1_channels = l1_channels
