@@ -329,6 +329,8 @@ class DecoderModel:
     # stream numbering
 
     def stream_of(self, ch, lobe):
+        if ch >= self.channels:
+            return None
         if not lobe:
             return ch
         if ch < self.l1_channels:

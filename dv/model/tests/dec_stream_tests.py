@@ -358,14 +358,26 @@ class Frames(unittest.TestCase):
         decoder = new_decoder(layout)
         symbols, _ = frames_of(layout, 2, rng, lead=40)
         items = signals.link_items(0, signals.link_values(symbols, None, rng))
-        self.assertEqual(run(decoder, items[:290]), [])
+        self.assertEqual(len(run(decoder, items[:300])), 2)
         decoder.link({"flush": 1, "ch": 0, "gen": 1})
         self.assertEqual(decoder.reg_read(0x102), (0, True))
         fresh, parts = frames_of(layout, 1, rng)
         fresh += layout.random_frame(rng)[0][:10]
         records = run(decoder, signals.link_items(0, signals.link_values(fresh, None, rng), gen=1))
-        self.assertEqual([(record["frame"], record["gen"]) for record in records], [(0, 1)] * 2)
-        self.assertEqual(records[1]["data"], parts[0][1])
+        self.assertEqual([(record["frame"], record["gen"], record["seq"]) for record in records],
+                         [(0, 0, 0), (0, 0, 1), (0, 1, 2), (0, 1, 3)])
+        self.assertEqual(records[3]["data"], parts[0][1])
+
+    def test_disabled_stream_ignored(self):
+        rng = np.random.default_rng(19)
+        layout = signals.inav_like(rng)
+        decoder = new_decoder(layout)
+        decoder.reg_write(model.STREAM_BASE + 4 + 1, 8 | 8 << 16)
+        symbols, _ = frames_of(layout, 2, rng)
+        values = signals.link_values(symbols, None, rng)
+        self.assertEqual(run(decoder, signals.link_items(1, values)), [])
+        self.assertEqual(run(decoder, signals.link_items(20, values)), [])
+        self.assertEqual(decoder.reg_read(0x102 + 4), (0, True))
 
     def test_longest_record(self):
         layout = signals.Layout("long", {"frame_len": 768, "sections": [{"kind": 0,
