@@ -1,0 +1,2 @@
+rb_dec_vit_chk.sv
+rb_dec_vit_bind.sv
