@@ -54,7 +54,11 @@ def random_noise(rng):
 
 
 def block_job(rng, k):
-    g0, g1, inv0, inv1 = random_code(rng)
+    # the Galileo sizes also run with the standard pair and the second output inverted
+    if k in GALILEO_SIZES and rng.random() < 0.5:
+        g0, g1, inv0, inv1 = model.G0_171, model.G1_133, 0, 1
+    else:
+        g0, g1, inv0, inv1 = random_code(rng)
     bits = [int(value) for value in rng.integers(0, 2, size=k)]
     q = channel(rng, model.conv_encode(bits, g0, g1, inv0, inv1), random_noise(rng))
     decoded, cost = model.viterbi_block(q, k, g0, g1, inv0, inv1)

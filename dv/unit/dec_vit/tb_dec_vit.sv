@@ -67,44 +67,96 @@ module tb_dec_vit;
     else buf_rd_data <= $urandom();
   end
 
-  // the job under test
-  int job_continuous;
-  int job_zero;
-  int job_g0;
-  int job_g1;
-  int job_inv0;
-  int job_inv1;
-  int job_steps;
-  int job_bits;
-  int job_base;
-  int job_cost;
-  int job_symbols[MaxSymbols];
-  int job_metrics_in[VIT_STATES];
-  int job_metrics_out[VIT_STATES];
-  int job_expected[VIT_STEPS_MAX];
+  // jobs in flight, three slots so that the driver never overwrites a job still to be checked
+  localparam int Slots = 3;
+
+  int job_continuous[Slots];
+  int job_zero[Slots];
+  int job_g0[Slots];
+  int job_g1[Slots];
+  int job_inv0[Slots];
+  int job_inv1[Slots];
+  int job_steps[Slots];
+  int job_bits[Slots];
+  int job_base[Slots];
+  int job_cost[Slots];
+  int job_symbols[Slots][MaxSymbols];
+  int job_metrics_in[Slots][VIT_STATES];
+  int job_metrics_out[Slots][VIT_STATES];
+  int job_expected[Slots][VIT_STEPS_MAX];
 
   int errors = 0;
-  int jobs_run = 0;
+  int job_count = 0;
   int resets = 0;
   int idle_max = 4;
   int reset_percent = 0;
+  int early_percent = 0;
+  int early_starts = 0;
   int longest_overhead = 0;
 
-  // bit port
+  // the running job, as the monitor sees it
+  int running = -1;
+  int checked = 0;
+  longint accepted_at;
+  logic traceback_seen = 1'b0;
+  int traceback_job = -1;
   logic bit_seen[VIT_STEPS_MAX];
   logic bit_got[VIT_STEPS_MAX];
   int bit_count = 0;
-  int done_count = 0;
 
   task automatic fail(input string message);
     errors++;
-    $error("%0d: job %0d: %s", cycle, jobs_run, message);
+    $error("%0d: job %0d: %s", cycle, running, message);
   endtask
 
+  task automatic clear_bits();
+    for (int index = 0; index < VIT_STEPS_MAX; index++) begin
+      bit_seen[index] = 1'b0;
+      bit_got[index]  = 1'b0;
+    end
+    bit_count = 0;
+    traceback_seen = 1'b0;
+  endtask
+
+  task automatic check_job(input int slot);
+    int overhead;
+    if (bit_count != job_bits[slot]) begin
+      fail($sformatf("%0d of %0d bits given", bit_count, job_bits[slot]));
+    end
+    for (int index = 0; index < job_bits[slot]; index++) begin
+      if (bit_seen[index] && int'(bit_got[index]) != job_expected[slot][index]) begin
+        fail($sformatf("bit %0d is %0d, model %0d", index, bit_got[index], job_expected[slot][index]
+             ));
+      end
+    end
+    if (int'(done_cost) != job_cost[slot]) begin
+      fail($sformatf("cost %0d, model %0d", done_cost, job_cost[slot]));
+    end
+    if (job_continuous[slot] != 0) begin
+      for (int n = 0; n < VIT_STATES; n++) begin
+        int saved = int'(done_metrics[n*VIT_SAVE_W+:VIT_SAVE_W]);
+        if (saved != job_metrics_out[slot][n]) begin
+          fail($sformatf("saved metric %0d is %0d, model %0d", n, saved, job_metrics_out[slot][n]));
+        end
+      end
+    end
+    overhead = int'(cycle - accepted_at) - 2 * job_steps[slot];
+    if (overhead > longest_overhead) longest_overhead = overhead;
+    if (overhead > JobOverhead) begin
+      fail($sformatf("%0d steps took %0d cycles", job_steps[slot], cycle - accepted_at));
+    end
+  endtask
+
+  // bit port, done and the next start, in that order within a cycle
   always @(posedge clk) begin
+    if (rst_n && buf_rd_en && traceback_seen) fail("a buffer read after the traceback began");
     if (rst_n && bit_valid) begin
-      if (int'(bit_addr) >= job_bits) begin
-        fail($sformatf("bit address %0d of %0d bits", bit_addr, job_bits));
+      traceback_seen = 1'b1;
+      traceback_job  = running;
+      if (running < 0) begin
+        fail("a bit outside a job");
+      end else if (int'(bit_addr) >= job_bits[running%Slots]) begin
+        fail($sformatf("bit address %0d of %0d bits", bit_addr, job_bits[running%Slots]));
       end else if (bit_seen[bit_addr]) begin
         fail($sformatf("bit %0d given twice", bit_addr));
       end else begin
@@ -113,12 +165,25 @@ module tb_dec_vit;
         bit_count++;
       end
     end
-    if (rst_n && done_valid) done_count++;
+    if (rst_n && done_valid) begin
+      if (running < 0) begin
+        fail("done outside a job");
+      end else begin
+        check_job(running % Slots);
+        clear_bits();
+        checked++;
+        running = -1;
+      end
+    end
+    if (rst_n && start_valid && start_ready) begin
+      if (running >= 0) fail("a job taken while one runs");
+      running = checked;
+      accepted_at = cycle;
+    end
   end
 
   // case files
   int fd;
-  int job_count;
 
   function automatic int read_int();
     int value;
@@ -126,27 +191,29 @@ module tb_dec_vit;
     return value;
   endfunction
 
-  task automatic read_job();
+  task automatic read_job(input int slot);
     string tag;
-    if ($fscanf(fd, "%s", tag) != 1 || tag != "job") $fatal(1, "bad job line %0d", jobs_run);
-    job_continuous = read_int();
-    job_zero = read_int();
-    job_g0 = read_int();
-    job_g1 = read_int();
-    job_inv0 = read_int();
-    job_inv1 = read_int();
-    job_steps = read_int();
-    job_bits = read_int();
-    job_base = read_int();
-    job_cost = read_int();
-    for (int index = 0; index < 2 * job_steps; index++) job_symbols[index] = read_int();
-    for (int n = 0; n < VIT_STATES; n++) job_metrics_in[n] = read_int();
-    for (int n = 0; n < VIT_STATES; n++) job_metrics_out[n] = read_int();
-    for (int index = 0; index < job_bits; index++) job_expected[index] = read_int();
+    if ($fscanf(fd, "%s", tag) != 1 || tag != "job") $fatal(1, "bad job line");
+    job_continuous[slot] = read_int();
+    job_zero[slot] = read_int();
+    job_g0[slot] = read_int();
+    job_g1[slot] = read_int();
+    job_inv0[slot] = read_int();
+    job_inv1[slot] = read_int();
+    job_steps[slot] = read_int();
+    job_bits[slot] = read_int();
+    job_base[slot] = read_int();
+    job_cost[slot] = read_int();
+    for (int index = 0; index < 2 * job_steps[slot]; index++) begin
+      job_symbols[slot][index] = read_int();
+    end
+    for (int n = 0; n < VIT_STATES; n++) job_metrics_in[slot][n] = read_int();
+    for (int n = 0; n < VIT_STATES; n++) job_metrics_out[slot][n] = read_int();
+    for (int index = 0; index < job_bits[slot]; index++) job_expected[slot][index] = read_int();
   endtask
 
   // buffer contents: the job's symbols from its base, nonzero noise elsewhere
-  task automatic fill_buffer();
+  task automatic fill_buffer(input int slot);
     for (int word = 0; word < BufWords; word++) begin
       for (int symbol = 0; symbol < 8; symbol++) begin
         int value = $urandom_range(14) - 7;
@@ -154,36 +221,27 @@ module tb_dec_vit;
         buffer[word][4*symbol+:4] = 4'(value);
       end
     end
-    for (int index = 0; index < 2 * job_steps; index++) begin
-      int address = (job_base + index) % DEC_BUF_SYMBOLS;
-      buffer[address/8][4*(address%8)+:4] = 4'(job_symbols[index]);
+    for (int index = 0; index < 2 * job_steps[slot]; index++) begin
+      int address = (job_base[slot] + index) % DEC_BUF_SYMBOLS;
+      buffer[address/8][4*(address%8)+:4] = 4'(job_symbols[slot][index]);
     end
   endtask
 
-  task automatic clear_bits();
-    for (int index = 0; index < VIT_STEPS_MAX; index++) begin
-      bit_seen[index] = 1'b0;
-      bit_got[index]  = 1'b0;
-    end
-    bit_count  = 0;
-    done_count = 0;
-  endtask
-
-  task automatic present_job();
+  task automatic present_job(input int slot);
     start_valid <= 1'b1;
-    start_continuous <= job_continuous != 0;
-    start_zero <= job_zero != 0;
+    start_continuous <= job_continuous[slot] != 0;
+    start_zero <= job_zero[slot] != 0;
     start_code <= '0;
     start_code.code_type <= CODE_CONV;
-    start_code.g0 <= VIT_K'(job_g0);
-    start_code.g1 <= VIT_K'(job_g1);
-    start_code.inv0 <= job_inv0 != 0;
-    start_code.inv1 <= job_inv1 != 0;
-    start_steps <= VIT_STEP_W'(job_steps);
-    start_bits <= VIT_STEP_W'(job_bits);
-    start_base <= DEC_BUF_ADDR_W'(job_base);
+    start_code.g0 <= VIT_K'(job_g0[slot]);
+    start_code.g1 <= VIT_K'(job_g1[slot]);
+    start_code.inv0 <= job_inv0[slot] != 0;
+    start_code.inv1 <= job_inv1[slot] != 0;
+    start_steps <= VIT_STEP_W'(job_steps[slot]);
+    start_bits <= VIT_STEP_W'(job_bits[slot]);
+    start_base <= DEC_BUF_ADDR_W'(job_base[slot]);
     for (int n = 0; n < VIT_STATES; n++) begin
-      start_metrics[n*VIT_SAVE_W+:VIT_SAVE_W] <= VIT_SAVE_W'(job_metrics_in[n]);
+      start_metrics[n*VIT_SAVE_W+:VIT_SAVE_W] <= VIT_SAVE_W'(job_metrics_in[slot][n]);
     end
   endtask
 
@@ -195,54 +253,29 @@ module tb_dec_vit;
     start_metrics <= 'x;
   endtask
 
-  // one attempt at the job, 0 when a reset cut it short
-  task automatic attempt_job(input int reset_at, input bit at_once, output int finished);
-    longint started;
-    int overhead;
-    clear_bits();
-    present_job();
+  // offer job n and return once it is taken
+  task automatic offer_job(input int n, input bit at_once);
+    present_job(n % Slots);
     @(posedge clk);
     if (at_once && !start_ready) fail("not ready in the first cycle after reset");
     while (!start_ready) @(posedge clk);
-    started = cycle;
     withdraw_job();
-    finished = 0;
-    forever begin
-      @(posedge clk);
-      if (reset_at >= 0 && cycle - started >= reset_at) begin
-        rst_n <= 1'b0;
-        repeat ($urandom_range(3, 1)) @(posedge clk);
-        rst_n <= 1'b1;
-        resets++;
-        return;
-      end
-      if (done_valid) break;
-    end
-    finished = 1;
-    overhead = int'(cycle - started) - 2 * job_steps;
-    if (overhead > longest_overhead) longest_overhead = overhead;
-    if (overhead > JobOverhead)
-      fail($sformatf("%0d steps took %0d cycles", job_steps, cycle - started));
   endtask
 
-  task automatic check_job();
-    if (bit_count != job_bits) fail($sformatf("%0d of %0d bits given", bit_count, job_bits));
-    for (int index = 0; index < job_bits; index++) begin
-      if (bit_seen[index] && int'(bit_got[index]) != job_expected[index]) begin
-        fail($sformatf("bit %0d is %0d, model %0d", index, bit_got[index], job_expected[index]));
-      end
+  // a reset some cycles into job n, which is then offered again in the first cycle after it
+  task automatic reset_during(input int n);
+    int wait_cycles = $urandom_range(2 * job_steps[n%Slots] + 16);
+    repeat (wait_cycles) begin
+      @(posedge clk);
+      if (checked > n || done_valid) return;
     end
-    if (int'(done_cost) != job_cost) fail($sformatf("cost %0d, model %0d", done_cost, job_cost));
-    if (job_continuous != 0) begin
-      for (int n = 0; n < VIT_STATES; n++) begin
-        int saved = int'(done_metrics[n*VIT_SAVE_W+:VIT_SAVE_W]);
-        if (saved != job_metrics_out[n]) begin
-          fail($sformatf("saved metric %0d is %0d, model %0d", n, saved, job_metrics_out[n]));
-        end
-      end
-    end
-    @(posedge clk);
-    if (done_count != 1) fail($sformatf("%0d done pulses", done_count));
+    rst_n <= 1'b0;
+    repeat ($urandom_range(3, 1)) @(posedge clk);
+    running = -1;
+    clear_bits();
+    rst_n <= 1'b1;
+    resets++;
+    offer_job(n, 1'b1);
   endtask
 
   initial begin
@@ -257,38 +290,38 @@ module tb_dec_vit;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
     void'($value$plusargs("IDLE_MAX=%d", idle_max));
     void'($value$plusargs("RESET_RATE=%d", reset_percent));
+    void'($value$plusargs("EARLY_RATE=%d", early_percent));
     fd = $fopen({case_dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/jobs.txt", case_dir);
     if ($fscanf(fd, "%d", job_count) != 1) $fatal(1, "bad job count");
     if (job_count == 0) $fatal(1, "no jobs");
+    clear_bits();
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    for (jobs_run = 0; jobs_run < job_count; jobs_run++) begin
-      int finished;
-      read_job();
-      fill_buffer();
-      repeat ($urandom_range(idle_max)) @(posedge clk);
+    for (int n = 0; n < job_count; n++) begin
+      read_job(n % Slots);
 
-      // a reset in mid-job, then the same job from the first cycle after it
-      if ($urandom_range(99) < reset_percent) begin
-        attempt_job($urandom_range(2 * job_steps + 16), 1'b0, finished);
-        if (finished) begin
-          check_job();
-          continue;
-        end
-        attempt_job(-1, 1'b1, finished);
+      // the next job waits at the port once the running one has stopped reading the buffer
+      if (n > 0 && $urandom_range(99) < early_percent) begin
+        while (checked < n && traceback_job != n - 1) @(posedge clk);
+        if (checked < n) early_starts++;
       end else begin
-        attempt_job(-1, 1'b0, finished);
+        while (checked < n) @(posedge clk);
+        repeat ($urandom_range(idle_max)) @(posedge clk);
       end
-      check_job();
+      fill_buffer(n % Slots);
+      offer_job(n, 1'b0);
+
+      if ($urandom_range(99) < reset_percent) reset_during(n);
     end
+    while (checked < job_count) @(posedge clk);
     $fclose(fd);
 
-    $display("%0d jobs, %0d resets in mid-job, at most 2 x steps + %0d cycles a job", job_count,
-             resets, longest_overhead);
+    $display("%0d jobs, %0d offered while one ran, %0d resets in mid-job, %s %0d cycles a job",
+             job_count, early_starts, resets, "at most 2 x steps +", longest_overhead);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
