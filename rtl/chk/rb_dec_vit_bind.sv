@@ -16,7 +16,7 @@ bind rb_dec_vit rb_dec_vit_chk #(
     .bit_valid       (bit_valid),
     .bit_addr        (bit_addr),
     .done_valid      (done_valid),
-    .metric_update   (updated_q),
+    .metric_update   (branch_valid_q),
     .metrics         (metric_q),
     .queue_count     (queue_count_q),
     .window_saved    (min_valid && !min_final),

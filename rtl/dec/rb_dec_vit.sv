@@ -58,6 +58,10 @@ module rb_dec_vit
   logic   [VIT_STEP_W-1:0] steps_q;
   logic   [VIT_STEP_W-1:0] bits_q;
   logic   [     SkipW-1:0] skip_q;
+  logic   [     VIT_K-1:0] g0_q;
+  logic   [     VIT_K-1:0] g1_q;
+  logic                    inv0_q;
+  logic                    inv1_q;
   logic   [           1:0] outputs_q    [Candidates];
   logic   [           1:0] code_outputs [Candidates];
 
@@ -67,8 +71,8 @@ module rb_dec_vit
   // code outputs of every candidate r, o0 in bit 1 and o1 in bit 0
   always_comb begin
     for (int r = 0; r < Candidates; r++) begin
-      code_outputs[r][1] = ^(VIT_K'(r) & start_code.g0) ^ start_code.inv0;
-      code_outputs[r][0] = ^(VIT_K'(r) & start_code.g1) ^ start_code.inv1;
+      code_outputs[r][1] = ^(VIT_K'(r) & g0_q) ^ inv0_q;
+      code_outputs[r][0] = ^(VIT_K'(r) & g1_q) ^ inv1_q;
     end
   end
 
@@ -78,8 +82,16 @@ module rb_dec_vit
       steps_q <= start_steps;
       bits_q <= start_bits;
       skip_q <= start_base[SkipW-1:0];
-      outputs_q <= code_outputs;
+      g0_q <= start_code.g0;
+      g1_q <= start_code.g1;
+      inv0_q <= start_code.inv0;
+      inv1_q <= start_code.inv1;
     end
+  end
+
+  // the table settles the cycle after the start, well before the first branch costs
+  always_ff @(posedge clk) begin
+    outputs_q <= code_outputs;
   end
 
   // job buffer reads
@@ -100,34 +112,40 @@ module rb_dec_vit
   logic [     QueueW-1:0] queue_q;
   logic [QueueCountW-1:0] queue_count_q;
   logic [ VIT_STEP_W-1:0] pairs_left_q;
+  logic                   pairs_remain_q;
   logic                   pop;
-  logic [QueueCountW-1:0] kept_count;
-  logic [     QueueW-1:0] kept;
   logic [   BufWordW-1:0] incoming;
   logic [QueueCountW-1:0] incoming_count;
+  logic [     QueueW-1:0] merged;
+  logic [QueueCountW-1:0] merged_count;
   logic [     QueueW-1:0] queue_next;
   logic [QueueCountW-1:0] queue_count_next;
 
-  assign pop = phase_q == PHASE_FORWARD && pairs_left_q != '0
-               && queue_count_q >= QueueCountW'(StepSymbols);
-  assign kept_count = pop ? queue_count_q - QueueCountW'(StepSymbols) : queue_count_q;
-  assign kept = pop ? queue_q >> (StepSymbols * DEC_SOFT_W) : queue_q;
+  // the arriving word joins first and the pair leaves after, so that the wide shift waits
+  // on no decision of this cycle
+  assign pop = pairs_remain_q && queue_count_q >= QueueCountW'(StepSymbols);
   assign incoming = first_word_q ? buf_rd_data >> (DEC_SOFT_W * skip_q) : buf_rd_data;
   assign incoming_count = first_word_q ? QueueCountW'(WordSymbols) - QueueCountW'(skip_q)
                                        : QueueCountW'(WordSymbols);
 
   always_comb begin
-    queue_next = kept;
-    queue_count_next = kept_count;
+    merged = queue_q;
+    merged_count = queue_count_q;
     if (read_pending_q) begin
-      queue_next = kept | (QueueW'(incoming) << (DEC_SOFT_W * kept_count));
-      queue_count_next = kept_count + incoming_count;
+      merged = queue_q | (QueueW'(incoming) << (DEC_SOFT_W * queue_count_q));
+      merged_count = queue_count_q + incoming_count;
+    end
+    queue_next = merged;
+    queue_count_next = merged_count;
+    if (pop) begin
+      queue_next = merged >> (StepSymbols * DEC_SOFT_W);
+      queue_count_next = merged_count - QueueCountW'(StepSymbols);
     end
   end
 
-  // a read is issued only when its word fits behind what the queue keeps
-  assign read_issue = phase_q == PHASE_FORWARD && words_left_q != '0
-                      && queue_count_next <= QueueCountW'(QueueSymbols - WordSymbols);
+  // one read in flight, issued only when its word fits whatever the queue keeps
+  assign read_issue = phase_q == PHASE_FORWARD && words_left_q != '0 && !read_pending_q
+                      && queue_count_q <= QueueCountW'(QueueSymbols - WordSymbols);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -136,18 +154,23 @@ module rb_dec_vit
       words_left_q   <= '0;
       queue_count_q  <= '0;
       pairs_left_q   <= '0;
+      pairs_remain_q <= 1'b0;
     end else if (accept) begin
       read_pending_q <= 1'b0;
       first_word_q   <= 1'b1;
       words_left_q   <= words_needed;
       queue_count_q  <= '0;
       pairs_left_q   <= start_steps;
+      pairs_remain_q <= start_steps != '0;
     end else begin
       read_pending_q <= read_issue;
       if (read_pending_q) first_word_q <= 1'b0;
       if (read_issue) words_left_q <= words_left_q - 1'b1;
       queue_count_q <= queue_count_next;
-      if (pop) pairs_left_q <= pairs_left_q - 1'b1;
+      if (pop) begin
+        pairs_left_q   <= pairs_left_q - 1'b1;
+        pairs_remain_q <= pairs_left_q != VIT_STEP_W'(1);
+      end
     end
   end
 
@@ -217,13 +240,13 @@ module rb_dec_vit
   end
 
   // add, compare, select
-  logic [VIT_METRIC_W-1:0] metric_q       [VIT_STATES];
-  logic [VIT_METRIC_W-1:0] metric_next    [VIT_STATES];
+  logic [VIT_METRIC_W-1:0] metric_q      [VIT_STATES];
+  logic [VIT_METRIC_W-1:0] metric_next   [VIT_STATES];
   logic [  VIT_STATES-1:0] decision;
-  logic [VIT_METRIC_W-1:0] metric_start   [VIT_STATES];
+  logic [VIT_METRIC_W-1:0] metric_start  [VIT_STATES];
   logic [  VIT_STEP_W-1:0] acs_count_q;
-  logic                    updated_q;
-  logic [  VIT_STEP_W-1:0] updated_step_q;
+  logic                    window_end_q;
+  logic                    forward_end_q;
   logic                    write_valid_q;
   logic [    RowAddrW-1:0] write_addr_q;
   logic [  VIT_STATES-1:0] decision_q;
@@ -261,25 +284,27 @@ module rb_dec_vit
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      acs_count_q <= '0;
-      updated_q <= 1'b0;
+      acs_count_q   <= '0;
+      window_end_q  <= 1'b0;
+      forward_end_q <= 1'b0;
       write_valid_q <= 1'b0;
     end else if (accept) begin
-      acs_count_q <= '0;
-      updated_q <= 1'b0;
+      acs_count_q   <= '0;
+      window_end_q  <= 1'b0;
+      forward_end_q <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
       if (branch_valid_q) acs_count_q <= acs_count_q + 1'b1;
-      updated_q <= branch_valid_q;
+      window_end_q  <= branch_valid_q && continuous_q && acs_count_q == bits_q - 1'b1;
+      forward_end_q <= branch_valid_q && acs_count_q == steps_q - 1'b1;
       write_valid_q <= branch_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (branch_valid_q) begin
-      updated_step_q <= acs_count_q;
       write_addr_q <= RowAddrW'(acs_count_q);
-      decision_q <= decision;
+      decision_q   <= decision;
     end
   end
 
@@ -294,8 +319,8 @@ module rb_dec_vit
   logic [           VIT_METRIC_W-1:0] min_metric;
   logic [            VIT_STATE_W-1:0] min_state;
 
-  assign window_end   = updated_q && continuous_q && updated_step_q == bits_q - 1'b1;
-  assign forward_end  = updated_q && updated_step_q == steps_q - 1'b1;
+  assign window_end   = window_end_q;
+  assign forward_end  = forward_end_q;
   assign search_valid = phase_q == PHASE_FORWARD && continuous_q && (window_end || forward_end);
 
   always_comb begin
