@@ -53,14 +53,17 @@ def random_noise(rng):
     return float(rng.uniform(0.5, 4.0))
 
 
-def block_job(rng, k):
+def block_job(rng, k, code=None, q=None):
     # the Galileo sizes also run with the standard pair and the second output inverted
-    if k in GALILEO_SIZES and rng.random() < 0.5:
+    if code is not None:
+        g0, g1, inv0, inv1 = code
+    elif k in GALILEO_SIZES and rng.random() < 0.5:
         g0, g1, inv0, inv1 = model.G0_171, model.G1_133, 0, 1
     else:
         g0, g1, inv0, inv1 = random_code(rng)
-    bits = [int(value) for value in rng.integers(0, 2, size=k)]
-    q = channel(rng, model.conv_encode(bits, g0, g1, inv0, inv1), random_noise(rng))
+    if q is None:
+        bits = [int(value) for value in rng.integers(0, 2, size=k)]
+        q = channel(rng, model.conv_encode(bits, g0, g1, inv0, inv1), random_noise(rng))
     decoded, cost = model.viterbi_block(q, k, g0, g1, inv0, inv1)
     return {
         "continuous": 0,
@@ -142,6 +145,13 @@ def main():
     blocks = arguments.count if arguments.mode == "block" else arguments.count // 2
     if arguments.mode != "window":
         jobs += [block_job(rng, k) for k in block_sizes(rng, blocks)]
+
+    # the largest metrics: outputs that never change and every symbol against them, so that
+    # every branch costs 14 and every decision is a tie
+    if arguments.mode == "block":
+        steps = K_MAX + model.VIT_TAIL
+        jobs.append(block_job(rng, K_MAX, (0, 0, 0, 0), [-7] * (2 * steps)))
+        jobs.append(block_job(rng, K_MAX, (0, 0, 1, 1), [7] * (2 * steps)))
 
     streams = []
     remaining = arguments.count - len(jobs) if arguments.mode != "block" else 0
