@@ -98,6 +98,9 @@ Checks
    * - metric spread
      - at most 84 in a window job, and in a block job once six steps are
        done (at most 212 before)
+   * - minimum search
+     - the window cost is the smallest snapshot metric, and the traceback
+       starts from the lowest state that holds the smallest final metric
    * - saved metrics
      - every saved metric at most 84, so that seven bits hold it
 

@@ -21,5 +21,7 @@ bind rb_dec_vit rb_dec_vit_chk #(
     .queue_count     (queue_count_q),
     .window_saved    (min_valid && !min_final),
     .window_metrics  (snapshot_q),
-    .window_cost     (min_metric)
+    .window_cost     (min_metric),
+    .final_found     (min_valid && min_final),
+    .final_state     (min_state)
 );

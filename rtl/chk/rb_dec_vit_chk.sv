@@ -23,7 +23,9 @@ module rb_dec_vit_chk
     input logic           [$clog2(QUEUE_SYMBOLS+1)-1:0] queue_count,
     input logic                                         window_saved,
     input logic           [           VIT_METRIC_W-1:0] window_metrics  [VIT_STATES],
-    input logic           [           VIT_METRIC_W-1:0] window_cost
+    input logic           [           VIT_METRIC_W-1:0] window_cost,
+    input logic                                         final_found,
+    input logic           [            VIT_STATE_W-1:0] final_state
 );
 
   // every state is six steps from any other, at most 14 a step
@@ -54,6 +56,14 @@ module rb_dec_vit_chk
       if (int'(flat[n]) > high) high = int'(flat[n]);
     end
     return high;
+  endfunction
+
+  function automatic int lowest_state_of(input metric_set_t flat);
+    int state = 0;
+    for (int n = 1; n < VIT_STATES; n++) begin
+      if (flat[n] < flat[state]) state = n;
+    end
+    return state;
   endfunction
 
   // job tracking
@@ -138,6 +148,10 @@ module rb_dec_vit_chk
   assert property (open_q && !continuous_q |-> spread_of(
       metrics
   ) <= (updates_q >= VIT_STEP_W'(VIT_TAIL) ? SpreadMax : BlockSpreadMax));
+  a_window_cost_lowest :
+  assert property (window_saved |-> window_cost == window_metrics[lowest_state_of(window_metrics)]);
+  a_final_state_lowest :
+  assert property (final_found |-> int'(final_state) == lowest_state_of(metrics));
   a_saved_fit :
   assert property (window_saved |-> highest_of(window_metrics) - int'(window_cost) <= SpreadMax);
 
