@@ -122,11 +122,12 @@ against the decoder model, and checks that a job takes at most
      - 200 codewords of random ``k`` (1 to 506, with ``k`` = 1, 2, 114, 238
        and 506 always included), random or standard polynomials, random
        inversions and noise, random ``start_base``, and two codewords at the
-       largest metrics, where every decision is a tie
+       largest metrics, where every decision is a tie, some offered while
+       the traceback before them runs
    * - ``dec_vit_window``
      - 200 windows of streams with random ``W`` (1 to 448), each window from
        the saved metrics of the one before or now and then from zero, the
        next job offered while the traceback runs
    * - ``dec_vit_reset``
-     - 80 mixed jobs, a reset in mid-job in 30% of them, the same job then
-       offered in the first cycle after the reset
+     - 40 codewords and 40 windows, a reset in mid-job in 30% of them, the
+       same job then offered in the first cycle after the reset
