@@ -104,6 +104,8 @@ module rb_dec_vit_chk
   end
 
   // start handshake
+  a_closed_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !start_ready);
   a_controls_known :
   assert property (!$isunknown({start_valid, start_ready, buf_rd_en, bit_valid, done_valid}));
   a_start_held :

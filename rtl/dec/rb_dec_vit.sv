@@ -65,7 +65,7 @@ module rb_dec_vit
   logic   [           1:0] outputs_q    [Candidates];
   logic   [           1:0] code_outputs [Candidates];
 
-  assign start_ready = phase_q == PHASE_IDLE;
+  assign start_ready = rst_n && phase_q == PHASE_IDLE;
   assign accept = start_valid && start_ready;
 
   // code outputs of every candidate r, o0 in bit 1 and o1 in bit 0
