@@ -7,8 +7,8 @@ trellis step a cycle through 64 add-compare-select units, writes each step's
 64 decisions into a survivor memory of 512 rows (``rb_ram_sp``, four
 128 x 64 macros) and then traces back one row a cycle from the last step to
 step 0. A job of ``s`` steps takes about ``2s + 17`` cycles from its start
-to ``done_valid``. A new job is taken only while the engine is idle, in the
-cycle of ``done_valid`` at the earliest.
+to ``done_valid``. A new job is taken only while the engine is idle and out of
+reset, in the cycle of ``done_valid`` at the earliest.
 
 Forward pass
 ^^^^^^^^^^^^
@@ -79,6 +79,8 @@ Checks
 
    * - Property
      - Rule
+   * - closed in reset
+     - ``start_ready`` is low while ``rst_n`` is low
    * - start held
      - ``start_valid`` and the start fields stay unchanged until
        ``start_ready``
