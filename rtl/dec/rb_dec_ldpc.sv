@@ -2,35 +2,35 @@ module rb_dec_ldpc
   import rb_pkg::*;
   import rb_dec_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // codeword start and end
-    input  logic                          start_valid,
-    output logic                          start_ready,
+    input  logic                            start_valid,
+    output logic                            start_ready,
     // verilator lint_off UNUSEDSIGNAL
     // the convolutional fields
-    input  dec_code_t                     start_code,
+    input  dec_code_t                       start_code,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [    DEC_BUF_ADDR_W-1:0] start_base,
-    output logic                          done_valid,
-    output logic                          done_syndrome_zero,
-    output logic [       LDPC_ITER_W-1:0] done_iterations,
+    input  logic      [ DEC_BUF_ADDR_W-1:0] start_base,
+    output logic                            done_valid,
+    output logic                            done_syndrome_zero,
+    output logic      [    LDPC_ITER_W-1:0] done_iterations,
     // job buffer
-    output logic                          buf_rd_en,
-    output logic [    DEC_BUF_ADDR_W-4:0] buf_rd_addr,
-    input  logic [                  31:0] buf_rd_data,
+    output logic                            buf_rd_en,
+    output logic      [ DEC_BUF_ADDR_W-4:0] buf_rd_addr,
+    input  logic      [               31:0] buf_rd_data,
     // decoded bits
-    output logic                          bit_valid,
-    output logic [   DEC_PART_BITS_W-1:0] bit_addr,
-    output logic                          bit_value,
+    output logic                            bit_valid,
+    output logic      [DEC_PART_BITS_W-1:0] bit_addr,
+    output logic                            bit_value,
     // code memory host port
-    input  logic                          code_req_valid,
-    output logic                          code_req_ready,
-    input  logic                          code_req_write,
-    input  logic [   DEC_CODE_ADDR_W-1:0] code_req_addr,
-    input  logic [                  17:0] code_req_wdata,
-    output logic                          code_resp_valid,
-    output logic [                  17:0] code_resp_rdata
+    input  logic                            code_req_valid,
+    output logic                            code_req_ready,
+    input  logic                            code_req_write,
+    input  logic      [DEC_CODE_ADDR_W-1:0] code_req_addr,
+    input  logic      [               17:0] code_req_wdata,
+    output logic                            code_resp_valid,
+    output logic      [               17:0] code_resp_rdata
 );
 
   localparam int unsigned EntryWidth = 18;
@@ -65,25 +65,25 @@ module rb_dec_ldpc
     return value[LDPC_L_W-1:0];
   endfunction
 
-  ldpc_state_t                        state_q;
-  logic                               start_take;
+  ldpc_state_t                       state_q;
+  logic                              start_take;
 
   // codeword settings
-  logic        [     LDPC_COL_W-1:0]  load_end_q;
-  logic        [     LDPC_ROW_W-1:0]  row_end_q;
-  logic        [DEC_CODE_ADDR_W-1:0]  base_q;
-  logic        [    LDPC_ITER_W-1:0]  limit_q;
-  logic        [DEC_PART_BITS_W-1:0]  output_end_q;
+  logic        [     LDPC_COL_W-1:0] load_end_q;
+  logic        [     LDPC_ROW_W-1:0] row_end_q;
+  logic        [DEC_CODE_ADDR_W-1:0] base_q;
+  logic        [    LDPC_ITER_W-1:0] limit_q;
+  logic        [DEC_PART_BITS_W-1:0] output_end_q;
 
   assign start_ready = state_q == LDPC_IDLE;
   assign start_take  = start_valid && start_ready;
 
   always_ff @(posedge clk) begin
     if (start_take) begin
-      load_end_q   <= start_code.size.columns - 1'b1;
-      row_end_q    <= start_code.size.rows - 1'b1;
-      base_q       <= start_code.list.base;
-      limit_q      <= start_code.list.iter_limit;
+      load_end_q <= start_code.size.columns - 1'b1;
+      row_end_q <= start_code.size.rows - 1'b1;
+      base_q <= start_code.list.base;
+      limit_q <= start_code.list.iter_limit;
       output_end_q <= DEC_PART_BITS_W'(start_code.size.columns - LDPC_COL_W'(start_code.size.rows) -
                                         1'b1);
     end
@@ -108,7 +108,7 @@ module rb_dec_ldpc
   logic                       syndrome_want;
   logic                       syndrome_read;
   logic [  CodeWordWidth-1:0] syndrome_word;
-  logic [ 2*EntryWidth-1:0]   code_data;
+  logic [   2*EntryWidth-1:0] code_data;
   logic                       code_stall;
   logic [DEC_CODE_ADDR_W-1:0] fetch_entry_q;
 
@@ -130,16 +130,16 @@ module rb_dec_ldpc
   );
 
   // posterior and hard decision memories
-  logic                      p_en;
-  logic                      p_we;
-  logic [  RamAddrWidth-1:0] p_addr;
-  logic [      LDPC_L_W-1:0] p_wdata;
+  logic                     p_en;
+  logic                     p_we;
+  logic [ RamAddrWidth-1:0] p_addr;
+  logic [     LDPC_L_W-1:0] p_wdata;
   // verilator lint_off UNUSEDSIGNAL
   // the macro's spare bits
-  logic [      RamWidth-1:0] p_rdata;
-  logic [      RamWidth-1:0] e_rdata;
+  logic [     RamWidth-1:0] p_rdata;
+  logic [     RamWidth-1:0] e_rdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ LDPC_COLS_MAX-1:0] hard_q;
+  logic [LDPC_COLS_MAX-1:0] hard_q;
 
   rb_ram_sp #(
       .DEPTH(RamDepth),
@@ -154,14 +154,14 @@ module rb_dec_ldpc
   );
 
   // load of the soft values
-  logic [    LDPC_COL_W-1:0] load_column_q;
-  logic [DEC_BUF_ADDR_W-1:0] load_symbol_q;
-  logic                      load_valid_q;
-  logic [    LDPC_COL_W-1:0] load_write_column_q;
-  logic [ SymbolSlotWidth-1:0] load_slot_q;
-  logic [    DEC_SOFT_W-1:0] load_soft;
-  logic                      load_issue;
-  logic                      load_last;
+  logic [     LDPC_COL_W-1:0] load_column_q;
+  logic [ DEC_BUF_ADDR_W-1:0] load_symbol_q;
+  logic                       load_valid_q;
+  logic [     LDPC_COL_W-1:0] load_write_column_q;
+  logic [SymbolSlotWidth-1:0] load_slot_q;
+  logic [     DEC_SOFT_W-1:0] load_soft;
+  logic                       load_issue;
+  logic                       load_last;
 
   assign load_issue  = state_q == LDPC_LOAD;
   assign load_last   = load_column_q == load_end_q;
@@ -263,11 +263,11 @@ module rb_dec_ldpc
     end
   end
 
-  logic                       a_valid_q;
-  logic                       a_last_q;
-  logic [     LDPC_COL_W-1:0] a_column_q;
-  logic [  PositionWidth-1:0] a_position_q;
-  logic [     SlotWidth-1:0]  a_slot_q;
+  logic                     a_valid_q;
+  logic                     a_last_q;
+  logic [   LDPC_COL_W-1:0] a_column_q;
+  logic [PositionWidth-1:0] a_position_q;
+  logic [    SlotWidth-1:0] a_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,16 +287,16 @@ module rb_dec_ldpc
   end
 
   // message memory, four messages a word in entry order
-  logic                                    e_en;
-  logic                                    e_we;
-  logic        [      RamAddrWidth-1:0]    e_addr;
-  logic                                    e_flush;
-  logic                                    pending_valid_q;
-  logic        [  MessageWordWidth-1:0]    pending_word_q;
+  logic                                       e_en;
+  logic                                       e_we;
+  logic        [            RamAddrWidth-1:0] e_addr;
+  logic                                       e_flush;
+  logic                                       pending_valid_q;
+  logic        [        MessageWordWidth-1:0] pending_word_q;
   logic        [MessagesPerWord*LDPC_R_W-1:0] pending_slots_q;
-  logic                                    w_valid_q;
-  logic        [DEC_CODE_ADDR_W-1:0]       w_entry_q;
-  logic signed [          LDPC_R_W-1:0]    w_message_q;
+  logic                                       w_valid_q;
+  logic        [         DEC_CODE_ADDR_W-1:0] w_entry_q;
+  logic signed [                LDPC_R_W-1:0] w_message_q;
 
   // the write pass gathers a word before writing it, as the memory has no write mask; the
   // read pass meets no gathered word, since each of its entries lies at or past the last written
@@ -337,11 +337,11 @@ module rb_dec_ldpc
   end
 
   // posterior read, message of the last iteration
-  logic                           b_valid_q;
-  logic                           b_last_q;
-  logic        [LDPC_COL_W-1:0]   b_column_q;
+  logic                            b_valid_q;
+  logic                            b_last_q;
+  logic        [   LDPC_COL_W-1:0] b_column_q;
   logic        [PositionWidth-1:0] b_position_q;
-  logic signed [  LDPC_R_W-1:0]   b_message_q;
+  logic signed [     LDPC_R_W-1:0] b_message_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,10 +364,10 @@ module rb_dec_ldpc
   // extrinsic value
   logic                            c_valid_q;
   logic                            c_last_q;
-  logic        [ LDPC_COL_W-1:0]   c_column_q;
+  logic        [   LDPC_COL_W-1:0] c_column_q;
   logic        [PositionWidth-1:0] c_position_q;
-  logic signed [   LDPC_L_W-1:0]   c_value_q;
-  logic signed [     LDPC_L_W:0]   c_difference;
+  logic signed [     LDPC_L_W-1:0] c_value_q;
+  logic signed [       LDPC_L_W:0] c_difference;
 
   assign c_difference = $signed(p_rdata[LDPC_L_W-1:0]) - (LDPC_L_W + 1)'(b_message_q);
 
@@ -389,8 +389,8 @@ module rb_dec_ldpc
   end
 
   // row buffer for the write pass
-  logic signed [   LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
-  logic        [ LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
+  logic signed [  LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
+  logic        [LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
 
   always_ff @(posedge clk) begin
     if (c_valid_q) begin
@@ -402,7 +402,7 @@ module rb_dec_ldpc
   // magnitude and sign
   logic                      d_valid_q;
   logic                      d_last_q;
-  logic [PositionWidth-1:0]  d_position_q;
+  logic [ PositionWidth-1:0] d_position_q;
   logic [MagnitudeWidth-1:0] d_magnitude_q;
   logic                      d_sign_q;
   logic [      LDPC_L_W-1:0] c_absolute;
@@ -419,11 +419,11 @@ module rb_dec_ldpc
 
   always_ff @(posedge clk) begin
     if (c_valid_q) begin
-      d_last_q      <= c_last_q;
-      d_position_q  <= c_position_q;
+      d_last_q <= c_last_q;
+      d_position_q <= c_position_q;
       d_magnitude_q <= c_absolute > LDPC_L_W'(MagnitudeMax) ? MagnitudeWidth'(MagnitudeMax) :
           c_absolute[MagnitudeWidth-1:0];
-      d_sign_q      <= c_value_q[LDPC_L_W-1];
+      d_sign_q <= c_value_q[LDPC_L_W-1];
     end
   end
 
@@ -460,17 +460,17 @@ module rb_dec_ldpc
   end
 
   // message and posterior of each entry
-  logic [ PositionWidth-1:0]         write_position_q;
-  logic [DEC_CODE_ADDR_W-1:0]        write_entry_q;
+  logic        [  PositionWidth-1:0] write_position_q;
+  logic        [DEC_CODE_ADDR_W-1:0] write_entry_q;
   logic                              write_issue;
-  logic [MagnitudeWidth-1:0]         write_min;
-  logic [MagnitudeWidth-1:0]         write_scaled;
-  logic signed [LDPC_L_W-1:0]        write_value;
-  logic signed [LDPC_R_W-1:0]        write_message;
+  logic        [ MagnitudeWidth-1:0] write_min;
+  logic        [ MagnitudeWidth-1:0] write_scaled;
+  logic signed [       LDPC_L_W-1:0] write_value;
+  logic signed [       LDPC_R_W-1:0] write_message;
   logic                              w_sign;
-  logic signed [LDPC_L_W-1:0]        w_value_q;
-  logic [   LDPC_COL_W-1:0]          w_column_q;
-  logic signed [LDPC_L_W:0]          w_sum;
+  logic signed [       LDPC_L_W-1:0] w_value_q;
+  logic        [     LDPC_COL_W-1:0] w_column_q;
+  logic signed [         LDPC_L_W:0] w_sum;
 
   assign write_issue = state_q == LDPC_WRITE;
   assign row_write_done = write_issue && write_position_q == degree_end_q;

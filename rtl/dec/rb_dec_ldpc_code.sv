@@ -5,22 +5,22 @@ module rb_dec_ldpc_code
     localparam int unsigned EntryWidth = 18,
     localparam int unsigned WordAddrWidth = DEC_CODE_ADDR_W - 1
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // engine reads
-    input  logic                           engine_want,
-    input  logic                           engine_read,
-    input  logic [      WordAddrWidth-1:0] engine_word,
-    output logic [   2*EntryWidth-1:0]     engine_data,
-    output logic                           engine_stall,
+    input  logic                       engine_want,
+    input  logic                       engine_read,
+    input  logic [  WordAddrWidth-1:0] engine_word,
+    output logic [   2*EntryWidth-1:0] engine_data,
+    output logic                       engine_stall,
     // host accesses
-    input  logic                           code_req_valid,
-    output logic                           code_req_ready,
-    input  logic                           code_req_write,
-    input  logic [    DEC_CODE_ADDR_W-1:0] code_req_addr,
-    input  logic [         EntryWidth-1:0] code_req_wdata,
-    output logic                           code_resp_valid,
-    output logic [         EntryWidth-1:0] code_resp_rdata
+    input  logic                       code_req_valid,
+    output logic                       code_req_ready,
+    input  logic                       code_req_write,
+    input  logic [DEC_CODE_ADDR_W-1:0] code_req_addr,
+    input  logic [     EntryWidth-1:0] code_req_wdata,
+    output logic                       code_resp_valid,
+    output logic [     EntryWidth-1:0] code_resp_rdata
 );
 
   localparam int unsigned RamWidth = 39;
@@ -71,11 +71,11 @@ module rb_dec_ldpc_code
     ram_addr = engine_word;
     ram_wdata = {(RamWidth - 2 * EntryWidth)'(0), merged};
     if (host_merge) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
       ram_addr = host_word_q;
     end else if (host_take) begin
-      ram_en = 1'b1;
+      ram_en   = 1'b1;
       ram_addr = code_req_addr[DEC_CODE_ADDR_W-1:1];
     end else if (engine_read) begin
       ram_en = 1'b1;

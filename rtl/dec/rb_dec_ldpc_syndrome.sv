@@ -5,21 +5,21 @@ module rb_dec_ldpc_syndrome
     localparam int unsigned EntryWidth = 18,
     localparam int unsigned WordAddrWidth = DEC_CODE_ADDR_W - 1
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          start,
-    input  logic [   DEC_CODE_ADDR_W-1:0] first_entry,
-    input  logic [   DEC_CODE_ADDR_W-1:0] final_entry,
-    input  logic [    LDPC_COLS_MAX-1:0]  hard,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       start,
+    input  logic [DEC_CODE_ADDR_W-1:0] first_entry,
+    input  logic [DEC_CODE_ADDR_W-1:0] final_entry,
+    input  logic [  LDPC_COLS_MAX-1:0] hard,
     // code memory
-    output logic                          code_want,
-    output logic                          code_read,
-    output logic [     WordAddrWidth-1:0] code_word,
-    input  logic [      2*EntryWidth-1:0] code_data,
-    input  logic                          code_stall,
+    output logic                       code_want,
+    output logic                       code_read,
+    output logic [  WordAddrWidth-1:0] code_word,
+    input  logic [   2*EntryWidth-1:0] code_data,
+    input  logic                       code_stall,
     // result
-    output logic                          done,
-    output logic                          zero
+    output logic                       done,
+    output logic                       zero
 );
 
   localparam int unsigned LastBit = LDPC_COL_W;
@@ -29,9 +29,9 @@ module rb_dec_ldpc_syndrome
   logic [WordAddrWidth-1:0] fetch_word_q;
   logic                     fetch_final;
 
-  assign code_want = fetch_active_q;
-  assign code_read = fetch_active_q && !code_stall;
-  assign code_word = fetch_word_q;
+  assign code_want   = fetch_active_q;
+  assign code_read   = fetch_active_q && !code_stall;
+  assign code_word   = fetch_word_q;
   assign fetch_final = fetch_word_q == final_entry[DEC_CODE_ADDR_W-1:1];
 
   always_ff @(posedge clk) begin
@@ -53,9 +53,9 @@ module rb_dec_ldpc_syndrome
   end
 
   // entries of the word
-  logic                     word_valid_q;
-  logic                     word_first_q;
-  logic                     word_final_q;
+  logic word_valid_q;
+  logic word_first_q;
+  logic word_final_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,11 +81,11 @@ module rb_dec_ldpc_syndrome
   assign ends[1] = code_data[EntryWidth+LastBit] || word_final_q;
 
   // hard decisions of the two columns
-  logic                   pick_valid_q;
-  logic                   pick_final_q;
-  logic [            1:0] pick_used_q;
-  logic [            1:0] pick_ends_q;
-  logic [LDPC_COL_W-1:0]  pick_column_q[2];
+  logic                  pick_valid_q;
+  logic                  pick_final_q;
+  logic [           1:0] pick_used_q;
+  logic [           1:0] pick_ends_q;
+  logic [LDPC_COL_W-1:0] pick_column_q[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -21,26 +21,26 @@ module tb_dec_ldpc;
   always @(posedge clk) cycle <= cycle + 1;
 
   // design
-  logic                                start_valid = 1'b0;
-  logic                                start_ready;
-  dec_code_t                           start_code = '0;
-  logic           [DEC_BUF_ADDR_W-1:0] start_base = '0;
-  logic                                done_valid;
-  logic                                done_syndrome_zero;
-  logic           [   LDPC_ITER_W-1:0] done_iterations;
-  logic                                buf_rd_en;
-  logic           [DEC_BUF_ADDR_W-4:0] buf_rd_addr;
-  logic           [              31:0] buf_rd_data;
-  logic                                bit_valid;
-  logic           [DEC_PART_BITS_W-1:0] bit_addr;
-  logic                                bit_value;
-  logic                                code_req_valid = 1'b0;
-  logic                                code_req_ready;
-  logic                                code_req_write = 1'b0;
-  logic           [DEC_CODE_ADDR_W-1:0] code_req_addr = '0;
-  logic           [     EntryBits-1:0] code_req_wdata = '0;
-  logic                                code_resp_valid;
-  logic           [     EntryBits-1:0] code_resp_rdata;
+  logic                            start_valid = 1'b0;
+  logic                            start_ready;
+  dec_code_t                       start_code = '0;
+  logic      [ DEC_BUF_ADDR_W-1:0] start_base = '0;
+  logic                            done_valid;
+  logic                            done_syndrome_zero;
+  logic      [    LDPC_ITER_W-1:0] done_iterations;
+  logic                            buf_rd_en;
+  logic      [ DEC_BUF_ADDR_W-4:0] buf_rd_addr;
+  logic      [               31:0] buf_rd_data;
+  logic                            bit_valid;
+  logic      [DEC_PART_BITS_W-1:0] bit_addr;
+  logic                            bit_value;
+  logic                            code_req_valid = 1'b0;
+  logic                            code_req_ready;
+  logic                            code_req_write = 1'b0;
+  logic      [DEC_CODE_ADDR_W-1:0] code_req_addr = '0;
+  logic      [      EntryBits-1:0] code_req_wdata = '0;
+  logic                            code_resp_valid;
+  logic      [      EntryBits-1:0] code_resp_rdata;
 
   rb_dec_ldpc u_ldpc (
       .clk               (clk),
@@ -98,6 +98,8 @@ module tb_dec_ldpc;
   int host_percent = 20;
   int reset_case = -1;
   int reset_after = 0;
+  longint cycle_limit = 0;
+  int resets_done = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -113,6 +115,7 @@ module tb_dec_ldpc;
     void'($value$plusargs("HOST_RATE=%d", host_percent));
     void'($value$plusargs("RESET_CASE=%d", reset_case));
     void'($value$plusargs("RESET_AFTER=%d", reset_after));
+    void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open settings");
     if ($fscanf(fd, "%d %d %d %d", code_count, case_count, scratch_base, scratch_length) != 4) begin
@@ -144,7 +147,7 @@ module tb_dec_ldpc;
         $fatal(1, "bad case line %0d", index);
       end
       case_soft_offset[index] = soft_total;
-      case_bit_offset[index] = bit_total;
+      case_bit_offset[index]  = bit_total;
       soft_total += code_n[case_code[index]];
       bit_total += code_n[case_code[index]] - code_m[case_code[index]];
     end
@@ -234,14 +237,14 @@ module tb_dec_ldpc;
         fail($sformatf("bit %0d given twice", bit_addr));
       end else begin
         bit_seen[bit_addr] = 1'b1;
-        bit_got[bit_addr] = bit_value;
+        bit_got[bit_addr]  = bit_value;
         bits_seen++;
       end
     end
     if (rst_n && done_valid) begin
       if (running_case < 0 || done_seen) fail("done with no codeword running");
-      done_seen = 1'b1;
-      done_zero = done_syndrome_zero;
+      done_seen  = 1'b1;
+      done_zero  = done_syndrome_zero;
       done_count = int'(done_iterations);
     end
     if (rst_n && buf_rd_en && running_case < 0) fail("job buffer read with no codeword running");
@@ -289,7 +292,7 @@ module tb_dec_ldpc;
     for (int bit_index = 0; bit_index < DEC_PART_BITS_MAX; bit_index++) bit_seen[bit_index] = 1'b0;
     bits_seen = 0;
     done_seen = 1'b0;
-    finished = 1'b0;
+    finished  = 1'b0;
     repeat ($urandom_range(3)) @(posedge clk);
     start_valid <= 1'b1;
     start_code <= '0;
@@ -395,19 +398,27 @@ module tb_dec_ldpc;
       run_case(index, finished);
       if (!finished && index == reset_case) begin
         reset_in_decode();
+        reset_case = -1;
+        resets_done++;
         run_case(index, finished);
       end
     end
+    if (reset_case >= 0) fail($sformatf("codeword %0d ended before its reset", reset_case));
 
     // whole memory back
     wait_idle_host();
     for (int entry = 0; entry < DEC_CODE_ENTRIES; entry++) host_read(entry);
     repeat (4) @(posedge clk);
 
-    $display("%0d codewords, %0d host reads, %0d host writes, %0d cycles waited for the engine",
-             case_count, host_reads, host_writes, host_waits);
+    $display(
+        "%0d codewords, %0d resets, %0d host reads, %0d host writes, %0d cycles waited for the engine",
+        case_count, resets_done, host_reads, host_writes, host_waits);
     if (longest_standard > 0) begin
       $display("longest (1200, 600) codeword: %0d cycles", longest_standard);
+    end
+    if (cycle_limit > 0 && longest_standard > cycle_limit) begin
+      fail($sformatf(
+           "a (1200, 600) codeword took %0d cycles, limit %0d", longest_standard, cycle_limit));
     end
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,2 @@
+rb_dec_ldpc_chk.sv
+rb_dec_ldpc_bind.sv
