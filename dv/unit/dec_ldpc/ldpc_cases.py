@@ -85,9 +85,10 @@ def make_codes(arguments, rng):
     return codes
 
 
-def place(codes, rng):
+def place(codes, rng, at_end):
     """Bases of the codes, apart from each other, with gaps and a scratch range left for the
-    host writes that the testbench makes during a decode."""
+    host writes that the testbench makes during a decode. With `at_end` the scratch range comes
+    first and the last code ends on the last entry."""
     used = sum(code.entries for code in codes)
     spare = ENTRIES - SCRATCH - used
     if spare < 0:
@@ -101,6 +102,11 @@ def place(codes, rng):
         previous_gap = int(gap)
         codes[index].base = position
         position += codes[index].entries
+    if at_end:
+        shift = ENTRIES - position
+        for code in codes:
+            code.base += shift
+        return 0
     return position
 
 
@@ -125,14 +131,16 @@ def main():
     parser.add_argument("--limit", type=int, default=20, help="iteration limit of the standard codes")
     parser.add_argument("--sigma", type=float, nargs=2, default=(0.8, 3.2),
                         help="range of the noise deviation, in soft-value steps")
+    parser.add_argument("--at-end", action="store_true",
+                        help="end the last code on the last entry of the code memory")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
     arguments = parser.parse_args()
 
     rng = np.random.default_rng(arguments.seed)
     codes = make_codes(arguments, rng)
-    end = place(codes, rng)
-    scratch = int(rng.integers(end, ENTRIES - SCRATCH + 1))
+    end = place(codes, rng, arguments.at_end)
+    scratch = 0 if arguments.at_end else int(rng.integers(end, ENTRIES - SCRATCH + 1))
     memory = memory_image(codes, rng)
 
     os.makedirs(arguments.out, exist_ok=True)
