@@ -30,7 +30,7 @@ bind rb_dec_ldpc rb_dec_ldpc_chk u_ldpc_chk (
     .entry_position   (f1_position_q),
     .column           (a_column_q),
     .column_end       (load_end_q),
-    .pipeline_busy    (f1_valid_q || a_valid_q || b_valid_q || c_valid_q || d_valid_q),
+    .pipeline_busy    (f1_valid_q || a_valid_q || b_valid_q),
     .gather_valid     (pending_valid_q),
     .gather_word      (pending_word_q),
     .gather_next_valid(w_valid_q),
@@ -38,4 +38,19 @@ bind rb_dec_ldpc rb_dec_ldpc_chk u_ldpc_chk (
     .deciding         (state_q == LDPC_DECIDE),
     .output_end       (output_end_q),
     .limit            (limit_q)
+);
+
+bind rb_dec_ldpc_row rb_dec_ldpc_row_chk u_row_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .entry_valid   (entry_valid),
+    .entry_position(entry_position),
+    .read_done     (read_done),
+    .write_issue   (write_issue),
+    .write_done    (write_done),
+    .extrinsic_busy(c_valid_q || d_valid_q),
+    .min1          (min1_q),
+    .min2          (min2_q),
+    .update_valid  (update_valid),
+    .update_message(update_message)
 );

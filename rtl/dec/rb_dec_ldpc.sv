@@ -37,8 +37,6 @@ module rb_dec_ldpc
   localparam int unsigned LastBit = LDPC_COL_W;
   localparam int unsigned CodeWordWidth = DEC_CODE_ADDR_W - 1;
   localparam int unsigned PositionWidth = $clog2(LDPC_DEGREE_MAX);
-  localparam int unsigned MagnitudeWidth = 5;
-  localparam int unsigned MagnitudeMax = 31;
   localparam int unsigned RamWidth = 39;
   localparam int unsigned RamDepth = 2048;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
@@ -46,7 +44,6 @@ module rb_dec_ldpc
   localparam int unsigned SlotWidth = $clog2(MessagesPerWord);
   localparam int unsigned MessageWordWidth = DEC_CODE_ADDR_W - SlotWidth;
   localparam int unsigned SymbolSlotWidth = 3;
-  localparam logic signed [LDPC_L_W:0] PosteriorMax = 127;
 
   typedef enum logic [2:0] {
     LDPC_IDLE,
@@ -59,11 +56,6 @@ module rb_dec_ldpc
     LDPC_DONE
   } ldpc_state_t;
 
-  function automatic logic [LDPC_L_W-1:0] saturate(input logic signed [LDPC_L_W:0] value);
-    if (value > PosteriorMax) return LDPC_L_W'(PosteriorMax);
-    if (value < -PosteriorMax) return LDPC_L_W'(-PosteriorMax);
-    return value[LDPC_L_W-1:0];
-  endfunction
 
   ldpc_state_t                       state_q;
   logic                              start_take;
@@ -361,124 +353,31 @@ module rb_dec_ldpc
     end
   end
 
-  // extrinsic value
-  logic                            c_valid_q;
-  logic                            c_last_q;
-  logic        [   LDPC_COL_W-1:0] c_column_q;
-  logic        [PositionWidth-1:0] c_position_q;
-  logic signed [     LDPC_L_W-1:0] c_value_q;
-  logic signed [       LDPC_L_W:0] c_difference;
-
-  assign c_difference = $signed(p_rdata[LDPC_L_W-1:0]) - (LDPC_L_W + 1)'(b_message_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid_q <= 1'b0;
-    end else begin
-      c_valid_q <= b_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_valid_q) begin
-      c_last_q     <= b_last_q;
-      c_column_q   <= b_column_q;
-      c_position_q <= b_position_q;
-      c_value_q    <= saturate(c_difference);
-    end
-  end
-
-  // row buffer for the write pass
-  logic signed [  LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
-  logic        [LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
-
-  always_ff @(posedge clk) begin
-    if (c_valid_q) begin
-      row_value_q[c_position_q]  <= c_value_q;
-      row_column_q[c_position_q] <= c_column_q;
-    end
-  end
-
-  // magnitude and sign
-  logic                      d_valid_q;
-  logic                      d_last_q;
-  logic [ PositionWidth-1:0] d_position_q;
-  logic [MagnitudeWidth-1:0] d_magnitude_q;
-  logic                      d_sign_q;
-  logic [      LDPC_L_W-1:0] c_absolute;
-
-  assign c_absolute = c_value_q[LDPC_L_W-1] ? -c_value_q : c_value_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_q <= 1'b0;
-    end else begin
-      d_valid_q <= c_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c_valid_q) begin
-      d_last_q <= c_last_q;
-      d_position_q <= c_position_q;
-      d_magnitude_q <= c_absolute > LDPC_L_W'(MagnitudeMax) ? MagnitudeWidth'(MagnitudeMax) :
-          c_absolute[MagnitudeWidth-1:0];
-      d_sign_q <= c_value_q[LDPC_L_W-1];
-    end
-  end
-
-  // two smallest magnitudes and sign parity of the row
-  logic [MagnitudeWidth-1:0] min1_q;
-  logic [MagnitudeWidth-1:0] min2_q;
-  logic [ PositionWidth-1:0] min1_position_q;
-  logic                      parity_q;
-  logic [ PositionWidth-1:0] degree_end_q;
-
-  assign row_read_done = d_valid_q && d_last_q;
-
-  always_ff @(posedge clk) begin
-    if (d_valid_q) begin
-      if (d_position_q == '0) begin
-        min1_q          <= d_magnitude_q;
-        min2_q          <= MagnitudeWidth'(MagnitudeMax);
-        min1_position_q <= '0;
-        parity_q        <= d_sign_q;
-      end else begin
-        if (d_magnitude_q < min1_q) begin
-          min1_q          <= d_magnitude_q;
-          min2_q          <= min1_q;
-          min1_position_q <= d_position_q;
-        end else if (d_magnitude_q < min2_q) begin
-          min2_q <= d_magnitude_q;
-        end
-        parity_q <= parity_q ^ d_sign_q;
-      end
-      if (d_last_q) begin
-        degree_end_q <= d_position_q;
-      end
-    end
-  end
-
-  // message and posterior of each entry
-  logic        [  PositionWidth-1:0] write_position_q;
-  logic        [DEC_CODE_ADDR_W-1:0] write_entry_q;
-  logic                              write_issue;
-  logic        [ MagnitudeWidth-1:0] write_min;
-  logic        [ MagnitudeWidth-1:0] write_scaled;
-  logic signed [       LDPC_L_W-1:0] write_value;
-  logic signed [       LDPC_R_W-1:0] write_message;
-  logic                              w_sign;
-  logic signed [       LDPC_L_W-1:0] w_value_q;
-  logic        [     LDPC_COL_W-1:0] w_column_q;
-  logic signed [         LDPC_L_W:0] w_sum;
+  // check node
+  logic                       write_issue;
+  logic [     LDPC_COL_W-1:0] w_column;
+  logic [       LDPC_L_W-1:0] w_posterior;
+  logic [DEC_CODE_ADDR_W-1:0] write_entry_q;
 
   assign write_issue = state_q == LDPC_WRITE;
-  assign row_write_done = write_issue && write_position_q == degree_end_q;
-  assign write_value = row_value_q[write_position_q];
-  assign write_min = write_position_q == min1_position_q ? min2_q : min1_q;
-  assign write_scaled = write_min - (write_min >> 2);
-  assign w_sign = parity_q ^ write_value[LDPC_L_W-1];
-  assign write_message = w_sign ? -$signed({1'b0, write_scaled}) : $signed({1'b0, write_scaled});
+
+  rb_dec_ldpc_row u_row (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_valid   (b_valid_q),
+      .entry_last    (b_last_q),
+      .entry_column  (b_column_q),
+      .entry_position(b_position_q),
+      .entry_message (b_message_q),
+      .posterior     (p_rdata[LDPC_L_W-1:0]),
+      .read_done     (row_read_done),
+      .write_issue   (write_issue),
+      .write_done    (row_write_done),
+      .update_valid  (w_valid_q),
+      .update_column (w_column),
+      .update_value  (w_posterior),
+      .update_message(w_message_q)
+  );
 
   always_ff @(posedge clk) begin
     if (row_start) begin
@@ -489,43 +388,22 @@ module rb_dec_ldpc
   end
 
   always_ff @(posedge clk) begin
-    if (row_read_done) begin
-      write_position_q <= '0;
-    end else if (write_issue) begin
-      write_position_q <= write_position_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid_q <= 1'b0;
-    end else begin
-      w_valid_q <= write_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (write_issue) begin
-      w_entry_q   <= write_entry_q;
-      w_value_q   <= write_value;
-      w_message_q <= write_message;
-      w_column_q  <= row_column_q[write_position_q];
+      w_entry_q <= write_entry_q;
     end
   end
-
-  assign w_sum = w_value_q + (LDPC_L_W + 1)'(w_message_q);
 
   // posterior port: load writes, read pass reads, write pass writes, never two at once
   always_comb begin
     p_en    = load_valid_q || a_valid_q || w_valid_q;
     p_we    = load_valid_q || w_valid_q;
     p_addr  = RamAddrWidth'(a_column_q);
-    p_wdata = saturate(w_sum);
+    p_wdata = w_posterior;
     if (load_valid_q) begin
       p_addr  = RamAddrWidth'(load_write_column_q);
       p_wdata = LDPC_L_W'($signed(load_soft));
     end else if (w_valid_q) begin
-      p_addr = RamAddrWidth'(w_column_q);
+      p_addr = RamAddrWidth'(w_column);
     end
   end
 
@@ -533,7 +411,7 @@ module rb_dec_ldpc
     if (load_valid_q) begin
       hard_q[load_write_column_q] <= load_soft[DEC_SOFT_W-1];
     end else if (w_valid_q) begin
-      hard_q[w_column_q] <= p_wdata[LDPC_L_W-1];
+      hard_q[w_column] <= w_posterior[LDPC_L_W-1];
     end
   end
 
