@@ -56,7 +56,6 @@ module rb_dec_ldpc
     LDPC_DONE
   } ldpc_state_t;
 
-
   ldpc_state_t                       state_q;
   logic                              start_take;
 
