@@ -470,7 +470,6 @@ module rb_dec_ldpc
         LDPC_DECIDE: state_q <= decode_end ? LDPC_OUTPUT : LDPC_READ;
         LDPC_OUTPUT: if (output_last) state_q <= LDPC_DONE;
         LDPC_DONE: state_q <= LDPC_IDLE;
-        default: state_q <= LDPC_IDLE;
       endcase
     end
   end

@@ -22,11 +22,14 @@ SOFT_MAX = 7
 STANDARD = ((1200, 600), (548, 274))
 
 
-def random_rows(n, m, rng):
-    """Rows of an arbitrary matrix: any degree from 1 to 32, no column twice in a row."""
+def random_rows(n, m, rng, even=False):
+    """Rows of an arbitrary matrix: any degree from 1 to 32 (or an even degree, so that the
+    all-ones word is a codeword), no column twice in a row."""
     rows = []
     for _ in range(m):
         degree = int(rng.integers(1, min(n, dec.LDPC_DEGREE_MAX) + 1))
+        if even:
+            degree = max(2, degree & ~1)
         rows.append([int(column) for column in rng.choice(n, size=degree, replace=False)])
     return rows
 
@@ -47,6 +50,7 @@ class Code:
         self.m = m
         self.rows = rows
         self.encodable = encodable
+        self.even = False
         self.limit = limit
         self.base = 0
 
@@ -72,6 +76,13 @@ def make_codes(arguments, rng):
     if arguments.sizes in ("standard", "mixed"):
         for n, m in STANDARD:
             codes.append(make_code(n, m, rng, shuffle=len(codes) % 2 == 1, limit=arguments.limit))
+    for _ in range(arguments.dense):
+        n = int(rng.integers(4, 25))
+        m = int(rng.integers((n + 1) // 2, n))
+        even = len(codes) % 2 == 0
+        code = Code(n, m, random_rows(n, m, rng, even), False, int(rng.integers(1, 32)))
+        code.even = even
+        codes.append(code)
     if arguments.sizes in ("small", "mixed"):
         for index in range(arguments.small):
             n = int(rng.integers(4, 160))
@@ -125,9 +136,12 @@ def memory_image(codes, rng):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sizes", choices=("standard", "small", "mixed"), default="mixed")
+    parser.add_argument("--sizes", choices=("standard", "small", "mixed", "none"), default="mixed")
     parser.add_argument("--count", type=int, default=8, help="codewords")
     parser.add_argument("--small", type=int, default=6, help="small codes")
+    parser.add_argument("--dense", type=int, default=0,
+                        help="codes of at most 24 columns and half as many rows or more, "
+                        "whose posteriors reach the saturation limits")
     parser.add_argument("--limit", type=int, default=20, help="iteration limit of the standard codes")
     parser.add_argument("--sigma", type=float, nargs=2, default=(0.8, 3.2),
                         help="range of the noise deviation, in soft-value steps")
@@ -147,6 +161,7 @@ def main():
     cases = []
     soft_lines = []
     bit_lines = []
+    hard_lines = []
     failures = 0
     for index in range(arguments.count):
         code_index = index % len(codes) if index < len(codes) else int(rng.integers(len(codes)))
@@ -156,10 +171,18 @@ def main():
         if code.encodable:
             info = [int(bit) for bit in rng.integers(0, 2, size=k)]
             bits = dec.ldpc_encode(info, code.rows, code.n, code.m)
+        elif index % 4 == 3:
+            bits = [1 if code.even else 0] * code.n
         else:
             bits = [int(bit) for bit in rng.integers(0, 2, size=code.n)]
         q = soft_values(bits, rng, sigma, zeros=index % 3 == 2)
         hard, zero, iterations = dec.ldpc_decode(q, code.rows, code.n, code.m, code.limit)
+        every, every_zero, every_iterations = dec.ldpc_decode_batch(
+            np.array([q]), code.rows, code.n, code.m, code.limit)
+        if ([int(bit) for bit in every[0][:k]] != list(hard) or bool(every_zero[0]) != zero or
+                int(every_iterations[0]) != iterations):
+            raise SystemExit(f"ldpc_cases: codeword {index}: the model's two decoders disagree")
+        hard_lines += [f"{bit}" for bit in every[0]]
         failures += 0 if zero else 1
         base = int(rng.integers(0, BUFFER_SYMBOLS - code.n + 1))
         cases.append((code_index, base, int(zero), iterations))
@@ -182,6 +205,8 @@ def main():
         image.write("\n".join(soft_lines) + "\n")
     with open(os.path.join(arguments.out, "bits.hex"), "w") as image:
         image.write("\n".join(bit_lines) + "\n")
+    with open(os.path.join(arguments.out, "hard.hex"), "w") as image:
+        image.write("\n".join(hard_lines) + "\n")
     print(f"{len(codes)} codes, {len(cases)} codewords, {failures} ending at the limit")
 
 

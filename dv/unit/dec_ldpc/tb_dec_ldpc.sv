@@ -93,6 +93,7 @@ module tb_dec_ldpc;
   logic [EntryBits-1:0] shadow[DEC_CODE_ENTRIES];
   logic [DEC_SOFT_W-1:0] soft_values[MaxSoft];
   logic expected_bits[MaxBits];
+  logic expected_hard[MaxSoft];
 
   int errors = 0;
   int host_percent = 20;
@@ -156,6 +157,7 @@ module tb_dec_ldpc;
     $readmemh({case_dir, "/memory.hex"}, memory_image);
     $readmemh({case_dir, "/soft.hex"}, soft_values, 0, soft_total - 1);
     $readmemh({case_dir, "/bits.hex"}, expected_bits, 0, bit_total - 1);
+    $readmemh({case_dir, "/hard.hex"}, expected_hard, 0, soft_total - 1);
   endtask
 
   // host port, one access at a time
@@ -333,6 +335,15 @@ module tb_dec_ldpc;
         fail($sformatf("codeword %0d: bit %0d is %0b", index, bit_index, bit_got[bit_index]));
       end
     end
+    // the parity columns never leave the engine, so their hard decisions are checked inside it
+    for (int column = 0; column < code_n[code]; column++) begin
+      if (u_ldpc.hard_q[column] !== expected_hard[case_soft_offset[index]+column]) begin
+        fail(
+            $sformatf(
+            "codeword %0d: hard decision of column %0d is %0b", index, column, u_ldpc.hard_q[column]
+            ));
+      end
+    end
     if (done_zero !== case_zero[index][0] || done_count != case_iterations[index]) begin
       fail($sformatf(
            "codeword %0d: syndrome zero %0b after %0d iterations, expected %0d after %0d",
@@ -354,8 +365,9 @@ module tb_dec_ldpc;
     int entry = $urandom_range(DEC_CODE_ENTRIES - 1);
     wait_idle_host();
     rst_n <= 1'b0;
+    @(posedge clk);
     running_case = -1;
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
     if (bit_valid || done_valid || code_resp_valid || buf_rd_en) fail("outputs active in reset");
     rst_n <= 1'b1;
     code_req_valid <= 1'b1;
