@@ -107,6 +107,14 @@ cycle, in which the engine waits if it wants to fetch. The response follows
 two cycles after the take, for a read with the entry and for a write with
 the entry as it was before the write.
 
+Reset
+~~~~~
+
+A reset ends the decode and the host access in flight, and neither is
+answered. The code memory keeps its entries. Neither ``start_ready`` nor
+``code_req_ready`` is asserted while ``rst_n`` is low, and both are asserted
+in the first cycle after it.
+
 Throughput
 ~~~~~~~~~~
 

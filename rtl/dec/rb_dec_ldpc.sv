@@ -66,7 +66,7 @@ module rb_dec_ldpc
   logic        [    LDPC_ITER_W-1:0] limit_q;
   logic        [DEC_PART_BITS_W-1:0] output_end_q;
 
-  assign start_ready = state_q == LDPC_IDLE;
+  assign start_ready = rst_n && state_q == LDPC_IDLE;
   assign start_take  = start_valid && start_ready;
 
   always_ff @(posedge clk) begin

@@ -48,7 +48,7 @@ module rb_dec_ldpc_code
   // verilator lint_on UNUSEDSIGNAL
 
   // the engine goes first, so a host access is taken only while it reads nothing
-  assign code_req_ready = !host_pending_q && !engine_want;
+  assign code_req_ready = rst_n && !host_pending_q && !engine_want;
   assign host_take = code_req_valid && code_req_ready;
 
   // a write merges its entry into the word read in the cycle before

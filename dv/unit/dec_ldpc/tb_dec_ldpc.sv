@@ -369,6 +369,7 @@ module tb_dec_ldpc;
     running_case = -1;
     repeat (2) @(posedge clk);
     if (bit_valid || done_valid || code_resp_valid || buf_rd_en) fail("outputs active in reset");
+    if (start_ready || code_req_ready) fail("a port takes a transfer in reset");
     rst_n <= 1'b1;
     code_req_valid <= 1'b1;
     code_req_write <= 1'b0;
