@@ -129,14 +129,14 @@ An iteration over ``E`` entries and ``m`` rows takes about
      - Iterations
      - Cycles
      - Time at 409.2 MHz
-   * - (1200, 600), 3,836 entries
+   * - (1200, 600), 3,835 entries
      - 20
      - 254,190
      - 621 µs
-   * - (548, 274), 1,748 entries
+   * - (548, 274), 1,741 entries
      - 20
-     - 115,938
-     - 283 µs
+     - 116,098
+     - 284 µs
 
-The figures are those of the ``dec_ldpc_mixed`` test, with host accesses
+The figures are those of the ``dec_ldpc_standard`` test, with host accesses
 during the decode.
