@@ -105,6 +105,11 @@ module rb_dec_ldpc_syndrome
     end
   end
 
+  // a column past the last one reads 0, so a faulty list gives the same result in every build
+  logic [(1 << LDPC_COL_W)-1:0] hard_padded;
+
+  assign hard_padded = {{((1 << LDPC_COL_W) - LDPC_COLS_MAX) {1'b0}}, hard};
+
   logic       check_valid_q;
   logic       check_final_q;
   logic [1:0] check_used_q;
@@ -125,7 +130,7 @@ module rb_dec_ldpc_syndrome
       check_used_q  <= pick_used_q;
       check_ends_q  <= pick_ends_q;
       for (int half = 0; half < 2; half++) begin
-        check_hard_q[half] <= hard[pick_column_q[half]];
+        check_hard_q[half] <= hard_padded[pick_column_q[half]];
       end
     end
   end
