@@ -225,7 +225,7 @@ module rb_dec_ldpc
     end
   end
 
-  // entry decode; the fetch runs ahead of the last entry, and what it read past it is dropped
+  // the fetch runs ahead of the last entry of a row, and the entries read past it are dropped
   logic [EntryWidth-1:0] entry;
   logic                  a_live;
   logic                  a_last;
@@ -289,8 +289,9 @@ module rb_dec_ldpc
   logic        [         DEC_CODE_ADDR_W-1:0] w_entry_q;
   logic signed [                LDPC_R_W-1:0] w_message_q;
 
-  // the write pass gathers a word before writing it, as the memory has no write mask; the
-  // read pass meets no gathered word, since each of its entries lies at or past the last written
+  // the memory has no write mask, so the write pass gathers the four messages of a word and
+  // writes them once an entry falls in the next word, and a word that holds entries of a later
+  // row is written only after that row's read pass has read their old messages
   assign e_flush = pending_valid_q && (w_valid_q ?
       w_entry_q[DEC_CODE_ADDR_W-1:SlotWidth] != pending_word_q : state_q == LDPC_SYNDROME);
   assign e_en = e_flush || a_live;
