@@ -107,6 +107,11 @@ cycle, in which the engine waits if it wants to fetch. The response follows
 two cycles after the take, for a read with the entry and for a write with
 the entry as it was before the write.
 
+An access that arrives during a syndrome pass waits for its end, about
+``E/2`` cycles. The tests measured at most 1,924 cycles with the (1200, 600)
+code, and a list of 8,192 entries would hold an access for some 4,100
+cycles.
+
 Reset
 ~~~~~
 

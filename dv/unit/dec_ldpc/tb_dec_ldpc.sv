@@ -165,9 +165,11 @@ module tb_dec_ldpc;
   int host_reads = 0;
   int host_writes = 0;
   int host_waits = 0;
+  int longest_wait = 0;
 
   task automatic host_access(input bit write, input int entry, input logic [EntryBits-1:0] wdata,
                              output logic [EntryBits-1:0] rdata);
+    int waited = 0;
     host_lock.get(1);
     code_req_valid <= 1'b1;
     code_req_write <= write;
@@ -176,8 +178,10 @@ module tb_dec_ldpc;
     @(posedge clk);
     while (!code_req_ready) begin
       host_waits++;
+      waited++;
       @(posedge clk);
     end
+    if (waited > longest_wait) longest_wait = waited;
     code_req_valid <= 1'b0;
     @(posedge clk);
     while (!code_resp_valid) @(posedge clk);
@@ -424,8 +428,8 @@ module tb_dec_ldpc;
     repeat (4) @(posedge clk);
 
     $display(
-        "%0d codewords, %0d resets, %0d host reads, %0d host writes, %0d cycles waited for the engine",
-        case_count, resets_done, host_reads, host_writes, host_waits);
+        "%0d codewords, %0d resets, %0d host reads, %0d host writes, %0d cycles waited for the engine, longest wait %0d",
+        case_count, resets_done, host_reads, host_writes, host_waits, longest_wait);
     if (longest_standard > 0) begin
       $display("longest (1200, 600) codeword: %0d cycles", longest_standard);
     end
