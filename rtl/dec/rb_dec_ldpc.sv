@@ -161,11 +161,19 @@ module rb_dec_ldpc
   assign load_soft   = buf_rd_data[DEC_SOFT_W*load_slot_q+:DEC_SOFT_W];
 
   always_ff @(posedge clk) begin
-    if (start_take) begin
+    if (!rst_n) begin
       load_column_q <= '0;
-      load_symbol_q <= start_base;
+    end else if (start_take) begin
+      load_column_q <= '0;
     end else if (load_issue) begin
       load_column_q <= load_column_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) begin
+      load_symbol_q <= start_base;
+    end else if (load_issue) begin
       load_symbol_q <= load_symbol_q + 1'b1;
     end
   end
@@ -476,7 +484,11 @@ module rb_dec_ldpc
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == LDPC_LOAD) begin
+    if (!rst_n) begin
+      iteration_q       <= '0;
+      first_iteration_q <= 1'b0;
+      row_q             <= '0;
+    end else if (state_q == LDPC_LOAD) begin
       iteration_q       <= LDPC_ITER_W'(1);
       first_iteration_q <= 1'b1;
       row_q             <= '0;
@@ -490,7 +502,9 @@ module rb_dec_ldpc
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == LDPC_DECIDE) begin
+    if (!rst_n) begin
+      output_column_q <= '0;
+    end else if (state_q == LDPC_DECIDE) begin
       output_column_q <= '0;
     end else if (state_q == LDPC_OUTPUT) begin
       output_column_q <= output_column_q + 1'b1;

@@ -156,7 +156,9 @@ module rb_dec_ldpc_row
   );
 
   always_ff @(posedge clk) begin
-    if (read_done) begin
+    if (!rst_n) begin
+      write_position_q <= '0;
+    end else if (read_done) begin
       write_position_q <= '0;
     end else if (write_issue) begin
       write_position_q <= write_position_q + 1'b1;
