@@ -85,7 +85,7 @@ module rb_dec_ldpc_chk
                    start_code.size.columns > LDPC_COL_W'(start_code.size.rows) &&
                    32'(start_code.size.columns) <= LDPC_COLS_MAX);
   a_start_idle :
-  assert property (start_valid && start_ready |-> !open_q);
+  assert property (start_valid && start_ready |-> !open_q || done_valid);
   a_busy_after_start :
   assert property (start_valid && start_ready |=> !start_ready);
   a_done_open :

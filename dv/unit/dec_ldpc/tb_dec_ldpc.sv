@@ -101,6 +101,7 @@ module tb_dec_ldpc;
   int reset_after = 0;
   longint cycle_limit = 0;
   int resets_done = 0;
+  int early_percent = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -117,6 +118,7 @@ module tb_dec_ldpc;
     void'($value$plusargs("RESET_CASE=%d", reset_case));
     void'($value$plusargs("RESET_AFTER=%d", reset_after));
     void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
+    void'($value$plusargs("EARLY_START=%d", early_percent));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open settings");
     if ($fscanf(fd, "%d %d %d %d", code_count, case_count, scratch_base, scratch_length) != 4) begin
@@ -223,14 +225,17 @@ module tb_dec_ldpc;
     end
   end
 
-  // decoded bits
+  // decoded bits, in two sets so that the next codeword can start before the last is checked
   int running_case = -1;
-  logic bit_seen[DEC_PART_BITS_MAX];
-  logic bit_got[DEC_PART_BITS_MAX];
-  int bits_seen = 0;
-  bit done_seen = 1'b0;
-  logic done_zero;
-  int done_count;
+  int pending_case = -1;
+  bit case_taken[MaxCases];
+  longint taken_at[MaxCases];
+  logic bit_seen[2][DEC_PART_BITS_MAX];
+  logic bit_got[2][DEC_PART_BITS_MAX];
+  int bits_seen[2];
+  bit done_seen[2];
+  logic done_zero[2];
+  int done_count[2];
 
   always @(posedge clk) begin
     if (rst_n && bit_valid) begin
@@ -239,28 +244,47 @@ module tb_dec_ldpc;
       end else if (int'(bit_addr) >= code_n[case_code[running_case]] -
                    code_m[case_code[running_case]]) begin
         fail($sformatf("bit %0d past the information bits", bit_addr));
-      end else if (bit_seen[bit_addr]) begin
+      end else if (bit_seen[running_case%2][bit_addr]) begin
         fail($sformatf("bit %0d given twice", bit_addr));
       end else begin
-        bit_seen[bit_addr] = 1'b1;
-        bit_got[bit_addr]  = bit_value;
-        bits_seen++;
+        bit_seen[running_case%2][bit_addr] = 1'b1;
+        bit_got[running_case%2][bit_addr]  = bit_value;
+        bits_seen[running_case%2]++;
       end
     end
     if (rst_n && done_valid) begin
-      if (running_case < 0 || done_seen) fail("done with no codeword running");
-      done_seen  = 1'b1;
-      done_zero  = done_syndrome_zero;
-      done_count = int'(done_iterations);
+      if (running_case < 0 || done_seen[running_case%2]) begin
+        fail("done with no codeword running");
+      end else begin
+        done_seen[running_case%2] = 1'b1;
+        done_zero[running_case%2] = done_syndrome_zero;
+        done_count[running_case%2] = int'(done_iterations);
+        running_case = -1;
+      end
     end
     if (rst_n && buf_rd_en && running_case < 0) fail("job buffer read with no codeword running");
+    if (rst_n && start_valid && start_ready) begin
+      if (running_case >= 0) fail("start taken while a codeword runs");
+      running_case = pending_case;
+      pending_case = -1;
+      case_taken[running_case] = 1'b1;
+      taken_at[running_case] = cycle;
+      for (int bit_index = 0; bit_index < DEC_PART_BITS_MAX; bit_index++) begin
+        bit_seen[running_case%2][bit_index] = 1'b0;
+      end
+      bits_seen[running_case%2] = 0;
+      done_seen[running_case%2] = 1'b0;
+      start_valid <= 1'b0;
+      start_code  <= dec_code_t'($urandom);
+    end
   end
 
   // host traffic during a decode: reads anywhere, writes in the scratch range
   bit traffic_on = 1'b0;
+  int traffic_generation = 0;
 
-  task automatic traffic();
-    while (traffic_on) begin
+  task automatic traffic(input int generation);
+    while (traffic_on && generation == traffic_generation) begin
       if ($urandom_range(99) < host_percent) begin
         int entry;
         if ($urandom_range(3) == 0) begin
@@ -278,6 +302,9 @@ module tb_dec_ldpc;
 
   // one codeword
   longint longest_standard = 0;
+  int early_starts = 0;
+  int hard_checks = 0;
+  int refused_cycles = 0;
 
   task automatic fill_buffer(input int index);
     int base = case_buffer_base[index];
@@ -289,17 +316,11 @@ module tb_dec_ldpc;
     end
   endtask
 
-  task automatic run_case(input int index, output bit finished);
+  task automatic present_start(input int index);
     int code = case_code[index];
-    int k = code_n[code] - code_m[code];
-    longint started;
-    longint cycles;
     fill_buffer(index);
-    for (int bit_index = 0; bit_index < DEC_PART_BITS_MAX; bit_index++) bit_seen[bit_index] = 1'b0;
-    bits_seen = 0;
-    done_seen = 1'b0;
-    finished  = 1'b0;
-    repeat ($urandom_range(3)) @(posedge clk);
+    case_taken[index] = 1'b0;
+    pending_case = index;
     start_valid <= 1'b1;
     start_code <= '0;
     start_code.ctrl.code_type <= CODE_LDPC;
@@ -308,59 +329,101 @@ module tb_dec_ldpc;
     start_code.list.base <= DEC_CODE_ADDR_W'(code_base[code]);
     start_code.list.iter_limit <= LDPC_ITER_W'(code_limit[code]);
     start_base <= DEC_BUF_ADDR_W'(case_buffer_base[index]);
+  endtask
+
+  // the next start waits on a busy engine from the first bit of this codeword, once the engine
+  // no longer reads the job buffer
+  task automatic start_early(input int index);
+    int slot = index % 2;
+    while (running_case == index && bits_seen[slot] == 0) @(posedge clk);
+    if (running_case != index) return;
+    present_start(index + 1);
+    early_starts++;
     @(posedge clk);
-    while (!start_ready) @(posedge clk);
-    start_valid <= 1'b0;
-    start_code  <= dec_code_t'($urandom);
-    running_case = index;
-    started = cycle;
+    while (start_valid) begin
+      if (!start_ready) refused_cycles++;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_case(input int index, output bit finished);
+    int code = case_code[index];
+    int k = code_n[code] - code_m[code];
+    int slot = index % 2;
+    longint cycles;
+    finished = 1'b0;
+    if (pending_case != index && !case_taken[index]) begin
+      repeat ($urandom_range(3)) @(posedge clk);
+      present_start(index);
+    end
+    while (!case_taken[index]) @(posedge clk);
     traffic_on = 1'b1;
+    traffic_generation++;
     fork
-      traffic();
+      traffic(traffic_generation);
     join_none
-    while (!done_seen && cycle - started < DecodeBound) begin
-      if (index == reset_case && cycle - started == longint'(reset_after)) begin
+    if (early_percent > 0 && index + 1 < case_count && index != reset_case &&
+        index + 1 != reset_case && $urandom_range(
+            99
+        ) < early_percent) begin
+      fork
+        start_early(index);
+      join_none
+    end
+    while (!(done_seen[slot] && running_case != index) && cycle - taken_at[index] < DecodeBound)
+    begin
+      if (index == reset_case && cycle - taken_at[index] == longint'(reset_after)) begin
         traffic_on = 1'b0;
         return;
       end
       @(posedge clk);
     end
     traffic_on = 1'b0;
-    cycles = cycle - started;
-    if (!done_seen) begin
+    cycles = cycle - taken_at[index];
+    if (!done_seen[slot]) begin
       fail($sformatf("codeword %0d: no done in %0d cycles", index, DecodeBound));
       return;
     end
     if (code_n[code] == LDPC_COLS_MAX && cycles > longest_standard) longest_standard = cycles;
     finished = 1'b1;
-    if (bits_seen != k) fail($sformatf("codeword %0d: %0d bits of %0d", index, bits_seen, k));
+    if (bits_seen[slot] != k) begin
+      fail($sformatf("codeword %0d: %0d bits of %0d", index, bits_seen[slot], k));
+    end
     for (int bit_index = 0; bit_index < k; bit_index++) begin
-      if (bit_seen[bit_index] && bit_got[bit_index] !== expected_bits[case_bit_offset[index]+bit_index]) begin
-        fail($sformatf("codeword %0d: bit %0d is %0b", index, bit_index, bit_got[bit_index]));
+      if (bit_seen[slot][bit_index] &&
+          bit_got[slot][bit_index] !== expected_bits[case_bit_offset[index]+bit_index]) begin
+        fail($sformatf("codeword %0d: bit %0d is %0b", index, bit_index, bit_got[slot][bit_index]));
       end
     end
-    // the parity columns never leave the engine, so their hard decisions are checked inside it
-    for (int column = 0; column < code_n[code]; column++) begin
-      if (u_ldpc.hard_q[column] !== expected_hard[case_soft_offset[index]+column]) begin
-        fail(
-            $sformatf(
-            "codeword %0d: hard decision of column %0d is %0b", index, column, u_ldpc.hard_q[column]
-            ));
+    // the parity columns never leave the engine, so their hard decisions are checked inside it,
+    // before the next codeword's load overwrites them
+    if (index + 1 < case_count && case_taken[index+1] && cycle - taken_at[index+1] > 1) begin
+      fail($sformatf("codeword %0d: hard decisions overwritten before their check", index));
+    end else begin
+      hard_checks++;
+      for (int column = 0; column < code_n[code]; column++) begin
+        if (u_ldpc.hard_q[column] !== expected_hard[case_soft_offset[index]+column]) begin
+          fail($sformatf(
+               "codeword %0d: hard decision of column %0d is %0b",
+               index,
+               column,
+               u_ldpc.hard_q[column]
+               ));
+        end
       end
     end
-    if (done_zero !== case_zero[index][0] || done_count != case_iterations[index]) begin
+    if (done_zero[slot] !== case_zero[index][0] || done_count[slot] != case_iterations[index]) begin
       fail($sformatf(
            "codeword %0d: syndrome zero %0b after %0d iterations, expected %0d after %0d",
            index,
-           done_zero,
-           done_count,
+           done_zero[slot],
+           done_count[slot],
            case_zero[index],
            case_iterations[index]
            ));
     end
     $display("codeword %0d: n %0d, k %0d, %0d iterations, syndrome zero %0b, %0d cycles", index,
-             code_n[code], k, done_count, done_zero, cycles);
-    running_case = -1;
+             code_n[code], k, done_count[slot], done_zero[slot], cycles);
   endtask
 
   // reset in the middle of a decode, and a host access in the first cycle after it
@@ -369,8 +432,10 @@ module tb_dec_ldpc;
     int entry = $urandom_range(DEC_CODE_ENTRIES - 1);
     wait_idle_host();
     rst_n <= 1'b0;
+    start_valid <= 1'b0;
     @(posedge clk);
     running_case = -1;
+    pending_case = -1;
     repeat (2) @(posedge clk);
     if (bit_valid || done_valid || code_resp_valid || buf_rd_en) fail("outputs active in reset");
     if (start_ready || code_req_ready) fail("a port takes a transfer in reset");
@@ -415,6 +480,7 @@ module tb_dec_ldpc;
       run_case(index, finished);
       if (!finished && index == reset_case) begin
         reset_in_decode();
+        case_taken[index] = 1'b0;
         reset_case = -1;
         resets_done++;
         run_case(index, finished);
@@ -430,6 +496,9 @@ module tb_dec_ldpc;
     $display(
         "%0d codewords, %0d resets, %0d host reads, %0d host writes, %0d cycles waited for the engine, longest wait %0d",
         case_count, resets_done, host_reads, host_writes, host_waits, longest_wait);
+    $display("%0d starts presented to a busy engine, refused for %0d cycles", early_starts,
+             refused_cycles);
+    $display("hard decisions of every column checked for %0d codewords", hard_checks);
     if (longest_standard > 0) begin
       $display("longest (1200, 600) codeword: %0d cycles", longest_standard);
     end
