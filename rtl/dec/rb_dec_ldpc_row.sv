@@ -60,14 +60,26 @@ module rb_dec_ldpc_row
     end
   end
 
-  // row buffer for the write pass
-  logic signed [  LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
-  logic        [LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
+  // row buffer for the write pass, its write enables decoded a stage early to keep the
+  // position decode off the path into its 600 flops
+  logic signed [       LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
+  logic        [     LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
+  logic        [LDPC_DEGREE_MAX-1:0] row_write_q;
 
   always_ff @(posedge clk) begin
-    if (c_valid_q) begin
-      row_value_q[c_position_q]  <= c_value_q;
-      row_column_q[c_position_q] <= c_column_q;
+    if (!rst_n) begin
+      row_write_q <= '0;
+    end else begin
+      row_write_q <= entry_valid ? LDPC_DEGREE_MAX'(1) << entry_position : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < LDPC_DEGREE_MAX; slot++) begin
+      if (row_write_q[slot]) begin
+        row_value_q[slot]  <= c_value_q;
+        row_column_q[slot] <= c_column_q;
+      end
     end
   end
 
