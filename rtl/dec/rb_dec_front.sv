@@ -633,9 +633,10 @@ module rb_dec_front
 
   always_ff @(posedge clk) begin
     if (p3_q.active && make_job) begin
-      p4_job_q   <= new_job;
+      p4_job_q <= new_job;
+      p4_job_q.stream <= p3_q.op.stream;
       p4_start_q <= new_job_start;
-      p4_base_q  <= p3_q.settings.base;
+      p4_base_q <= p3_q.settings.base;
       p4_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
     end
   end
