@@ -150,7 +150,8 @@ gate-xreset:
 # that does not pass, including one left undecided or cut off, fails the target
 FORMAL_TASKS := dma:bmc afifo:bmc sched:commit_cover sched:bmc pick:prove lane:step_cover \
                 sched:free_cover sched:free afifo:cover split:bmc lane:step sched:cover dma:cover \
-                lane:bmc pick:top sched:commit dma:progress split:finish split:cover pick:cover
+                lane:bmc pick:top sched:commit dma:progress split:finish split:cover pick:cover \
+                dec_queue:bmc dec_queue:cover
 FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 600
 

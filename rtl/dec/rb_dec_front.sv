@@ -668,7 +668,6 @@ module rb_dec_front
       .write_stream(p3_q.op.stream),
       .write_addr  (p3_calc_q.abs_addr),
       .hold        (hold),
-      .block_take  (p3_q.active),
       .job_valid   (queue_valid),
       .job_ready   (job_ready),
       .job         (queue_job),

@@ -88,10 +88,10 @@ package rb_dec_pkg;
   } dec_code_type_t;
 
   typedef enum logic [3:0] {
-    DEC_OK            = 4'd0,
-    DEC_ERR_REGION    = 4'd1,
-    DEC_ERR_FORMAT    = 4'd2,
-    DEC_ERR_POLARITY  = 4'd3
+    DEC_OK           = 4'd0,
+    DEC_ERR_REGION   = 4'd1,
+    DEC_ERR_FORMAT   = 4'd2,
+    DEC_ERR_POLARITY = 4'd3
   } dec_err_t;
 
   // format word 0
@@ -103,7 +103,7 @@ package rb_dec_pkg;
     logic [DEC_PATTERN_LEN_W-1:0] pattern_len;
     logic [DEC_FRAME_W-1:0]       frame_len;
     logic                         reserved_c;
-    logic                         continuous;
+    logic continuous;
     dec_align_t                   align;
   } dec_format_ctrl_t;
 
@@ -143,27 +143,27 @@ package rb_dec_pkg;
   } dec_section_t;
 
   typedef struct packed {
-    dec_format_ctrl_t                 ctrl;
-    logic [DEC_PATTERN_MAX-1:0]       pattern;
-    dec_format_align_t                align;
-    dec_section_t [DEC_SECTIONS-1:0]  sections;
+    dec_format_ctrl_t                ctrl;
+    logic [DEC_PATTERN_MAX-1:0]      pattern;
+    dec_format_align_t               align;
+    dec_section_t [DEC_SECTIONS-1:0] sections;
   } dec_format_t;
 
   // code descriptor words 0 to 2
   typedef struct packed {
-    logic [13:0]        reserved_a;
-    logic               inv1;
-    logic               inv0;
-    logic [VIT_K-1:0]   g1;
-    logic [VIT_K-1:0]   g0;
-    dec_code_type_t     code_type;
+    logic [13:0]      reserved_a;
+    logic             inv1;
+    logic             inv0;
+    logic [VIT_K-1:0] g1;
+    logic [VIT_K-1:0] g0;
+    dec_code_type_t   code_type;
   } dec_code_ctrl_t;
 
   typedef struct packed {
-    logic [5:0]             reserved_a;
-    logic [LDPC_ROW_W-1:0]  rows;
-    logic [4:0]             reserved_b;
-    logic [LDPC_COL_W-1:0]  columns;
+    logic [5:0]            reserved_a;
+    logic [LDPC_ROW_W-1:0] rows;
+    logic [4:0]            reserved_b;
+    logic [LDPC_COL_W-1:0] columns;
   } dec_code_size_t;
 
   typedef struct packed {
@@ -219,15 +219,15 @@ package rb_dec_pkg;
   } dec_rec_time_t;
 
   typedef struct packed {
-    logic [VIT_COST_W-1:0]   cost;
-    logic [9:0]              reserved_a;
-    logic [LDPC_ITER_W-1:0]  iterations;
-    logic                    syndrome_zero;
-    logic [13:0]             reserved_b;
-    logic [1:0]              section;
-    logic [DEC_FORMAT_W-1:0] format;
-    logic                    codeword;
-    logic [1:0]              reserved_c;
+    logic [VIT_COST_W-1:0]      cost;
+    logic [9:0]                 reserved_a;
+    logic [LDPC_ITER_W-1:0]     iterations;
+    logic                       syndrome_zero;
+    logic [13:0]                reserved_b;
+    logic [1:0]                 section;
+    logic [DEC_FORMAT_W-1:0]    format;
+    logic                       codeword;
+    logic [1:0]                 reserved_c;
     logic [DEC_PART_BITS_W-1:0] bits;
   } dec_rec_part_t;
 

@@ -23,7 +23,6 @@ module rb_dec_queue
     input logic [DEC_SYM_ADDR_W-1:0] write_addr,
 
     input logic hold,
-    input logic block_take,
 
     output logic     job_valid,
     input  logic     job_ready,
@@ -128,8 +127,9 @@ module rb_dec_queue
   assign head_free = head_used && !read_pending_q;
   assign drop_dead = head_free && head_dead;
   assign drop_stale = head_free && !head_dead && head_stale && !hold;
+  // no job is offered in the cycle of a symbol write, which may overwrite it
   assign job_valid = head_used && loaded_q && !head_dead && !head_stale && !hold &&
-      !copy_valid_q && !block_take;
+      !copy_valid_q && !write_valid;
   assign take = job_valid && job_ready;
   assign pop = take || drop_dead || drop_stale;
   assign ev_flushed = drop_stale || copy_flushed;
