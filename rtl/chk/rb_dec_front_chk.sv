@@ -1,8 +1,6 @@
-module rb_dec_front_chk
-  import rb_pkg::*;
-  import rb_dec_pkg::*;
-#(
-    parameter int unsigned FIFO_DEPTH = 4
+module rb_dec_front_chk #(
+    parameter int unsigned FIFO_DEPTH = 4,
+    parameter int unsigned STREAM_W   = 7
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -10,13 +8,13 @@ module rb_dec_front_chk
     input logic                        pop,
     input logic [$clog2(FIFO_DEPTH):0] fifo_count,
     input logic                        head_item,
-    input logic [    DEC_STREAM_W-1:0] head_stream,
+    input logic [        STREAM_W-1:0] head_stream,
     input logic                        p1_item,
-    input logic [    DEC_STREAM_W-1:0] p1_stream,
+    input logic [        STREAM_W-1:0] p1_stream,
     input logic                        p2_item,
-    input logic [    DEC_STREAM_W-1:0] p2_stream,
+    input logic [        STREAM_W-1:0] p2_stream,
     input logic                        p3_item,
-    input logic [    DEC_STREAM_W-1:0] p3_stream,
+    input logic [        STREAM_W-1:0] p3_stream,
     input logic                        p2_active,
     input logic                        p3_active,
     input logic                        window_end,

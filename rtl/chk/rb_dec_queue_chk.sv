@@ -1,7 +1,4 @@
-module rb_dec_queue_chk
-  import rb_pkg::*;
-  import rb_dec_pkg::*;
-#(
+module rb_dec_queue_chk #(
     parameter int unsigned JOBS = 128
 ) (
     input logic                  clk,
