@@ -180,6 +180,8 @@ module rb_dec_front
   front_state_t                                          p1_state;
   front_status_t                                         p1_status;
 
+  logic          [               31:0]                   status_next;
+
   // stage 3 decision
   front_state_t                                          next_state;
   front_status_t                                         next_status;
@@ -226,6 +228,10 @@ module rb_dec_front
 
   function automatic settings_t settings_of(input logic [DEC_STREAM_W-1:0] stream);
     return stream < DEC_STREAM_W'(STREAMS) ? settings_q[StreamIndexW'(stream)] : '0;
+  endfunction
+
+  function automatic front_status_t status_of(input logic [DEC_STREAM_W-1:0] stream);
+    return stream < DEC_STREAM_W'(STREAMS) ? status_q[StreamIndexW'(stream)] : '0;
   endfunction
 
   // a link flush or commit of the stage names the stream
@@ -347,7 +353,8 @@ module rb_dec_front
     end
   end
 
-  assign p1_fresh = fresh_q[StreamIndexW'(p1_q.op.stream)] || flushes(
+  assign p1_fresh = p1_q.op.stream >= DEC_STREAM_W'(STREAMS) ||
+      fresh_q[StreamIndexW'(p1_q.op.stream)] || flushes(
       p1_q.op.stream,
       p2_q.valid,
       p2_q.op.item_valid && p2_q.op.flush,
@@ -368,11 +375,12 @@ module rb_dec_front
   );
 
   always_comb begin
-    p1_state  = p1_fresh ? '0 : front_state_t'(state_rdata);
-    p1_status = status_q[StreamIndexW'(p1_q.op.stream)];
+    p1_state = p1_fresh ? '0 : front_state_t'(state_rdata);
     if (p1_fresh) begin
       p1_status = '0;
       p1_status.mode = p1_q.info.align == ALIGN_NONE ? MODE_ALIGNED : MODE_SEARCH;
+    end else begin
+      p1_status = status_of(p1_q.op.stream);
     end
   end
 
@@ -700,19 +708,22 @@ module rb_dec_front
   assign ev_lost   = p3_q.active && lost;
 
   // status lookup
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_word <= '0;
-    end else if (status_stream >= DEC_STREAM_W'(STREAMS) || fresh_q[StreamIndexW'(status_stream)]) begin
-      status_word <= '0;
-    end else begin
-      status_word <= '0;
-      status_word[0] <= status_q[StreamIndexW'(status_stream)].mode == MODE_ALIGNED;
-      status_word[1] <= status_q[StreamIndexW'(status_stream)].inverted;
-      status_word[2] <= status_q[StreamIndexW'(status_stream)].mode == MODE_CONFIRM;
-      status_word[7:4] <= status_q[StreamIndexW'(status_stream)].miss;
-      status_word[31:16] <= status_q[StreamIndexW'(status_stream)].frame;
+  always_comb begin
+    front_status_t looked_up;
+    looked_up   = status_of(status_stream);
+    status_next = '0;
+    if (status_stream < DEC_STREAM_W'(STREAMS) && !fresh_q[StreamIndexW'(status_stream)]) begin
+      status_next[0] = looked_up.mode == MODE_ALIGNED;
+      status_next[1] = looked_up.inverted;
+      status_next[2] = looked_up.mode == MODE_CONFIRM;
+      status_next[7:4] = looked_up.miss;
+      status_next[31:16] = looked_up.frame;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_word <= '0;
+    else status_word <= status_next;
   end
 
 endmodule

@@ -91,10 +91,12 @@ module rb_dec_queue
   slot_data_t                      ram_wdata;
   logic       [         DataW-1:0] ram_rdata;
 
-  function automatic logic stream_flushed(input logic [DEC_STREAM_W-1:0] stream);
+  function automatic logic stream_flushed(input logic [FLUSH_PORTS-1:0] valid,
+                                          input logic [FLUSH_PORTS-1:0][DEC_STREAM_W-1:0] streams,
+                                          input logic [DEC_STREAM_W-1:0] stream);
     logic found = 1'b0;
     for (int port = 0; port < FLUSH_PORTS; port++) begin
-      found |= flush_valid[port] && flush_stream[port] == stream;
+      found |= valid[port] && streams[port] == stream;
     end
     return found;
   endfunction
@@ -103,12 +105,12 @@ module rb_dec_queue
   assign full = count_q == CountW'(JOBS);
   assign accept = enq_valid && !full;
   assign ev_full = enq_valid && full;
-  assign enq_flushed = enq_stale || stream_flushed(enq_job.stream);
+  assign enq_flushed = enq_stale || stream_flushed(flush_valid, flush_stream, enq_job.stream);
 
   // overwrite and flush compares
   always_comb begin
     for (int slot = 0; slot < JOBS; slot++) begin
-      flushed[slot] = stream_flushed(stream_q[slot]);
+      flushed[slot] = stream_flushed(flush_valid, flush_stream, stream_q[slot]);
       hit[slot] = write_valid && used_q[slot] && !dead_q[slot] && !stale_q[slot] &&
           stream_q[slot] == write_stream && start_q[slot] == write_addr;
     end
@@ -116,7 +118,9 @@ module rb_dec_queue
 
   assign copy_hit = write_valid && copy_valid_q && !job_copied &&
       copy_stream_q == write_stream && copy_start_q == write_addr;
-  assign copy_flushed = copy_valid_q && !job_copied && !copy_hit && stream_flushed(copy_stream_q);
+  assign copy_flushed = copy_valid_q && !job_copied && !copy_hit && stream_flushed(
+      flush_valid, flush_stream, copy_stream_q
+  );
   assign job_abort = copy_hit || copy_flushed;
   assign ev_overwrite = (|hit) || copy_hit;
 
