@@ -177,6 +177,7 @@ module rb_dec_front
   logic          [     StateAddrW-1:0]                   state_addr;
   front_state_t                                          state_wdata;
   logic                                                  p1_fresh;
+  logic                                                  p1_bypass_q;
   front_state_t                                          p1_state;
   front_status_t                                         p1_status;
 
@@ -217,6 +218,7 @@ module rb_dec_front
   dec_job_t                                              queue_job;
   logic                                                  ev_full;
   logic                                                  ev_overwrite;
+  logic                                                  queue_flushed;
 
   function automatic logic [4:0] msb_index(input logic [DEC_MEAN_W-1:0] value);
     logic [4:0] index = '0;
@@ -353,26 +355,34 @@ module rb_dec_front
     end
   end
 
+  // a flush two or three stages ahead of the item has not reached the flushed bits yet, so
+  // the item compares with it when it is issued
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      p1_bypass_q <= flushes(
+          head.stream,
+          p1_q.valid,
+          p1_q.op.item_valid && p1_q.op.flush,
+          p1_q.op.stream,
+          p1_q.op.pair_ok,
+          p1_q.op.pair_stream,
+          p1_q.op.commit_valid,
+          p1_q.op.commit_stream
+      ) || flushes(
+          head.stream,
+          p2_q.valid,
+          p2_q.op.item_valid && p2_q.op.flush,
+          p2_q.op.stream,
+          p2_q.op.pair_ok,
+          p2_q.op.pair_stream,
+          p2_q.op.commit_valid,
+          p2_q.op.commit_stream
+      );
+    end
+  end
+
   assign p1_fresh = p1_q.op.stream >= DEC_STREAM_W'(STREAMS) ||
-      fresh_q[StreamIndexW'(p1_q.op.stream)] || flushes(
-      p1_q.op.stream,
-      p2_q.valid,
-      p2_q.op.item_valid && p2_q.op.flush,
-      p2_q.op.stream,
-      p2_q.op.pair_ok,
-      p2_q.op.pair_stream,
-      p2_q.op.commit_valid,
-      p2_q.op.commit_stream
-  ) || flushes(
-      p1_q.op.stream,
-      p3_q.valid,
-      p3_q.op.item_valid && p3_q.op.flush,
-      p3_q.op.stream,
-      p3_q.op.pair_ok,
-      p3_q.op.pair_stream,
-      p3_q.op.commit_valid,
-      p3_q.op.commit_stream
-  );
+      fresh_q[StreamIndexW'(p1_q.op.stream)] || p1_bypass_q;
 
   always_comb begin
     p1_state = p1_fresh ? '0 : front_state_t'(state_rdata);
@@ -683,7 +693,7 @@ module rb_dec_front
       .job_copied  (job_copied),
       .ev_full     (ev_full),
       .ev_overwrite(ev_overwrite),
-      .ev_flushed  (ev_flushed)
+      .ev_flushed  (queue_flushed)
   );
 
   // the job's settings are the stream's own, since any change since the job was made
@@ -704,8 +714,19 @@ module rb_dec_front
   end
 
   assign job_valid = queue_valid;
-  assign ev_drop   = ev_full || ev_overwrite;
-  assign ev_lost   = p3_q.active && lost;
+
+  // events leave registered, since the overwrite compare spans every job slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_drop    <= 1'b0;
+      ev_flushed <= 1'b0;
+      ev_lost    <= 1'b0;
+    end else begin
+      ev_drop    <= ev_full || ev_overwrite;
+      ev_flushed <= queue_flushed;
+      ev_lost    <= p3_q.active && lost;
+    end
+  end
 
   // status lookup
   always_comb begin

@@ -65,6 +65,8 @@ module rb_dec_queue
   // verilator lint_off UNUSEDSIGNAL
   slot_data_t                      offer_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic       [  DEC_STREAM_W-1:0] offer_stream_q;
+  logic       [DEC_SYM_ADDR_W-1:0] offer_start_q;
 
   logic                            copy_valid_q;
   logic       [  DEC_STREAM_W-1:0] copy_stream_q;
@@ -144,8 +146,8 @@ module rb_dec_queue
 
   always_comb begin
     job = '0;
-    job.stream = stream_q[head_q];
-    job.start = start_q[head_q];
+    job.stream = offer_stream_q;
+    job.start = offer_start_q;
     job.gen = offer_q.gen;
     job.frame = offer_q.frame;
     job.last_index = offer_q.last_index;
@@ -223,8 +225,13 @@ module rb_dec_queue
     end
   end
 
+  // the slot's fields are copied with its RAM word, so the offer comes from registers
   always_ff @(posedge clk) begin
-    if (read_pending_q) offer_q <= slot_data_t'(ram_rdata);
+    if (read_pending_q) begin
+      offer_q        <= slot_data_t'(ram_rdata);
+      offer_stream_q <= stream_q[head_q];
+      offer_start_q  <= start_q[head_q];
+    end
   end
 
   // job in copy
@@ -240,8 +247,8 @@ module rb_dec_queue
 
   always_ff @(posedge clk) begin
     if (take) begin
-      copy_stream_q <= stream_q[head_q];
-      copy_start_q  <= start_q[head_q];
+      copy_stream_q <= offer_stream_q;
+      copy_start_q  <= offer_start_q;
     end
   end
 
