@@ -247,6 +247,13 @@ class Front:
         word |= int(mode == "confirm") << 2 | (stream.miss & 15) << 4
         return word | (stream.number & 0xFFFF) << 16
 
+    def reset(self):
+        self.streams = [Stream() for _ in range(STREAMS)]
+        self.queue = []
+        self.drops = 0
+        self.flushed = 0
+        self.lost = 0
+
     def trim(self):
         # overwritten and flushed jobs keep their place until they reach the head, where
         # they leave without the job port
@@ -293,6 +300,7 @@ def scenario(kind, rng):
         formats[2] = Format(ALIGN_SECONDARY, continuous=1, frame_len=132, sec_start=7)
         plan = {0: (1, 0, 8), 4: (2, 8, 8), 8: (2, 16, 8)}
     else:
+        # stalled and reset
         formats[1] = Format(ALIGN_NONE, frame_len=40)
         formats[2] = Format(ALIGN_PATTERN, frame_len=64, pattern_len=8, miss_limit=2,
                             pattern=0x4D)
@@ -314,12 +322,23 @@ def traffic(kind, rng, formats, settings, updates):
     polarity = {ch: rng.randrange(2) for ch in channels}
     releases = []
     next_release = 2500
+    next_reset = 3000
     for update in range(updates):
-        if kind == "stalled" and cycle > next_release:
+        if kind in ("stalled", "reset") and cycle > next_release:
             # the job port takes jobs only in quiet gaps of the link
             releases.append(cycle)
             cycle += 600
             next_release = cycle + 8000
+        if kind == "reset" and cycle > next_reset:
+            # a core reset in mid-traffic, then the settings again from the first cycle after it,
+            # with a link item in that cycle
+            events.append([cycle, ("X",), None])
+            cycle += 3
+            for number, (stream, (enable, fmt, base, size)) in enumerate(sorted(settings.items())):
+                events.append([cycle + number, None, (stream, enable, fmt, base, size)])
+            next_reset = cycle + 3000 + rng.randrange(2000)
+            events.append([cycle, ("S", channels[0], 0, 0, 0, 0, 0, 3), None])
+            cycle += len(settings)
         ch = rng.choice(channels)
         burst = []
         if rng.random() < 0.002:
@@ -361,6 +380,8 @@ def traffic(kind, rng, formats, settings, updates):
     streams = sorted(settings)
     for _ in range(6):
         position = rng.randrange(len(events) // 10, len(events) * 8 // 10)
+        while events[position][1] is None or events[position][1][0] == "X":
+            position += 1
         stream = rng.choice(streams)
         enable, fmt, base, size = settings[stream]
         if rng.random() < 0.4:
@@ -368,7 +389,7 @@ def traffic(kind, rng, formats, settings, updates):
             position += 40
         events[position][2] = (stream, 1, fmt, base, size)
     events.extend([start, ("R",), None] for start in releases)
-    events.sort(key=lambda event: event[0])
+    events.sort(key=lambda event: (event[0], event[1] is None))
     return events, cycle
 
 
@@ -376,7 +397,7 @@ def run(kind, seed, updates, out):
     rng = random.Random(seed)
     formats, settings = scenario(kind, rng)
     events, end = traffic(kind, rng, formats, settings, updates)
-    front = Front(formats, stalled=(kind == "stalled"))
+    front = Front(formats, stalled=(kind in ("stalled", "reset")))
     out.mkdir(parents=True, exist_ok=True)
     with (out / "stimulus.txt").open("w") as stimulus:
         for number, fmt in enumerate(formats):
@@ -393,6 +414,10 @@ def run(kind, seed, updates, out):
             if item is not None and item[0] == "R":
                 stimulus.write(f"R {cycle} {cycle + 600}\n")
                 front.release()
+                continue
+            if item is not None and item[0] == "X":
+                stimulus.write(f"X {cycle}\n")
+                front.reset()
                 continue
             if item is not None and item[0] == "F":
                 _, ch, gen = item
@@ -438,7 +463,7 @@ def run(kind, seed, updates, out):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst"],
+    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst", "reset"],
                         required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--updates", type=int, default=3000)

@@ -169,6 +169,8 @@ module tb_dec_front;
               event_index[event_count],
               event_value[event_count]
           );
+        end else if (kind == "X") begin
+          code = $fscanf(file, "%d", event_cycle[event_count]);
         end else if (kind == "F") begin
           code = $fscanf(file, "%d %d %d", event_cycle[event_count], event_a[event_count],
                          event_c[event_count]);
@@ -232,14 +234,24 @@ module tb_dec_front;
   // link and commits, driven after each rising edge
   task automatic drive_events();
     int next = 0;
+    longint reset_end = -1;
     forever begin
       @(posedge clk);
       #0.1;
       symbols.valid = 1'b0;
       symbols.item  = '0;
       commit_valid  = 1'b0;
+      if (cycle == reset_end) rst_n = 1'b1;
       while (next < event_count && event_cycle[next] == cycle) begin
-        if (event_kind[next] == "S") begin
+        if (event_kind[next] == "X") begin
+          // a core reset of three cycles, which also clears the register unit
+          rst_n = 1'b0;
+          reset_end = cycle + 3;
+          for (int stream = 0; stream < Streams; stream++) begin
+            stream_cfg[stream] = '0;
+            stream_region[stream] = '0;
+          end
+        end else if (event_kind[next] == "S") begin
           symbols.valid = 1'b1;
           symbols.item.ch = CH_W'(event_a[next]);
           symbols.item.lobe = event_b[next][0];
@@ -402,7 +414,11 @@ module tb_dec_front;
 
   // events and the link FIFO's use
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      drops   <= 0;
+      flushed <= 0;
+      lost    <= 0;
+    end else begin
       drops   <= drops + int'(ev_drop);
       flushed <= flushed + int'(ev_flushed);
       lost    <= lost + int'(ev_lost);
