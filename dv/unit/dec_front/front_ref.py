@@ -13,6 +13,7 @@ STREAMS = CHANNELS + E5_CHANNELS
 MEM_WORDS = 256
 JOBS = 16
 DEPTH = 64
+HOLD_CYCLES = 1200
 
 ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
 
@@ -83,6 +84,8 @@ class Front:
         self.lost = 0
         self.cycle = 0
         self.last_job = [-1000] * STREAMS
+        self.in_copy = None
+        self.aborts = 0
 
     def recent(self, streams, cycles=80):
         return any(self.cycle - self.last_job[s] < cycles for s in streams)
@@ -107,6 +110,10 @@ class Front:
 
     def flush_stream(self, index):
         self.streams[index].flush()
+        if self.in_copy is not None and self.in_copy["stream"] == index:
+            self.flushed += 1
+            self.aborts += 1
+            self.in_copy = None
         for entry in self.queue:
             if entry["stream"] == index and not entry["dead"]:
                 entry["stale"] = True
@@ -142,8 +149,17 @@ class Front:
         t = stream.t
         address = self.region_address(stream, t)
 
-        # protection of the oldest undecoded frame
-        for entry in self.queue:
+        # protection of the oldest undecoded frame, the one in copy first
+        copy = self.in_copy
+        if copy is not None and copy["stream"] == index:
+            if copy["start"] == address:
+                self.drops += 1
+                self.aborts += 1
+                self.in_copy = None
+            queue = []
+        else:
+            queue = self.queue
+        for entry in queue:
             if entry["stream"] == index and not entry["dead"] and not entry["stale"]:
                 if entry["start"] == address:
                     entry["dead"] = True
@@ -250,6 +266,7 @@ class Front:
     def reset(self):
         self.streams = [Stream() for _ in range(STREAMS)]
         self.queue = []
+        self.in_copy = None
         self.drops = 0
         self.flushed = 0
         self.lost = 0
@@ -261,6 +278,20 @@ class Front:
             if not self.queue[0]["dead"]:
                 self.flushed += 1
             self.queue.pop(0)
+
+    def take(self):
+        self.trim()
+        if self.queue:
+            self.in_copy = self.queue.pop(0)
+
+    def copied(self):
+        job = self.in_copy
+        if job is not None:
+            base, size = job["region"]
+            job["soft"] = [self.memory[64 * base + (job["start_t"] + i) % (64 * size)]
+                           for i in range(job["length"])]
+            self.jobs.append(job)
+        self.in_copy = None
 
     def release(self):
         for entry in self.queue:
@@ -323,12 +354,23 @@ def traffic(kind, rng, formats, settings, updates):
     releases = []
     next_release = 2500
     next_reset = 3000
+    next_hold = 1500
+    holds = []
     for update in range(updates):
-        if kind in ("stalled", "reset") and cycle > next_release:
+        if kind in ("stalled", "reset", "hold") and cycle > next_release:
             # the job port takes jobs only in quiet gaps of the link
             releases.append(cycle)
             cycle += 600
             next_release = cycle + 8000
+            next_hold = max(next_hold, cycle + 100)
+        if kind == "hold" and cycle > next_hold:
+            # the job unit takes one job in a quiet moment and keeps it in copy while
+            # traffic goes on
+            cycle += 20
+            holds.append(cycle)
+            cycle += 20
+            next_hold = cycle + 3000 + rng.randrange(1000)
+            next_release = max(next_release, cycle + HOLD_CYCLES + 100)
         if kind == "reset" and cycle > next_reset:
             # a core reset in mid-traffic, then the settings again from the first cycle after it,
             # with a link item in that cycle
@@ -373,7 +415,7 @@ def traffic(kind, rng, formats, settings, updates):
             burst.append(("S", ch, lobe, gen[ch], polarity[ch], sec, index[ch] + lobe, value))
         for number, item in enumerate(burst):
             events.append([cycle + number, item, None])
-        gap = 8 if kind in ("burst", "stalled") else rng.choice([8, 8, 9, 12, 20, 20, 25, 40])
+        gap = 8 if kind in ("burst", "stalled", "hold") else rng.choice([8, 8, 9, 12, 20, 20, 25, 40])
         cycle += max(gap, len(burst) + 5)
 
     # commits ride on items: a move of the region, or a disable and a later enable
@@ -389,6 +431,8 @@ def traffic(kind, rng, formats, settings, updates):
             position += 40
         events[position][2] = (stream, 1, fmt, base, size)
     events.extend([start, ("R",), None] for start in releases)
+    events.extend([start, ("H",), None] for start in holds)
+    events.extend([start + HOLD_CYCLES, ("D",), None] for start in holds)
     events.sort(key=lambda event: (event[0], event[1] is None))
     return events, cycle
 
@@ -397,7 +441,7 @@ def run(kind, seed, updates, out):
     rng = random.Random(seed)
     formats, settings = scenario(kind, rng)
     events, end = traffic(kind, rng, formats, settings, updates)
-    front = Front(formats, stalled=(kind in ("stalled", "reset")))
+    front = Front(formats, stalled=(kind in ("stalled", "reset", "hold")))
     out.mkdir(parents=True, exist_ok=True)
     with (out / "stimulus.txt").open("w") as stimulus:
         for number, fmt in enumerate(formats):
@@ -414,6 +458,13 @@ def run(kind, seed, updates, out):
             if item is not None and item[0] == "R":
                 stimulus.write(f"R {cycle} {cycle + 600}\n")
                 front.release()
+                continue
+            if item is not None and item[0] == "H":
+                stimulus.write(f"H {cycle} {cycle + HOLD_CYCLES}\n")
+                front.take()
+                continue
+            if item is not None and item[0] == "D":
+                front.copied()
                 continue
             if item is not None and item[0] == "X":
                 stimulus.write(f"X {cycle}\n")
@@ -458,12 +509,12 @@ def run(kind, seed, updates, out):
             expected.write(f"W {stream} {front.status(stream):x}\n")
         expected.write(f"E {front.drops} {front.flushed} {front.lost} {len(front.jobs)}\n")
     print(f"front_ref: {kind} seed {seed}: {len(front.jobs)} jobs, {front.drops} drops, "
-          f"{front.flushed} flushed, {front.lost} lost")
+          f"{front.flushed} flushed, {front.lost} lost, {front.aborts} copies abandoned")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst", "reset"],
+    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst", "reset", "hold"],
                         required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--updates", type=int, default=3000)

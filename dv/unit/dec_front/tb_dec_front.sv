@@ -91,6 +91,11 @@ module tb_dec_front;
   longint event_index[MaxEvents];
   int event_value[MaxEvents];
   int release_count = 0;
+  int hold_count = 0;
+  longint hold_start[MaxReleases];
+  longint hold_end[MaxReleases];
+  bit hold_used[MaxReleases];
+  int hold_aborts = 0;
   longint release_start[MaxReleases];
   longint release_end[MaxReleases];
 
@@ -151,6 +156,10 @@ module tb_dec_front;
         formats[format_number].ctrl = dec_format_ctrl_t'(word0);
         formats[format_number].pattern = DEC_PATTERN_MAX'(word1);
         formats[format_number].align = dec_format_align_t'(word2);
+      end else if (kind == "H") begin
+        code = $fscanf(file, "%d %d", hold_start[hold_count], hold_end[hold_count]);
+        hold_used[hold_count] = 1'b0;
+        hold_count++;
       end else if (kind == "R") begin
         code = $fscanf(file, "%d %d", release_start[release_count], release_end[release_count]);
         release_count++;
@@ -280,11 +289,23 @@ module tb_dec_front;
     end
   endtask
 
+  // the hold window whose first cycles hold a cycle, or -1; the reference takes the job at the
+  // head when the window opens, in a quiet moment of the link
+  function automatic int hold_at(longint now);
+    for (int index = 0; index < hold_count; index++) begin
+      if (now >= hold_start[index] && now < hold_start[index] + 10 && !hold_used[index]) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic bit consumer_on(longint now);
+    if (hold_at(now) >= 0) return 1'b1;
     for (int index = 0; index < release_count; index++) begin
       if (now >= release_start[index] && now < release_end[index]) return 1'b1;
     end
-    return release_count == 0;
+    return release_count == 0 && hold_count == 0;
   endfunction
 
   // job unit: take a job, read its frame and compare the soft values
@@ -313,6 +334,24 @@ module tb_dec_front;
       held = job;
       #0.1;
       job_ready = 1'b0;
+
+      // a job taken in a hold window stays in copy to the window's end, unless abandoned
+      begin
+        int hold = hold_at(cycle - 1);
+        bit abandoned = 1'b0;
+        if (hold >= 0) begin
+          hold_used[hold] = 1'b1;
+          while (cycle < hold_end[hold] && !abandoned) begin
+            @(posedge clk);
+            if (job_abort) abandoned = 1'b1;
+            #0.1;
+          end
+        end
+        if (abandoned) begin
+          hold_aborts++;
+          continue;
+        end
+      end
       number = taken;
       taken++;
       if (number >= expect_count) begin
@@ -487,6 +526,9 @@ module tb_dec_front;
     if (lost != expect_lost) fail($sformatf("%0d lost, expected %0d", lost, expect_lost));
     $display("dec_front: %0d jobs, %0d drops, %0d flushed, %0d lost, link FIFO peak %0d", taken,
              drops, flushed, lost, fifo_peak);
+    if (hold_count > 0) begin
+      $display("dec_front: %0d of %0d jobs held in copy were abandoned", hold_aborts, hold_count);
+    end
     if (burst_peak > 0) $display("dec_front: flush and two symbols done in %0d cycles", burst_peak);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
