@@ -145,7 +145,9 @@ flushed head leaves with ``ev_flushed``. Neither waits for the job unit.
 Overwritten and flushed jobs keep their slots until they reach the head, so
 they count toward a full queue. No job is offered while a flush or commit
 waits in the FIFO or the stages, while a job is in copy, or in a cycle with
-a symbol write.
+a symbol write, so ``job_valid`` can fall without a take. While ``rst_n`` is
+low, ``job_valid``, ``job_abort`` and ``mem_rd_ready`` are held low and no
+link item or commit is taken.
 
 Choices the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,6 +20,8 @@ bind rb_dec_front rb_dec_front_chk #(
                        next_status.mode == MODE_ALIGNED),
     .window_pending(p3_calc_q.state.pend_valid),
     .window_job(make_job),
+    .job_valid(job_valid),
+    .job_abort(job_abort),
     .mem_rd_valid(mem_rd_valid),
     .mem_rd_ready(mem_rd_ready),
     .mem_rd_data_valid(mem_rd_data_valid),

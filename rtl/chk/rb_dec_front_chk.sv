@@ -20,6 +20,8 @@ module rb_dec_front_chk #(
     input logic                        window_end,
     input logic                        window_pending,
     input logic                        window_job,
+    input logic                        job_valid,
+    input logic                        job_abort,
     input logic                        mem_rd_valid,
     input logic                        mem_rd_ready,
     input logic                        mem_rd_data_valid,
@@ -31,6 +33,11 @@ module rb_dec_front_chk #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // nothing offered or granted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !job_valid && !job_abort &&
+      !mem_rd_ready);
 
   // link FIFO
   a_link_fifo_overflow :

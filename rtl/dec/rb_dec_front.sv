@@ -219,6 +219,7 @@ module rb_dec_front
   logic                                                  ev_full;
   logic                                                  ev_overwrite;
   logic                                                  queue_flushed;
+  logic                                                  queue_abort;
 
   function automatic logic [4:0] msb_index(input logic [DEC_MEAN_W-1:0] value);
     logic [4:0] index = '0;
@@ -599,7 +600,7 @@ module rb_dec_front
   // symbol memory: a symbol is read in stage 2 and written back in stage 3, and the
   // job unit's reads take the other cycles
   assign grant = mem_rd_valid && mem_rd_ready;
-  assign mem_rd_ready = !p2_q.active && !p3_q.active;
+  assign mem_rd_ready = rst_n && !p2_q.active && !p3_q.active;
   assign mem_en = p2_q.active || p3_q.active || mem_rd_valid;
   assign mem_we = p3_q.active;
 
@@ -667,9 +668,9 @@ module rb_dec_front
   // flushes waiting in the FIFO or the stages hold the head, since they mark jobs stale
   // only when they reach stage 3
   assign hold = (|fifo_flush_q) || commit_valid || (symbols.valid && symbols.item.flush) ||
-      (p1_q.valid && (p1_q.op.commit_valid || p1_q.op.flush)) ||
-      (p2_q.valid && (p2_q.op.commit_valid || p2_q.op.flush)) ||
-      (p3_q.valid && (p3_q.op.commit_valid || p3_q.op.flush));
+      (p1_q.valid && (p1_q.op.commit_valid || (p1_q.op.item_valid && p1_q.op.flush))) ||
+      (p2_q.valid && (p2_q.op.commit_valid || (p2_q.op.item_valid && p2_q.op.flush))) ||
+      (p3_q.valid && (p3_q.op.commit_valid || (p3_q.op.item_valid && p3_q.op.flush)));
 
   rb_dec_queue #(
       .JOBS       (JOBS),
@@ -689,7 +690,7 @@ module rb_dec_front
       .job_valid   (queue_valid),
       .job_ready   (job_ready),
       .job         (queue_job),
-      .job_abort   (job_abort),
+      .job_abort   (queue_abort),
       .job_copied  (job_copied),
       .ev_full     (ev_full),
       .ev_overwrite(ev_overwrite),
@@ -713,7 +714,9 @@ module rb_dec_front
     job.region.size = settings_of(queue_job.stream).size;
   end
 
-  assign job_valid = queue_valid;
+  // nothing is offered or granted while the unit is in reset, whatever its flops hold
+  assign job_valid = queue_valid && rst_n;
+  assign job_abort = queue_abort && rst_n;
 
   // events leave registered, since the overwrite compare spans every job slot
   always_ff @(posedge clk) begin
