@@ -144,7 +144,7 @@ module rb_dec_front
   } calc_b_t;
 
   // link FIFO
-  link_op_t                                              fifo_q        [  FifoDepth];
+  link_op_t                                              fifo_q         [  FifoDepth];
   logic          [      FifoSlotW-1:0]                   fifo_rd_q;
   logic          [      FifoSlotW-1:0]                   fifo_wr_q;
   logic          [        FifoSlotW:0]                   fifo_count_q;
@@ -156,10 +156,10 @@ module rb_dec_front
   logic                                                  head_item;
 
   // per-stream flops
-  settings_t                                             settings_q    [    STREAMS];
-  front_status_t                                         status_q      [    STREAMS];
+  settings_t                                             settings_q     [    STREAMS];
+  front_status_t                                         status_q       [    STREAMS];
   logic          [        STREAMS-1:0]                   fresh_q;
-  format_info_t                                          info_q        [DEC_FORMATS];
+  format_info_t                                          info_q         [DEC_FORMATS];
 
   // stages
   stage_t                                                p1_q;
@@ -190,6 +190,13 @@ module rb_dec_front
   logic                                                  lost;
   dec_job_t                                              new_job;
   logic          [           SymW-1:0]                   new_job_start;
+  logic                                                  make_second;
+  dec_job_t                                              second_job;
+  logic          [           SymW-1:0]                   second_start;
+  logic                                                  second_valid_q;
+  logic                                                  second_stale_q;
+  dec_job_t                                              second_job_q;
+  logic          [           SymW-1:0]                   second_start_q;
 
   // stage 4 job
   logic                                                  p4_valid_q;
@@ -537,7 +544,10 @@ module rb_dec_front
       .make_job        (make_job),
       .lost            (lost),
       .job             (new_job),
-      .job_start       (new_job_start)
+      .job_start       (new_job_start),
+      .make_second     (make_second),
+      .second          (second_job),
+      .second_start    (second_start)
   );
 
   // the link's items of one stream never meet in stages 1 to 3, so the state is read
@@ -641,12 +651,15 @@ module rb_dec_front
     if (grant_q) mem_rd_data <= mem_rdata;
   end
 
-  // stage 4: the job enters the queue
+  // stage 4: the job enters the queue; a second job of the same symbol follows a cycle later,
+  // before the next item can reach stage 4
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p4_valid_q <= 1'b0;
+      p4_valid_q     <= 1'b0;
+      second_valid_q <= 1'b0;
     end else begin
-      p4_valid_q <= p3_q.active && make_job;
+      p4_valid_q     <= (p3_q.active && make_job) || second_valid_q;
+      second_valid_q <= p3_q.active && make_second;
     end
   end
 
@@ -657,6 +670,19 @@ module rb_dec_front
       p4_start_q <= new_job_start;
       p4_base_q <= p3_q.settings.base;
       p4_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
+    end else if (second_valid_q) begin
+      p4_job_q   <= second_job_q;
+      p4_start_q <= second_start_q;
+      p4_stale_q <= second_stale_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_q.active && make_second) begin
+      second_job_q <= second_job;
+      second_job_q.stream <= p3_q.op.stream;
+      second_start_q <= second_start;
+      second_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
     end
   end
 
@@ -731,12 +757,19 @@ module rb_dec_front
     end
   end
 
-  // status lookup
+  // status lookup; a flushed stream shows its state after reset, in which an enabled stream
+  // without alignment is aligned
   always_comb begin
     front_status_t looked_up;
-    looked_up   = status_of(status_stream);
+    logic enable;
+    logic [DEC_FORMAT_W-1:0] format;
+    looked_up = status_of(status_stream);
+    enable = settings_of(status_stream).enable;
+    format = settings_of(status_stream).format;
     status_next = '0;
-    if (status_stream < DEC_STREAM_W'(STREAMS) && !fresh_q[StreamIndexW'(status_stream)]) begin
+    if (status_stream < DEC_STREAM_W'(STREAMS) && fresh_q[StreamIndexW'(status_stream)]) begin
+      status_next[0] = enable && info_q[format].align == ALIGN_NONE;
+    end else begin
       status_next[0] = looked_up.mode == MODE_ALIGNED;
       status_next[1] = looked_up.inverted;
       status_next[2] = looked_up.mode == MODE_CONFIRM;

@@ -32,7 +32,10 @@ module rb_dec_front_align
     output logic                               make_job,
     output logic                               lost,
     output dec_job_t                           job,
-    output logic          [DEC_SYM_ADDR_W-1:0] job_start
+    output logic          [DEC_SYM_ADDR_W-1:0] job_start,
+    output logic                               make_second,
+    output dec_job_t                           second,
+    output logic          [DEC_SYM_ADDR_W-1:0] second_start
 );
 
   logic sense_match;
@@ -55,6 +58,7 @@ module rb_dec_front_align
     next_state = state;
     next_status = status;
     make_job = 1'b0;
+    make_second = 1'b0;
     lost = 1'b0;
     search = 1'b0;
     job = '0;
@@ -63,6 +67,13 @@ module rb_dec_front_align
     job.gen = gen;
     job.polarity = polarity;
     job_start = state.start;
+    second = '0;
+    second.frame = status.frame + DEC_FRAME_NUM_W'(1);
+    second.last_index = index;
+    second.gen = gen;
+    second.polarity = polarity;
+    second.inverted = status.inverted;
+    second_start = back;
 
     if (info_align != ALIGN_PATTERN) begin
       if (!aligned) begin
@@ -113,10 +124,18 @@ module rb_dec_front_align
               job.polarity = state.pend_polarity;
               next_status.mode = MODE_ALIGNED;
               next_status.miss = '0;
-              next_state.start = back;
-              next_state.pos = DEC_FRAME_W'(info_pattern_len);
-              next_state.skip = 1'b1;
               next_state.missed = 1'b0;
+              if (pattern_is_frame) begin
+                // the pattern fills the frame, so the frame after the confirmed one ends here too
+                make_second = 1'b1;
+                next_state.start = write_next;
+                next_state.pos = '0;
+                next_state.skip = 1'b0;
+              end else begin
+                next_state.start = back;
+                next_state.pos   = DEC_FRAME_W'(info_pattern_len);
+                next_state.skip  = 1'b1;
+              end
             end else begin
               search = 1'b1;
             end
@@ -126,9 +145,9 @@ module rb_dec_front_align
           next_state.pos = state.pos + DEC_FRAME_W'(1);
           if (check && sense_match) next_status.miss = '0;
           if (miss_now) begin
-            next_status.miss = status.miss + DEC_MISS_W'(1);
+            next_status.miss = status.miss == '1 ? status.miss : status.miss + DEC_MISS_W'(1);
             next_state.missed = 1'b1;
-            lost = info_miss_limit != '0 && status.miss + DEC_MISS_W'(1) == info_miss_limit;
+            lost = info_miss_limit != '0 && next_status.miss >= info_miss_limit;
           end
           if (lost) begin
             search = 1'b1;
@@ -167,7 +186,8 @@ module rb_dec_front_align
       end
     end
 
-    if (make_job) next_status.frame = status.frame + DEC_FRAME_NUM_W'(1);
+    if (make_second) next_status.frame = status.frame + DEC_FRAME_NUM_W'(2);
+    else if (make_job) next_status.frame = status.frame + DEC_FRAME_NUM_W'(1);
   end
 
 endmodule

@@ -225,6 +225,11 @@ class Front:
                     stream.skip = True
                     stream.missed = False
                     stream.miss = 0
+                    if length == frame:
+                        # the frame whose pattern confirmed ends on the same symbol
+                        self.make_job(index, c + frame, t, stream.inverted, False)
+                        stream.frame_start = c + 2 * frame
+                        stream.skip = False
                 else:
                     self.search(stream, fmt, t, polarity)
         else:
@@ -235,9 +240,9 @@ class Front:
                     stream.miss = 0
                 else:
                     miss_now = True
-                    stream.miss += 1
+                    stream.miss = min(stream.miss + 1, 15)
                     stream.missed = True
-                    if fmt.miss_limit and stream.miss == fmt.miss_limit:
+                    if fmt.miss_limit and stream.miss >= fmt.miss_limit:
                         self.lost += 1
                         stream.missed = False
                         self.search(stream, fmt, t, polarity)
@@ -252,7 +257,7 @@ class Front:
         stream = self.streams[index]
         fmt = self.formats[stream.format]
         if stream.t == 0:
-            return 0
+            return int(bool(stream.enable) and fmt.align == ALIGN_NONE)
         if fmt.align == ALIGN_PATTERN:
             mode = stream.mode
         elif stream.s0 is None:
