@@ -4,7 +4,10 @@ decoder specification gives for it."""
 
 import argparse
 import random
+import sys
 from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
 
 L1_CHANNELS = 4
 E5_CHANNELS = 4
@@ -517,6 +520,74 @@ def run(kind, seed, updates, out):
           f"{front.flushed} flushed, {front.lost} lost, {front.aborts} copies abandoned")
 
 
+def check_with_model(out):
+    """Replays the traffic through the decoder model and compares its jobs and status words
+    with the expected ones. Only traffic whose jobs are taken as they are made is replayed,
+    since the model has no clock."""
+    sys.path.insert(0, str(ROOT))
+    from dv.model import dec_stream as model_stream
+
+    model = model_stream.DecoderModel(L1_CHANNELS, E5_CHANNELS, MEM_WORDS, JOBS,
+                                      auto_decode=False)
+    for ch in range(CHANNELS):
+        model.set_four_quad(ch, 1)
+    # a convolutional code in slot 0, so that every format of the traffic is valid
+    model.reg_write(model_stream.CODE_BASE, 1 | 0x79 << 2 | 0x5B << 9)
+    model.reg_write(model_stream.CODE_BASE + 1, 10)
+    jobs = []
+    for line in (out / "stimulus.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "T":
+            number = int(fields[1])
+            word0, word1, word2 = (int(word, 16) for word in fields[2:5])
+            base = model_stream.FORMAT_BASE + 16 * number
+            for offset, word in enumerate((word0, word1, word2)):
+                model.reg_write(base + offset, word)
+            if word0 >> 2 & 1:
+                model.reg_write(base + 4, 2)
+            else:
+                model.reg_write(base + 4, min(max(word0 >> 4 & 0xFFF, 1), 768) << 12)
+        elif fields[0] == "C":
+            stream, enable, fmt, base, size = (int(word) for word in fields[2:7])
+            if not model.commit(stream, enable | fmt << 1, base | size << 16) and enable:
+                sys.exit(f"front_ref: the model refused the commit {line}")
+        elif fields[0] == "F":
+            model.link({"flush": 1, "ch": int(fields[2]), "gen": int(fields[3])})
+        elif fields[0] == "S":
+            ch, lobe, gen, polarity, sec = (int(word) for word in fields[2:7])
+            value = int(fields[8], 16)
+            value -= (value & 0x800000) << 1
+            model.link({"ch": ch, "lobe": lobe, "gen": gen, "polarity": polarity,
+                        "sec_idx": sec, "index": int(fields[7], 16), "value": value})
+        while model.queue:
+            job = model.queue.popleft()
+            stream = model.streams[job.stream]
+            if job.dropped or job.epoch != stream.epoch:
+                sys.exit(f"front_ref: the model dropped job {job}")
+            if stream.undecoded and stream.undecoded[0] is job:
+                stream.undecoded.popleft()
+            jobs.append((job.stream, 64 * job.base + job.start, job.frame, job.inverted,
+                         job.polarity, job.pattern_missed, job.index, job.gen))
+    expected = []
+    status = {}
+    for line in (out / "expected.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "J":
+            expected.append(tuple(int(word) for word in fields[1:7])
+                            + (int(fields[7], 16), int(fields[8])))
+        elif fields[0] == "W":
+            status[int(fields[1])] = int(fields[2], 16)
+    if jobs != expected:
+        first = next((number for number, pair in enumerate(zip(jobs, expected))
+                      if pair[0] != pair[1]), min(len(jobs), len(expected)))
+        sys.exit(f"front_ref: the model gives {len(jobs)} jobs, the reference {len(expected)}, "
+                 f"first difference at job {first}")
+    for stream, word in status.items():
+        if model.status(model.streams[stream]) != word:
+            sys.exit(f"front_ref: the model's status of stream {stream} differs")
+    print(f"front_ref: the decoder model gives the same {len(jobs)} jobs and status words")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst", "reset", "hold"],
@@ -524,8 +595,12 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--updates", type=int, default=3000)
     parser.add_argument("--out", type=Path, default=Path("cases"))
+    parser.add_argument("--model", action="store_true",
+                        help="check the expected jobs against the decoder model")
     arguments = parser.parse_args()
     run(arguments.kind, arguments.seed, arguments.updates, arguments.out)
+    if arguments.model:
+        check_with_model(arguments.out)
 
 
 if __name__ == "__main__":
