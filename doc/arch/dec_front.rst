@@ -114,7 +114,10 @@ Frames and windows
 The position counts symbols from the start of the frame (from the candidate
 while a pattern is confirmed). A pattern frame's last symbol passes before
 its confirmation, so the index, generation and polarity of that symbol are
-kept in the pending fields until the frame is confirmed. A continuous window
+kept in the pending fields until the frame is confirmed. When the pattern is
+as long as the frame, the frame after the confirmed one also ends on the
+confirming symbol, and its job follows the first into the queue one cycle
+later. A continuous window
 ends with its last symbol, whose index, generation and polarity are kept
 likewise, and its job is made when the position in the next window reaches
 ``2D``. The window's start is then the write address less ``2W + 2D``,
@@ -158,15 +161,12 @@ Choices the specification leaves open
    * - Case
      - Outcome in this design
    * - overwritten or flushed job behind the head
-     - keeps its slot until it reaches the head
+     - keeps its slot until it reaches the head, so it counts toward a full
+       queue
    * - flush or commit while a job is copied
      - takes effect when it reaches stage 3, a few cycles after it arrived,
        and a copy that ended before that is decoded
    * - generation and polarity of a continuous window
      - those of the window's last symbol, as its index
-   * - miss count after a loss of alignment
-     - cleared
-   * - ``STREAM_STATUS`` after a flush
-     - zero until the stream's next symbol, also for ``ALIGN_NONE``
-   * - frame number of a frame dropped on a full queue or by an overwrite
+   * - frame number of a frame dropped on a full queue
      - used, so the next frame takes the next number
