@@ -58,7 +58,7 @@ module rb_dec_front_chk #(
   a_state_port :
   assert property (pop && head_item |-> !p3_item);
 
-  // symbol memory: the read of a symbol word and its write never meet a job read
+  // symbol word read and write never meet a job read
   a_symbol_port :
   assert property (!(p2_active && p3_active));
 

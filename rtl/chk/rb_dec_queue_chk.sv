@@ -51,7 +51,7 @@ module rb_dec_queue_chk #(
   a_offer_live :
   assert property (job_valid |-> !head_dead && !head_stale);
 
-  // job handshake: one job in copy, and its end or abort only while it is
+  // one job in copy, and its end or abort only while it is
   a_one_in_copy :
   assert property (job_valid |-> !copy_valid);
 
@@ -67,7 +67,7 @@ module rb_dec_queue_chk #(
   a_take_starts_copy :
   assert property (job_valid && job_ready |=> copy_valid);
 
-  // region protection: one frame at most per symbol write, and only a live one
+  // one live frame at most overwritten by a symbol write
   a_one_hit :
   assert property ($onehot0({hit, copy_hit}));
 

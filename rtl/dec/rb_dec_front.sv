@@ -177,7 +177,8 @@ module rb_dec_front
   logic          [     StateAddrW-1:0]                   state_addr;
   front_state_t                                          state_wdata;
   logic                                                  p1_fresh;
-  logic                                                  p1_bypass_q;
+  logic                                                  p1_fresh_q;
+  front_state_t                                          ram_state;
   front_state_t                                          p1_state;
   front_status_t                                         p1_status;
 
@@ -253,7 +254,7 @@ module rb_dec_front
                      (commit && committed == stream));
   endfunction
 
-  // arrival: stream number and magnitude
+  // stream number and magnitude on arrival
   always_comb begin
     arrival = '0;
     arrival.item_valid = symbols.valid;
@@ -312,8 +313,8 @@ module rb_dec_front
   assign head = fifo_q[fifo_rd_q];
   assign head_item = head.item_valid && !head.flush && head.item_ok;
 
-  // issue: one item in two cycles, none while an item of the same stream still has to write
-  // its state back, and none behind a commit, which changes the settings that the item reads
+  // issue at most one item in two cycles, none while an item of the same stream still has to
+  // write its state back, and none behind a commit, which changes the settings the item reads
   assign commit_ahead = (p1_q.valid && p1_q.op.commit_valid) ||
       (p2_q.valid && p2_q.op.commit_valid) || (p3_q.valid && p3_q.op.commit_valid);
   assign can_issue = !head_item || (!p1_q.item && !p3_q.item && !commit_ahead &&
@@ -342,7 +343,7 @@ module rb_dec_front
     end
   end
 
-  // stage 1: settings and the state read
+  // stage 1, settings and the state read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_q.valid  <= 1'b0;
@@ -363,11 +364,12 @@ module rb_dec_front
     end
   end
 
-  // a flush two or three stages ahead of the item has not reached the flushed bits yet, so
-  // the item compares with it when it is issued
+  // the flushed bit is read at issue, together with the flushes in stages 1 to 3, which reach
+  // the bits only at the end of stage 3
   always_ff @(posedge clk) begin
     if (pop) begin
-      p1_bypass_q <= flushes(
+      p1_fresh_q <= head.stream >= DEC_STREAM_W'(STREAMS) ||
+          fresh_q[StreamIndexW'(head.stream)] || flushes(
           head.stream,
           p1_q.valid,
           p1_q.op.item_valid && p1_q.op.flush,
@@ -385,15 +387,24 @@ module rb_dec_front
           p2_q.op.pair_stream,
           p2_q.op.commit_valid,
           p2_q.op.commit_stream
+      ) || flushes(
+          head.stream,
+          p3_q.valid,
+          p3_q.op.item_valid && p3_q.op.flush,
+          p3_q.op.stream,
+          p3_q.op.pair_ok,
+          p3_q.op.pair_stream,
+          p3_q.op.commit_valid,
+          p3_q.op.commit_stream
       );
     end
   end
 
-  assign p1_fresh = p1_q.op.stream >= DEC_STREAM_W'(STREAMS) ||
-      fresh_q[StreamIndexW'(p1_q.op.stream)] || p1_bypass_q;
+  assign p1_fresh  = p1_fresh_q;
+  assign ram_state = front_state_t'(state_rdata);
 
   always_comb begin
-    p1_state = p1_fresh ? '0 : front_state_t'(state_rdata);
+    p1_state = p1_fresh ? '0 : ram_state;
     if (p1_fresh) begin
       p1_status = '0;
       p1_status.mode = p1_q.info.align == ALIGN_NONE ? MODE_ALIGNED : MODE_SEARCH;
@@ -411,7 +422,8 @@ module rb_dec_front
     calc_a.first = p1_state.lead == '0;
     used = calc_a.first ? p1_q.op.magnitude : p1_state.mean;
     calc_a.msb = msb_index(used);
-    calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, p1_state.mean});
+    // the difference is used only after the first symbol, so it skips the flush select
+    calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, ram_state.mean});
 
     // newest decision at bit pattern_len - 1
     for (int bit_index = 0; bit_index < DEC_PATTERN_MAX; bit_index++) begin
@@ -429,7 +441,7 @@ module rb_dec_front
     calc_a.sec_match = p1_q.op.sec_idx == p1_q.info.sec_start;
   end
 
-  // stage 2: scaling, matches and positions; the symbol word is read
+  // stage 2, scaling, matches and positions, and the symbol word read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_q.valid  <= 1'b0;
@@ -496,7 +508,7 @@ module rb_dec_front
     calc_b.back = p2_calc_q.back_raw[SymW] ? wrapped : p2_calc_q.back_raw[SymW-1:0];
   end
 
-  // stage 3: alignment, state and symbol writes
+  // stage 3, alignment and the state and symbol writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p3_q.valid  <= 1'b0;
@@ -607,7 +619,7 @@ module rb_dec_front
     end
   end
 
-  // symbol memory: a symbol is read in stage 2 and written back in stage 3, and the
+  // a symbol word is read in stage 2 and written back in stage 3, and the
   // job unit's reads take the other cycles
   assign grant = mem_rd_valid && mem_rd_ready;
   assign mem_rd_ready = rst_n && !p2_q.active && !p3_q.active;
@@ -651,8 +663,8 @@ module rb_dec_front
     if (grant_q) mem_rd_data <= mem_rdata;
   end
 
-  // stage 4: the job enters the queue; a second job of the same symbol follows a cycle later,
-  // before the next item can reach stage 4
+  // stage 4, the job enters the queue, and a second job of the same symbol follows a cycle
+  // later, before the next item can reach stage 4
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p4_valid_q     <= 1'b0;
@@ -757,8 +769,8 @@ module rb_dec_front
     end
   end
 
-  // status lookup; a flushed stream shows its state after reset, in which an enabled stream
-  // without alignment is aligned
+  // status lookup, where a flushed stream shows its state after reset, in which an enabled
+  // stream without alignment is aligned
   always_comb begin
     front_status_t looked_up;
     logic enable;
