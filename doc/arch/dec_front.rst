@@ -22,8 +22,8 @@ stage 4.
    * - Stage
      - Work
    * - 0
-     - issue, state RAM read, the stream's settings and its format's
-       constants looked up
+     - issue, state RAM read, the stream's settings, its format's constants
+       and its flushed bit looked up
    * - 1
      - state word (or the state after a flush), mean used and the position of
        its highest bit, mean difference, new hard-decision history, symbol
@@ -51,9 +51,9 @@ write of stage 3. They also make sure that a stream's state is written back
 before it is read again, so no bypass is needed. Flush items and commits are
 issued without waiting. A symbol item waits behind a commit until the commit
 has left stage 3, because the commit changes the settings that stage 0
-reads. A symbol that follows a link flush of its stream sees the flush
-through a compare with the flushes in stages 1 and 2, made when it is issued,
-since those reach the flushed bits only in stage 3.
+reads. A symbol reads its stream's flushed bit when it is issued and compares
+its stream with the flushes in stages 1 to 3, which set the bits only at the
+end of stage 3.
 
 The link's items of one update (flush, stream 0 symbol, stream 1 symbol)
 arrive on three consecutive cycles and are issued on cycles 0, 1 and 3.
