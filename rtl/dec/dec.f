@@ -1,1 +1,5 @@
 rb_dec_pkg.sv
+rb_dec_feed.sv
+rb_dec_window.sv
+rb_dec_record.sv
+rb_dec_job.sv
