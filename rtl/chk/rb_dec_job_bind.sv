@@ -1,0 +1,33 @@
+bind rb_dec_job rb_dec_job_chk #(
+    .CHANNELS(CHANNELS)
+) u_dec_job_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready),
+    .job             (job),
+    .job_abort       (job_abort),
+    .job_copied      (job_copied),
+    .copying         (state_q == JOB_COPY),
+    .vit_start_valid (vit_start_valid),
+    .vit_start_ready (vit_start_ready),
+    .vit_start_steps (vit_start_steps),
+    .vit_start_base  (vit_start_base),
+    .vit_done_valid  (vit_done_valid),
+    .vit_running     (vit_running),
+    .vit_bit_valid   (vit_bit_valid),
+    .vit_bit_addr    (vit_bit_addr),
+    .ldpc_start_valid(ldpc_start_valid),
+    .ldpc_start_ready(ldpc_start_ready),
+    .ldpc_start_base (ldpc_start_base),
+    .ldpc_done_valid (ldpc_done_valid),
+    .ldpc_running    (ldpc_running),
+    .ldpc_bit_valid  (ldpc_bit_valid),
+    .ldpc_bit_addr   (ldpc_bit_addr),
+    .part_bits       (bits_q),
+    .record_valid    (record.valid),
+    .record_ready    (record.ready),
+    .record_last     (record.last),
+    .record_ring     (record.ring),
+    .record_data     (record.data)
+);
