@@ -9,5 +9,6 @@ bind rb_dec_feed rb_dec_feed_chk #(
     .mem_rd_data_valid(mem_rd_data_valid),
     .count            (count_q),
     .idle             (idle),
-    .start            (start)
+    .start            (start),
+    .abort            (abort)
 );

@@ -11,7 +11,8 @@ module rb_dec_feed_chk
     input logic                               mem_rd_data_valid,
     input logic [$clog2(OUTSTANDING + 1)-1:0] count,
     input logic                               idle,
-    input logic                               start
+    input logic                               start,
+    input logic                               abort
 );
 
   default clocking cb @(posedge clk);
@@ -19,9 +20,11 @@ module rb_dec_feed_chk
 
   default disable iff (!rst_n);
 
-  // symbol memory reads
+  // symbol memory reads, withdrawn only by an abandoned copy
   a_read_held :
-  assert property (mem_rd_valid && !mem_rd_ready |=> mem_rd_valid && $stable(mem_rd_addr));
+  assert property (mem_rd_valid && !mem_rd_ready && !abort |=> mem_rd_valid && $stable(
+      mem_rd_addr
+  ));
   a_read_known :
   assert property (!$isunknown(mem_rd_valid) && (!mem_rd_valid || !$isunknown(mem_rd_addr)));
 

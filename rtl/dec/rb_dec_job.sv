@@ -81,6 +81,10 @@ module rb_dec_job
   job_state_t state_q;
   job_state_t state_d;
 
+  logic feed_idle;
+  logic record_sent;
+  logic last_part_q;
+
   // job in hand
   // verilator lint_off UNUSEDSIGNAL
   // the epoch stays with the front
@@ -98,7 +102,6 @@ module rb_dec_job
   end
 
   // copy into the job buffer
-  logic feed_idle;
   logic feed_done;
   logic feed_we;
   logic [DEC_BUF_ADDR_W-4:0] feed_waddr;
@@ -179,7 +182,6 @@ module rb_dec_job
 
   // part descriptor
   engine_t engine_q;
-  logic last_part_q;
   logic [DEC_PART_BITS_W-1:0] bits_q;
   logic [VIT_STEP_W-1:0] steps_q;
   logic [DEC_BUF_ADDR_W-1:0] base_q;
@@ -400,7 +402,6 @@ module rb_dec_job
       !ldpc_done_syndrome_zero;
 
   // record
-  logic record_sent;
   logic [7:0] flags;
   dec_rec_time_t time_fields;
   dec_rec_part_t part_fields;
