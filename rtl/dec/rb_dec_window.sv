@@ -26,9 +26,10 @@ module rb_dec_window
   localparam int unsigned Depth = 1 << DEC_STREAM_W;
   localparam int unsigned PoorW = 4;
 
-  // per-stream pair phase, poor count and slip mark
+  // per-stream pair phase, poor count, slip mark and saved row
   logic [STREAMS-1:0] phase_q;
   logic [STREAMS-1:0] slip_q;
+  logic [STREAMS-1:0] saved_q;
   logic [STREAMS-1:0][PoorW-1:0] poor_q;
 
   // window in progress
@@ -48,7 +49,7 @@ module rb_dec_window
     end else if (load) begin
       stream_q <= stream;
       phase_now_q <= !first_window && phase_q[stream];
-      zero_now_q <= first_window || slip_q[stream];
+      zero_now_q <= first_window || slip_q[stream] || !saved_q[stream];
       slipped_now_q <= !first_window && slip_q[stream];
       poor_now_q <= first_window ? '0 : poor_q[stream];
     end
@@ -71,17 +72,20 @@ module rb_dec_window
     if (!rst_n) begin
       phase_q <= '0;
       slip_q  <= '0;
+      saved_q <= '0;
       poor_q  <= '0;
     end else if (finish) begin
       phase_q[stream_q] <= phase_now_q ^ slip;
       slip_q[stream_q]  <= slip;
+      saved_q[stream_q] <= !slip;
       poor_q[stream_q]  <= slip ? '0 : poor_count;
     end
   end
 
   assign ev_slip = finish && slip;
 
-  // saved metrics; a slipped stream restarts from zero, so its row is not written
+  // saved metrics; a slipped stream restarts from zero, so its row is not written, and a
+  // row is read only once written since reset, so the RAM needs no clearing
   logic ram_en;
   logic ram_we;
 

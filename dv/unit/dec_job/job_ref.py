@@ -260,10 +260,10 @@ def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
     common = job["lobe"] | job["inverted"] << 2 | job["polarity"] << 3 | job["pattern_missed"] << 4
     if fmt["continuous"]:
         state = window_state.setdefault(job["stream"], {"phase": 0, "poor": 0, "slip": 0,
-                                                        "metric0": 0})
+                                                        "metric0": 0, "saved": False})
         if job["frame"] == 0:
             state.update(phase=0, poor=0, slip=0)
-        zero = job["frame"] == 0 or state["slip"]
+        zero = job["frame"] == 0 or state["slip"] or not state["saved"]
         width = fmt["frame_len"] // 2
         bits, cost = viterbi_model(buffer, bases[0] + state["phase"], width + DEPTH, width,
                                    state["metric0"], zero, True)
@@ -278,7 +278,7 @@ def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
         if slip:
             state.update(phase=state["phase"] ^ 1, poor=0, slip=1)
         else:
-            state.update(poor=count, slip=0, metric0=saved_metric0(cost))
+            state.update(poor=count, slip=0, metric0=saved_metric0(cost), saved=True)
         return records, int(slip)
     parts = []
     for section_index, section in enumerate(fmt["sections"]):
@@ -316,7 +316,7 @@ def stream_channel(stream):
     return stream - CHANNELS + L1_CHANNELS, 1
 
 
-def random_jobs(rng, formats, count):
+def random_jobs(rng, formats, count, resets):
     stream_format = [rng.randrange(FORMATS) for _ in range(STREAMS)]
     regions = []
     for stream in range(STREAMS):
@@ -327,7 +327,13 @@ def random_jobs(rng, formats, count):
     frame_number = [0] * STREAMS
     window_first = [None] * STREAMS
     jobs = []
-    for _ in range(count):
+    reset_jobs = set(rng.sample(range(2, count), resets)) if resets else set()
+    for index in range(count):
+        reset = int(index in reset_jobs)
+        if reset:
+            frame_number = [0] * STREAMS
+            window_first = [None] * STREAMS
+            jobs[-1]["abort"] = 0
         stream = rng.randrange(STREAMS)
         fmt = formats[stream_format[stream]]
         base, size = regions[stream]
@@ -354,7 +360,7 @@ def random_jobs(rng, formats, count):
                      "inverted": 0 if fmt["continuous"] else rng.randint(0, 1),
                      "polarity": rng.randint(0, 1),
                      "pattern_missed": 0 if fmt["continuous"] else rng.randint(0, 1),
-                     "abort": abort})
+                     "abort": abort, "reset": reset})
         frame_number[stream] = (frame_number[stream] + 1) & 0xFFFF
     return jobs
 
@@ -364,6 +370,7 @@ def main():
     parser.add_argument("--mode", choices=["random", "l1c"], default="random")
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--resets", type=int, default=0, help="core resets between jobs")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -377,15 +384,18 @@ def main():
     if args.mode == "l1c":
         jobs = [{"stream": 1, "ch": 1, "lobe": 0, "gen": 2, "format": 0, "base": 10,
                  "size": 40, "start": 10 * 64 + 1000, "frame": 7, "last_index": 123456789,
-                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0}]
+                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0, "reset": 0}]
     else:
-        jobs = random_jobs(rng, formats, args.count)
+        jobs = random_jobs(rng, formats, args.count, args.resets)
 
     seq = [0] * CHANNELS
     window_state = {}
     buffers = []
     records = []
-    for job in jobs:
+    for number, job in enumerate(jobs):
+        if job["reset"]:
+            seq = [0] * CHANNELS
+            window_state = {}
         fmt = formats[job["format"]]
         buffer, bases = copy_symbols(fmt, memory, job)
         if job["abort"]:
@@ -394,7 +404,7 @@ def main():
         buffers.append(buffer)
         job_recs, _ = job_records(job["format"], fmt, codes, job, buffer, bases, seq,
                                   window_state)
-        records += job_recs
+        records += [(number, beats) for beats in job_recs]
 
     out = args.out
     out.mkdir(parents=True, exist_ok=True)
@@ -414,15 +424,15 @@ def main():
         for job, buffer in zip(jobs, buffers):
             fields = [job[name] for name in ("stream", "ch", "lobe", "gen", "format", "base",
                                              "size", "start", "frame", "inverted", "polarity",
-                                             "pattern_missed", "abort")]
+                                             "pattern_missed", "abort", "reset")]
             handle.write(" ".join(str(value) for value in fields) + f" {job['last_index']:x}")
             symbols = buffer or []
             handle.write(f" {len(symbols)} " + "".join(f"{value & 0xF:x}" for value in symbols)
                          + ("\n" if symbols else "-\n"))
     with open(out / "records.txt", "w") as handle:
         handle.write(f"{len(records)}\n")
-        for beats in records:
-            handle.write(f"{len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
+        for number, beats in records:
+            handle.write(f"{number} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
 
 
 if __name__ == "__main__":

@@ -130,15 +130,25 @@ module tb_dec_job;
   logic [DEC_WORD_W-1:0] memory[MemWords];
   dec_job_t case_job[MaxJobs];
   int case_abort[MaxJobs];
+  int case_reset[MaxJobs];
+  int first_record[MaxJobs + 1];
+  int expected_job[MaxRecords];
   string case_buffer[MaxJobs];
   int expected_beats[MaxRecords];
   logic [BEAT_W-1:0] expected_data[MaxRecords][MAX_RECORD_BEATS];
 
   int errors = 0;
+  int records_seen = 0;
+  int beat_index = 0;
+  int fails_seen = 0;
+  int frames_seen = 0;
+  int slips_seen = 0;
+  longint record_cycles = 0;
   int ready_percent = 100;
   int record_percent = 100;
   int start_percent = 100;
   int latency = 2;
+  int reset_window = 3000;
 
   task automatic fail(input string message);
     errors++;
@@ -149,7 +159,7 @@ module tb_dec_job;
     int fd;
     string case_dir;
     logic [31:0] words[16];
-    int fields[13];
+    int fields[14];
     logic [SCOUNT_W-1:0] last_index;
     int symbols;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
@@ -158,6 +168,7 @@ module tb_dec_job;
     void'($value$plusargs("RECORD_READY=%d", record_percent));
     void'($value$plusargs("START_READY=%d", start_percent));
     void'($value$plusargs("LATENCY=%d", latency));
+    void'($value$plusargs("RESET_WINDOW=%d", reset_window));
     if (latency < 1 || latency > MaxLatency) $fatal(1, "latency %0d out of range", latency);
 
     fd = $fopen({case_dir, "/settings.txt"}, "r");
@@ -191,7 +202,7 @@ module tb_dec_job;
     if (fd == 0) $fatal(1, "cannot open jobs");
     if ($fscanf(fd, "%d", job_count) != 1 || job_count > MaxJobs) $fatal(1, "bad job count");
     for (int index = 0; index < job_count; index++) begin
-      for (int field = 0; field < 13; field++) begin
+      for (int field = 0; field < 14; field++) begin
         if ($fscanf(fd, "%d", fields[field]) != 1) $fatal(1, "bad job %0d", index);
       end
       if ($fscanf(fd, "%h %d %s", last_index, symbols, case_buffer[index]) != 3) begin
@@ -212,6 +223,7 @@ module tb_dec_job;
       case_job[index].pattern_missed = fields[11][0];
       case_job[index].last_index = last_index;
       case_abort[index] = fields[12];
+      case_reset[index] = fields[13];
       if (symbols != 0 && case_buffer[index].len() != symbols) $fatal(1, "bad buffer %0d", index);
     end
     $fclose(fd);
@@ -222,7 +234,9 @@ module tb_dec_job;
       $fatal(1, "bad record count");
     end
     for (int index = 0; index < record_count; index++) begin
-      if ($fscanf(fd, "%d", expected_beats[index]) != 1) $fatal(1, "bad record %0d", index);
+      if ($fscanf(fd, "%d %d", expected_job[index], expected_beats[index]) != 2) begin
+        $fatal(1, "bad record %0d", index);
+      end
       for (int beat = 0; beat < expected_beats[index]; beat++) begin
         if ($fscanf(fd, "%h", expected_data[index][beat]) != 1) begin
           $fatal(1, "bad record %0d", index);
@@ -230,6 +244,10 @@ module tb_dec_job;
       end
     end
     $fclose(fd);
+    for (int index = 0, record = 0; index <= job_count; index++) begin
+      while (record < record_count && expected_job[record] < index) record++;
+      first_record[index] = record;
+    end
   endtask
 
   function automatic bit chance(input int percent);
@@ -242,7 +260,7 @@ module tb_dec_job;
 
   always @(posedge clk) begin
     mem_rd_ready <= chance(ready_percent);
-    read_pipe_valid <= {read_pipe_valid[MaxLatency-2:0], mem_rd_valid && mem_rd_ready};
+    read_pipe_valid <= rst_n ? {read_pipe_valid[MaxLatency-2:0], mem_rd_valid && mem_rd_ready} : '0;
     read_pipe_addr[0] <= mem_rd_addr;
     for (int stage = 1; stage < MaxLatency; stage++) begin
       read_pipe_addr[stage] <= read_pipe_addr[stage-1];
@@ -284,9 +302,33 @@ module tb_dec_job;
     end
   endtask
 
+  // core reset in mid-traffic, the next job offered in the first cycle after it
+  int resets_done = 0;
+  int jobs_cut = 0;
+  int reset_record = -1;
+
+  task automatic core_reset(input int index);
+    repeat ($urandom_range(reset_window)) @(posedge clk);
+    rst_n <= 1'b0;
+    job_valid <= 1'b0;
+    job_abort <= 1'b0;
+    reset_record = first_record[index];
+    repeat (3) @(posedge clk);
+    if (frames_seen < jobs_copied) begin
+      jobs_copied = frames_seen;
+      jobs_cut++;
+    end
+    rst_n <= 1'b1;
+    resets_done++;
+  endtask
+
   task automatic run_front();
     for (int index = 0; index < job_count; index++) begin
-      while (!chance(60)) @(posedge clk);
+      if (case_reset[index] != 0) begin
+        core_reset(index);
+      end else begin
+        while (!chance(60)) @(posedge clk);
+      end
       job_valid <= 1'b1;
       job <= case_job[index];
       @(posedge clk);
@@ -304,6 +346,9 @@ module tb_dec_job;
         @(posedge clk);
         job_abort <= 1'b0;
         jobs_aborted++;
+      end else if (index + 1 < job_count && case_reset[index+1] != 0) begin
+        // the next reset may cut this job anywhere
+        jobs_copied++;
       end else begin
         do @(posedge clk); while (!job_copied);
         copy_cycles = cycle - accept_cycle;
@@ -379,25 +424,33 @@ module tb_dec_job;
       zero = vit_start_zero;
       metrics = vit_start_metrics;
       if (vit_start_code.code_type != CODE_CONV) fail("Viterbi start without a convolutional code");
-      @(posedge clk);
-      cost   = 0;
-      values = {};
-      for (int step = 0; step < steps; step++) begin
-        read_symbol(1'b0, (base + 2 * step) % DEC_BUF_SYMBOLS, first);
-        read_symbol(1'b0, (base + 2 * step + 1) % DEC_BUF_SYMBOLS, second);
-        if (step < bits) values.push_back(first[3] ^ second[3]);
-        if (step < (continuous ? bits : steps)) cost += int'(first[3] ^ second[3]);
-      end
-      if (continuous && !zero) cost += int'(metrics[VIT_SAVE_W-1:0]);
-      emit_bits(1'b0, values);
-      vit_done_valid <= 1'b1;
-      vit_done_cost  <= VIT_COST_W'(cost);
-      for (int state = 0; state < VIT_STATES; state++) begin
-        vit_done_metrics[VIT_SAVE_W*state+:VIT_SAVE_W] <= VIT_SAVE_W'(cost * 3 + state);
-      end
-      @(posedge clk);
+      fork
+        begin : vit_run
+          cost   = 0;
+          values = {};
+          for (int step = 0; step < steps; step++) begin
+            read_symbol(1'b0, (base + 2 * step) % DEC_BUF_SYMBOLS, first);
+            read_symbol(1'b0, (base + 2 * step + 1) % DEC_BUF_SYMBOLS, second);
+            if (step < bits) values.push_back(first[3] ^ second[3]);
+            if (step < (continuous ? bits : steps)) cost += int'(first[3] ^ second[3]);
+          end
+          if (continuous && !zero) cost += int'(metrics[VIT_SAVE_W-1:0]);
+          emit_bits(1'b0, values);
+          vit_done_valid <= 1'b1;
+          vit_done_cost  <= VIT_COST_W'(cost);
+          for (int state = 0; state < VIT_STATES; state++) begin
+            vit_done_metrics[VIT_SAVE_W*state+:VIT_SAVE_W] <= VIT_SAVE_W'(cost * 3 + state);
+          end
+          @(posedge clk);
+          vit_done_valid <= 1'b0;
+          engine_cycles += cycle - engine_started;
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      vit_buf_rd_en  <= 1'b0;
+      vit_bit_valid  <= 1'b0;
       vit_done_valid <= 1'b0;
-      engine_cycles += cycle - engine_started;
     end
   end
 
@@ -418,31 +471,33 @@ module tb_dec_job;
       rows = int'(ldpc_start_code.size.rows);
       base = int'(ldpc_start_base);
       if (ldpc_start_code.ctrl.code_type != CODE_LDPC) fail("LDPC start without a binary code");
-      @(posedge clk);
-      ones   = 0;
-      values = {};
-      for (int column = 0; column < columns; column++) begin
-        read_symbol(1'b1, (base + column) % DEC_BUF_SYMBOLS, value);
-        ones += int'(value[3]);
-        if (column < columns - rows) values.push_back(value[3]);
-      end
-      emit_bits(1'b1, values);
-      ldpc_done_valid <= 1'b1;
-      ldpc_done_syndrome_zero <= ones % 2 == 0;
-      ldpc_done_iterations <= LDPC_ITER_W'(ones % 31 + 1);
-      @(posedge clk);
+      fork
+        begin : ldpc_run
+          ones   = 0;
+          values = {};
+          for (int column = 0; column < columns; column++) begin
+            read_symbol(1'b1, (base + column) % DEC_BUF_SYMBOLS, value);
+            ones += int'(value[3]);
+            if (column < columns - rows) values.push_back(value[3]);
+          end
+          emit_bits(1'b1, values);
+          ldpc_done_valid <= 1'b1;
+          ldpc_done_syndrome_zero <= ones % 2 == 0;
+          ldpc_done_iterations <= LDPC_ITER_W'(ones % 31 + 1);
+          @(posedge clk);
+          ldpc_done_valid <= 1'b0;
+          engine_cycles += cycle - engine_started;
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      ldpc_buf_rd_en  <= 1'b0;
+      ldpc_bit_valid  <= 1'b0;
       ldpc_done_valid <= 1'b0;
-      engine_cycles += cycle - engine_started;
     end
   end
 
   // record sink
-  int records_seen = 0;
-  int beat_index = 0;
-  int fails_seen = 0;
-  int frames_seen = 0;
-  int slips_seen = 0;
-  longint record_cycles = 0;
 
   always @(posedge clk) begin
     record.ready <= chance(record_percent);
@@ -450,7 +505,10 @@ module tb_dec_job;
     if (ev_fail) fails_seen++;
     if (ev_frame) frames_seen++;
     if (ev_slip) slips_seen++;
-    if (record.valid && record.ready) begin
+    if (!rst_n) begin
+      beat_index = 0;
+      if (reset_record >= 0) records_seen = reset_record;
+    end else if (record.valid && record.ready) begin
       if (records_seen >= record_count) begin
         fail("record beyond the expected ones");
       end else begin
@@ -500,8 +558,10 @@ module tb_dec_job;
     if (frames_seen != jobs_copied) begin
       fail($sformatf("%0d frame events for %0d copied jobs", frames_seen, jobs_copied));
     end
-    $display("%0d jobs, %0d copied, %0d abandoned, %0d records, %0d LDPC failures, %0d slips",
-             job_count, jobs_copied, jobs_aborted, records_seen, fails_seen, slips_seen);
+    $display(
+        "%0d jobs, %0d copied, %0d abandoned, %0d records, %0d LDPC failures, %0d slips, %0d resets",
+        job_count, jobs_copied, jobs_aborted, records_seen, fails_seen, slips_seen, resets_done);
+    $display("%0d resets cut a job", jobs_cut);
     if (mode == "l1c") begin
       $display("decode: %0d cycles from the copy's end to the last record, %0d in the engines",
                finish_cycle - accept_cycle - copy_cycles, engine_cycles);
