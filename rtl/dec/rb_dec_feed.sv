@@ -81,7 +81,11 @@ module rb_dec_feed
   logic final_section;
   logic interleaver;
 
-  assign section = format.sections[section_q];
+  // sections padded to the index range, so a read past the third gives zero
+  dec_section_t [3:0] sections;
+
+  assign sections = {$bits(dec_section_t)'(0), format.sections};
+  assign section = sections[section_q];
   assign interleaver = !format.ctrl.continuous && section.ctrl.kind == SECTION_INTERLEAVER;
   assign final_section = format.ctrl.continuous || section_q == format.ctrl.sections - 2'd1;
 

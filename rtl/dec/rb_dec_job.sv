@@ -107,6 +107,9 @@ module rb_dec_job
   logic [DEC_BUF_ADDR_W-4:0] feed_waddr;
   logic [31:0] feed_wdata;
   logic [Parts-1:0][DEC_BUF_ADDR_W-1:0] part_base;
+  logic [(1<<PartW)-1:0][DEC_BUF_ADDR_W-1:0] part_base_padded;
+
+  assign part_base_padded = $bits(part_base_padded)'(part_base);
   logic copy_abort;
 
   assign copy_abort = state_q == JOB_COPY && job_abort;
@@ -171,11 +174,16 @@ module rb_dec_job
     end
   end
 
+  dec_section_t [3:0] sections;
+  dec_section_ctrl_t section_ctrl;
+
+  assign sections = {$bits(dec_section_t)'(0), format.sections};
+  assign section_ctrl = sections[section_q].ctrl;
+
   always_ff @(posedge clk) begin
     if (state_q == JOB_SELECT) begin
-      section_q_cfg <= format.sections[section_q].ctrl;
-      code_q <= codes[codeword_q ? format.sections[section_q].ctrl.code1 :
-          format.sections[section_q].ctrl.code0];
+      section_q_cfg <= section_ctrl;
+      code_q <= codes[codeword_q?section_ctrl.code1 : section_ctrl.code0];
       continuous_q <= format.ctrl.continuous;
     end
   end
@@ -207,7 +215,7 @@ module rb_dec_job
 
   always_ff @(posedge clk) begin
     if (state_q == JOB_PART) begin
-      base_q <= part_base[part_q];
+      base_q <= part_base_padded[part_q];
       if (continuous_q) begin
         bits_q  <= window_bits;
         steps_q <= VIT_STEP_W'(window_bits) + VIT_STEP_W'(VIT_DEPTH);

@@ -35,6 +35,10 @@ module rb_dec_record
     end
   end
 
+  logic [MAX_RECORD_BEATS-1:0][BEAT_W-1:0] bits_padded;
+
+  assign bits_padded = $bits(bits_padded)'(bits_q);
+
   // per-channel sequence numbers
   logic [CHANNELS-1:0][SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] seq_now_q;
@@ -82,8 +86,12 @@ module rb_dec_record
     end
   end
 
+  logic [(1<<CH_W)-1:0][SEQ_W-1:0] seq_padded;
+
+  assign seq_padded = $bits(seq_padded)'(seq_q);
+
   always_ff @(posedge clk) begin
-    if (loading_q) seq_now_q <= seq_q[ch_q];
+    if (loading_q) seq_now_q <= seq_padded[ch_q];
   end
 
   // beats
@@ -108,7 +116,7 @@ module rb_dec_record
   assign record.last = beat_q == last_beat_q;
   assign record.ring = RING_DEC;
   assign record.data = beat_q == '0 ? head_beat : beat_q == BeatW'(1) ? part_beat :
-      bits_q[beat_q-BeatW'(HeadBeats)];
+      bits_padded[beat_q-BeatW'(HeadBeats)];
 
   assign sent = record_done;
 

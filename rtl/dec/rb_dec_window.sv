@@ -39,6 +39,17 @@ module rb_dec_window
   logic slipped_now_q;
   logic [PoorW-1:0] poor_now_q;
 
+  // flags padded to the stream index range, so an index past the last stream reads zero
+  logic [Depth-1:0] phase_padded;
+  logic [Depth-1:0] slip_padded;
+  logic [Depth-1:0] saved_padded;
+  logic [Depth-1:0][PoorW-1:0] poor_padded;
+
+  assign phase_padded = Depth'(phase_q);
+  assign slip_padded  = Depth'(slip_q);
+  assign saved_padded = Depth'(saved_q);
+  assign poor_padded  = (Depth * PoorW)'(poor_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stream_q <= '0;
@@ -48,10 +59,10 @@ module rb_dec_window
       poor_now_q <= '0;
     end else if (load) begin
       stream_q <= stream;
-      phase_now_q <= !first_window && phase_q[stream];
-      zero_now_q <= first_window || slip_q[stream] || !saved_q[stream];
-      slipped_now_q <= !first_window && slip_q[stream];
-      poor_now_q <= first_window ? '0 : poor_q[stream];
+      phase_now_q <= !first_window && phase_padded[stream];
+      zero_now_q <= first_window || slip_padded[stream] || !saved_padded[stream];
+      slipped_now_q <= !first_window && slip_padded[stream];
+      poor_now_q <= first_window ? '0 : poor_padded[stream];
     end
   end
 
