@@ -406,7 +406,9 @@ module rb_dec_job
     end
   end
 
-  assign ev_fail = state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid &&
+  logic fail;
+
+  assign fail = state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid &&
       !ldpc_done_syndrome_zero;
 
   // record
@@ -460,7 +462,16 @@ module rb_dec_job
       .record     (record)
   );
 
-  assign ev_frame = state_q == JOB_RECORD && record_sent && last_part_q;
+  // event pulses, a cycle late
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_frame <= 1'b0;
+      ev_fail  <= 1'b0;
+    end else begin
+      ev_frame <= state_q == JOB_RECORD && record_sent && last_part_q;
+      ev_fail  <= fail;
+    end
+  end
 
   // sequence
   always_comb begin

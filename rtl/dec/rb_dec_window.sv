@@ -93,7 +93,10 @@ module rb_dec_window
     end
   end
 
-  assign ev_slip = finish && slip;
+  always_ff @(posedge clk) begin
+    if (!rst_n) ev_slip <= 1'b0;
+    else ev_slip <= finish && slip;
+  end
 
   // saved metrics; a slipped stream restarts from zero, so its row is not written, and a
   // row is read only once written since reset, so the RAM needs no clearing

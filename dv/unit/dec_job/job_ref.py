@@ -392,6 +392,7 @@ def main():
     window_state = {}
     buffers = []
     records = []
+    slips = 0
     for number, job in enumerate(jobs):
         if job["reset"]:
             seq = [0] * CHANNELS
@@ -402,9 +403,10 @@ def main():
             buffers.append(None)
             continue
         buffers.append(buffer)
-        job_recs, _ = job_records(job["format"], fmt, codes, job, buffer, bases, seq,
+        job_recs, slipped = job_records(job["format"], fmt, codes, job, buffer, bases, seq,
                                   window_state)
         records += [(number, beats) for beats in job_recs]
+        slips += slipped
 
     out = args.out
     out.mkdir(parents=True, exist_ok=True)
@@ -430,7 +432,9 @@ def main():
             handle.write(f" {len(symbols)} " + "".join(f"{value & 0xF:x}" for value in symbols)
                          + ("\n" if symbols else "-\n"))
     with open(out / "records.txt", "w") as handle:
-        handle.write(f"{len(records)}\n")
+        fails = sum(1 for _, beats in records if (beats[0] >> 110) & 3 == 2 and
+                    not (beats[1] >> 32) & 1)
+        handle.write(f"{len(records)} {fails} {slips}\n")
         for number, beats in records:
             handle.write(f"{number} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
 

@@ -127,6 +127,8 @@ module tb_dec_job;
   string mode;
   int job_count;
   int record_count;
+  int expected_fails;
+  int expected_slips;
   logic [DEC_WORD_W-1:0] memory[MemWords];
   dec_job_t case_job[MaxJobs];
   int case_abort[MaxJobs];
@@ -230,7 +232,9 @@ module tb_dec_job;
 
     fd = $fopen({case_dir, "/records.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open records");
-    if ($fscanf(fd, "%d", record_count) != 1 || record_count > MaxRecords) begin
+    if ($fscanf(
+            fd, "%d %d %d", record_count, expected_fails, expected_slips
+        ) != 3 || record_count > MaxRecords) begin
       $fatal(1, "bad record count");
     end
     for (int index = 0; index < record_count; index++) begin
@@ -502,9 +506,9 @@ module tb_dec_job;
   always @(posedge clk) begin
     record.ready <= chance(record_percent);
     if (record.valid) record_cycles++;
-    if (ev_fail) fails_seen++;
-    if (ev_frame) frames_seen++;
-    if (ev_slip) slips_seen++;
+    if (rst_n && ev_fail) fails_seen++;
+    if (rst_n && ev_frame) frames_seen++;
+    if (rst_n && ev_slip) slips_seen++;
     if (!rst_n) begin
       beat_index = 0;
       if (reset_record >= 0) records_seen = reset_record;
@@ -562,6 +566,15 @@ module tb_dec_job;
         "%0d jobs, %0d copied, %0d abandoned, %0d records, %0d LDPC failures, %0d slips, %0d resets",
         job_count, jobs_copied, jobs_aborted, records_seen, fails_seen, slips_seen, resets_done);
     $display("%0d resets cut a job", jobs_cut);
+    if (resets_done == 0 && (fails_seen != expected_fails || slips_seen != expected_slips)) begin
+      fail($sformatf(
+           "%0d LDPC failures and %0d slips, expected %0d and %0d",
+           fails_seen,
+           slips_seen,
+           expected_fails,
+           expected_slips
+           ));
+    end
     if (mode == "l1c") begin
       $display("decode: %0d cycles from the copy's end to the last record, %0d in the engines",
                finish_cycle - accept_cycle - copy_cycles, engine_cycles);
