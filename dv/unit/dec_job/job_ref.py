@@ -9,7 +9,13 @@ metrics are the simple functions below, shared with tb_dec_job.sv.
 
 import argparse
 import random
+import sys
 from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from dv.model.dec_stream import codeword_shares, record_beats  # noqa: E402
 
 L1_CHANNELS = 4
 E5_CHANNELS = 4
@@ -52,17 +58,6 @@ def ldpc_model(buffer, base, columns, rows):
 
 def saved_metric0(cost):
     return (cost * 3) & 0x7F
-
-
-# interleaver read order, as the specification states it
-def read_order(rows, columns, by_columns):
-    if not by_columns:
-        return [row * columns + column for column in range(columns) for row in range(rows)]
-    return [column * rows + row for row in range(rows) for column in range(columns)]
-
-
-def row_of(position, rows, columns, by_columns):
-    return position % rows if by_columns else position // columns
 
 
 def section_length(section):
@@ -221,38 +216,18 @@ def copy_symbols(fmt, memory, job):
             bases.append(len(buffer))
             buffer += [frame_symbol(section_first + index) for index in range(section["length"])]
         else:
-            rows, columns, by_columns = section["rows"], section["columns"], section["by_columns"]
-            order = read_order(rows, columns, by_columns)
-            if section.get("two") and section.get("mask_split"):
-                mask = section["split"]
-                first = [a for a in order if not mask >> row_of(a, rows, columns, by_columns) & 1]
-                second = [a for a in order if mask >> row_of(a, rows, columns, by_columns) & 1]
-                bases += [len(buffer), len(buffer) + len(first)]
-                order = first + second
-            elif section.get("two"):
-                bases += [len(buffer), len(buffer) + (section["split"] & 0xFFF)]
-            else:
+            shape = {name: section.get(name, 0) for name in ("rows", "columns", "by_columns",
+                                                             "two", "mask_split", "split")}
+            for share in codeword_shares(shape):
                 bases.append(len(buffer))
-            buffer += [frame_symbol(section_first + a) for a in order]
+                buffer += [frame_symbol(section_first + a) for a in share]
         section_first += section_length(section)
     return buffer, bases
 
 
 def pack_record(job, fmt_index, seq, flags, part, kind, fields, bits):
-    data_beats = (len(bits) + 127) // 128
-    length = 2 + data_beats
-    header = (5 | job["ch"] << 8 | job["gen"] << 16 | length << 18 | seq << 22 | flags << 56)
-    timing = job["last_index"] | part << 42 | kind << 46 | job["frame"] << 48
-    beats = [header | timing << 64]
-    beats.append(len(bits) | fields.get("codeword", 0) << 12 | fmt_index << 13 |
-                 fields.get("section", 0) << 16 | fields.get("syndrome_zero", 0) << 32 |
-                 fields.get("iterations", 0) << 33 | fields.get("cost", 0) << 48)
-    for beat in range(data_beats):
-        word = 0
-        for index, value in enumerate(bits[128 * beat:128 * beat + 128]):
-            word |= value << index
-        beats.append(word)
-    return beats
+    return record_beats(job["ch"], job["gen"], seq, flags, job["last_index"], part, kind,
+                        job["frame"], bits, format_index=fmt_index, **fields)
 
 
 def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
