@@ -250,7 +250,7 @@ module rb_dec_job
       .rst_n       (rst_n),
       .load        (state_q == JOB_PART && continuous_q),
       .stream      (job_q.stream),
-      .first_window(job_q.frame == '0),
+      .frame       (job_q.frame),
       .phase       (window_phase),
       .zero        (window_zero),
       .slipped     (window_slipped),

@@ -8,7 +8,7 @@ module rb_dec_window
     input  logic                             rst_n,
     input  logic                             load,
     input  logic [         DEC_STREAM_W-1:0] stream,
-    input  logic                             first_window,
+    input  logic [      DEC_FRAME_NUM_W-1:0] frame,
     output logic                             phase,
     output logic                             zero,
     output logic                             slipped,
@@ -30,6 +30,7 @@ module rb_dec_window
   logic [STREAMS-1:0] phase_q;
   logic [STREAMS-1:0] slip_q;
   logic [STREAMS-1:0] saved_q;
+  logic [STREAMS-1:0] wrap_q;
   logic [STREAMS-1:0][PoorW-1:0] poor_q;
 
   // window in progress
@@ -38,17 +39,26 @@ module rb_dec_window
   logic zero_now_q;
   logic slipped_now_q;
   logic [PoorW-1:0] poor_now_q;
+  logic wrap_now_q;
 
   // flags padded to the stream index range, so an index past the last stream reads zero
   logic [Depth-1:0] phase_padded;
   logic [Depth-1:0] slip_padded;
   logic [Depth-1:0] saved_padded;
+  logic [Depth-1:0] wrap_padded;
   logic [Depth-1:0][PoorW-1:0] poor_padded;
 
   assign phase_padded = Depth'(phase_q);
   assign slip_padded  = Depth'(slip_q);
   assign saved_padded = Depth'(saved_q);
+  assign wrap_padded  = Depth'(wrap_q);
   assign poor_padded  = (Depth * PoorW)'(poor_q);
+
+  // Window 0 follows a flush, unless the stream's last decoded window was 65,535, when the
+  // frame number has wrapped and the stream runs on.
+  logic first_window;
+
+  assign first_window = frame == '0 && !wrap_padded[stream];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,7 +67,9 @@ module rb_dec_window
       zero_now_q <= 1'b0;
       slipped_now_q <= 1'b0;
       poor_now_q <= '0;
+      wrap_now_q <= 1'b0;
     end else if (load) begin
+      wrap_now_q <= frame == '1;
       stream_q <= stream;
       phase_now_q <= !first_window && phase_padded[stream];
       zero_now_q <= first_window || slip_padded[stream] || !saved_padded[stream];
@@ -84,8 +96,10 @@ module rb_dec_window
       phase_q <= '0;
       slip_q  <= '0;
       saved_q <= '0;
+      wrap_q  <= '0;
       poor_q  <= '0;
     end else if (finish) begin
+      wrap_q[stream_q]  <= wrap_now_q;
       phase_q[stream_q] <= phase_now_q ^ slip;
       slip_q[stream_q]  <= slip;
       saved_q[stream_q] <= !slip;

@@ -236,9 +236,9 @@ def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
     if fmt["continuous"]:
         state = window_state.setdefault(job["stream"], {"phase": 0, "poor": 0, "slip": 0,
                                                         "metric0": 0, "saved": False})
-        if job["frame"] == 0:
-            state.update(phase=0, poor=0, slip=0)
-        zero = job["frame"] == 0 or state["slip"] or not state["saved"]
+        if job["fresh"]:
+            state.update(phase=0, poor=0, slip=0, saved=False)
+        zero = state["slip"] or not state["saved"]
         width = fmt["frame_len"] // 2
         bits, cost = viterbi_model(buffer, bases[0] + state["phase"], width + DEPTH, width,
                                    state["metric0"], zero, True)
@@ -299,8 +299,11 @@ def random_jobs(rng, formats, count, resets):
         words = -(-(fmt["frame_len"] + 192) // WORD_SYMBOLS) + rng.randint(0, 8)
         words = min(words, MEM_WORDS)
         regions.append((rng.randint(0, MEM_WORDS - words), words))
-    frame_number = [0] * STREAMS
+    # a continuous stream may be met just ahead of its frame number's wrap
+    frame_number = [rng.choice([0, 0, 0xFFFE, 0xFFFF]) if formats[stream_format[stream]]
+                    ["continuous"] else 0 for stream in range(STREAMS)]
     window_first = [None] * STREAMS
+    fresh = [1] * STREAMS
     jobs = []
     reset_jobs = set(rng.sample(range(2, count), resets)) if resets else set()
     for index in range(count):
@@ -308,13 +311,15 @@ def random_jobs(rng, formats, count, resets):
         if reset:
             frame_number = [0] * STREAMS
             window_first = [None] * STREAMS
+            fresh = [1] * STREAMS
             jobs[-1]["abort"] = 0
         stream = rng.randrange(STREAMS)
         fmt = formats[stream_format[stream]]
         base, size = regions[stream]
         region_symbols = size * WORD_SYMBOLS
-        if rng.random() < 0.05:
+        if rng.random() < 0.05 and frame_number[stream] != 0:
             frame_number[stream] = 0
+            fresh[stream] = 1
         if fmt["continuous"]:
             if frame_number[stream] == 0 or window_first[stream] is None:
                 window_first[stream] = rng.randrange(region_symbols)
@@ -326,7 +331,11 @@ def random_jobs(rng, formats, count, resets):
         copy_length = fmt["frame_len"] + 2 * DEPTH + 1 if fmt["continuous"] else \
             sum(section_length(section) for section in fmt["sections"])
         abort = 0
-        if copy_length >= 64 and rng.random() < 0.08:
+        # A dropped window 0 would leave the next window to find the stream's state from
+        # before its flush, and a dropped wrapped window 0 would make a later flush look like
+        # a wrap, neither of which the job descriptor can tell.
+        window_zero = fmt["continuous"] and (fresh[stream] or frame_number[stream] == 0)
+        if copy_length >= 64 and rng.random() < 0.08 and not window_zero:
             abort = rng.randint(1, 24)
         jobs.append({"stream": stream, "ch": ch, "lobe": lobe, "gen": rng.randrange(4),
                      "format": stream_format[stream], "base": base, "size": size,
@@ -335,7 +344,8 @@ def random_jobs(rng, formats, count, resets):
                      "inverted": 0 if fmt["continuous"] else rng.randint(0, 1),
                      "polarity": rng.randint(0, 1),
                      "pattern_missed": 0 if fmt["continuous"] else rng.randint(0, 1),
-                     "abort": abort, "reset": reset})
+                     "abort": abort, "reset": reset, "fresh": fresh[stream]})
+        fresh[stream] = 0
         frame_number[stream] = (frame_number[stream] + 1) & 0xFFFF
     return jobs
 
@@ -359,7 +369,8 @@ def main():
     if args.mode == "l1c":
         jobs = [{"stream": 1, "ch": 1, "lobe": 0, "gen": 2, "format": 0, "base": 10,
                  "size": 40, "start": 10 * 64 + 1000, "frame": 7, "last_index": 123456789,
-                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0, "reset": 0}]
+                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0, "reset": 0,
+                 "fresh": 1}]
     else:
         jobs = random_jobs(rng, formats, args.count, args.resets)
 
