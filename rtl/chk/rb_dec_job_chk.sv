@@ -18,6 +18,7 @@ module rb_dec_job_chk
     input logic     [ DEC_BUF_ADDR_W-1:0] vit_start_base,
     input logic                           vit_done_valid,
     input logic                           vit_running,
+    input logic                           vit_buf_rd_en,
     input logic                           vit_bit_valid,
     input logic     [DEC_PART_BITS_W-1:0] vit_bit_addr,
     input logic                           ldpc_start_valid,
@@ -25,6 +26,7 @@ module rb_dec_job_chk
     input logic     [ DEC_BUF_ADDR_W-1:0] ldpc_start_base,
     input logic                           ldpc_done_valid,
     input logic                           ldpc_running,
+    input logic                           ldpc_buf_rd_en,
     input logic                           ldpc_bit_valid,
     input logic     [DEC_PART_BITS_W-1:0] ldpc_bit_addr,
     input logic     [DEC_PART_BITS_W-1:0] part_bits,
@@ -84,6 +86,12 @@ module rb_dec_job_chk
   assert property (vit_done_valid |-> vit_running);
   a_ldpc_done_running :
   assert property (ldpc_done_valid |-> ldpc_running);
+
+  // buffer reads only while the engine runs
+  a_vit_buf_read :
+  assert property (vit_buf_rd_en |-> vit_running);
+  a_ldpc_buf_read :
+  assert property (ldpc_buf_rd_en |-> ldpc_running);
 
   // bit port addresses
   a_vit_bit_addr :
