@@ -192,6 +192,42 @@ def l1c_settings():
     return formats, codes
 
 
+def limit_settings(rng):
+    """Frames of exactly 2,048 symbols, the longest parts and the widest window."""
+    codes = [None] * CODES
+    mask = sum(1 << row for row in rng.sample(range(32), 18))
+    codes[0] = {"type": CODE_LDPC, "n": 14 * 64, "m": 200}
+    codes[1] = {"type": CODE_LDPC, "n": 18 * 64, "m": 384}
+    codes[2] = {"type": CODE_CONV, "k": 506}
+    codes[3] = {"type": CODE_CONV, "k": 506}
+    codes[4] = {"type": CODE_LDPC, "n": 1200, "m": 432}
+    codes[5] = {"type": CODE_CONV, "k": 1}
+    formats = [
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_INTERLEAVER, "rows": 32, "columns": 64, "by_columns": 1,
+                       "two": 1, "mask_split": 1, "split": mask, "code0": 0, "code1": 1}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_UNCODED, "length": 768},
+                      {"kind": KIND_UNCODED, "length": 768},
+                      {"kind": KIND_UNCODED, "length": 512}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_INTERLEAVER, "rows": 64, "columns": 32, "by_columns": 0,
+                       "two": 1, "split": 1024, "code0": 2, "code1": 3}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_UNCODED, "length": 1},
+                      {"kind": KIND_INTERLEAVER, "rows": 1, "columns": 1200, "by_columns": 0,
+                       "code0": 4},
+                      {"kind": KIND_INTERLEAVER, "rows": 14, "columns": 1, "by_columns": 1,
+                       "code0": 5}]},
+        {"align": ALIGN_NONE, "continuous": 1, "frame_len": 896, "slip_cost": 236,
+         "slip_windows": 1, "sections": [{"kind": KIND_CONTINUOUS, "code0": 2}]},
+        {"align": ALIGN_NONE, "continuous": 1, "frame_len": 2, "slip_cost": 0,
+         "slip_windows": 15, "sections": [{"kind": KIND_CONTINUOUS, "code0": 2}]},
+    ]
+    formats += [formats[1]] * (FORMATS - len(formats))
+    return formats, codes
+
+
 # the copy and the parts of one job
 def copy_symbols(fmt, memory, job):
     region_symbols = job["size"] * WORD_SYMBOLS
@@ -352,7 +388,7 @@ def random_jobs(rng, formats, count, resets):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--mode", choices=["random", "l1c"], default="random")
+    parser.add_argument("--mode", choices=["random", "l1c", "limits"], default="random")
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--resets", type=int, default=0, help="core resets between jobs")
@@ -362,6 +398,8 @@ def main():
 
     if args.mode == "l1c":
         formats, codes = l1c_settings()
+    elif args.mode == "limits":
+        formats, codes = limit_settings(rng)
     else:
         formats, codes = random_settings(rng)
     memory = [rng.choice([v for v in range(-7, 8) if v != 0])
