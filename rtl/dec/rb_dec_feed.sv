@@ -87,7 +87,10 @@ module rb_dec_feed
   assign sections = {$bits(dec_section_t)'(0), format.sections};
   assign section = sections[section_q];
   assign interleaver = !format.ctrl.continuous && section.ctrl.kind == SECTION_INTERLEAVER;
-  assign final_section = format.ctrl.continuous || section_q == format.ctrl.sections - 2'd1;
+  // the third section ends the frame whatever the count says, so a format rewritten in use
+  // cannot run the walk past it
+  assign final_section = format.ctrl.continuous || section_q == format.ctrl.sections - 2'd1 ||
+      section_q == 2'(DEC_SECTIONS - 1);
 
   always_ff @(posedge clk) begin
     if (state_q == FEED_LOAD) begin

@@ -152,7 +152,8 @@ module rb_dec_job
 
   assign next_codeword = section_q_cfg.kind == SECTION_INTERLEAVER && section_q_cfg.two &&
       !codeword_q;
-  assign last_part = continuous_q || (section_q == format.ctrl.sections - 2'd1 && !next_codeword);
+  assign last_part = continuous_q || !next_codeword && (section_q == format.ctrl.sections - 2'd1 ||
+      section_q == 2'(DEC_SECTIONS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
