@@ -1,1 +1,2 @@
 rb_dec_pkg.sv
+rb_dec_regs.sv

@@ -1,0 +1,2 @@
+tb_dec_regs.sv
+tb_dec_regs_small.sv

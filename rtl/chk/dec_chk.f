@@ -1,0 +1,2 @@
+rb_dec_regs_chk.sv
+rb_dec_regs_bind.sv
