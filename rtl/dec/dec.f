@@ -4,3 +4,5 @@ rb_dec_feed.sv
 rb_dec_window.sv
 rb_dec_record.sv
 rb_dec_job.sv
+rb_dec_vit_min.sv
+rb_dec_vit.sv
