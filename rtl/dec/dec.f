@@ -6,3 +6,7 @@ rb_dec_record.sv
 rb_dec_job.sv
 rb_dec_vit_min.sv
 rb_dec_vit.sv
+rb_dec_ldpc_code.sv
+rb_dec_ldpc_syndrome.sv
+rb_dec_ldpc.sv
+rb_dec.sv
