@@ -1,0 +1,230 @@
+module rb_dec_chk
+  import rb_pkg::*;
+  import rb_dec_pkg::*;
+#(
+    parameter int unsigned L1_CHANNELS = 48,
+    parameter int unsigned E5_CHANNELS = 32,
+    parameter int unsigned JOBS = 128
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input logic                        resp_valid,
+    input logic                        link_valid,
+    input logic                        link_flush,
+    input logic     [        CH_W-1:0] link_ch,
+    input logic                        commit_valid,
+    input logic     [DEC_STREAM_W-1:0] commit_stream,
+    input logic                        job_made,
+    input logic                        job_full_drop,
+    input logic                        job_valid,
+    input logic                        job_ready,
+    input dec_job_t                    job,
+    input logic                        job_abort,
+    input logic                        job_copied,
+    input logic                        vit_start_valid,
+    input logic                        vit_start_ready,
+    input logic                        vit_done_valid,
+    input logic                        ldpc_start_valid,
+    input logic                        ldpc_start_ready,
+    input logic                        ldpc_done_valid,
+    input logic                        record_valid,
+    input logic                        record_ready,
+    input logic                        record_last,
+    input logic     [      BEAT_W-1:0] record_data,
+    input logic                        ev_drop,
+    input logic                        ev_flushed,
+    input logic                        ev_frame,
+    input logic                        irq_drop
+);
+
+  localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
+  localparam int unsigned Slots = 1 << (CH_W + 1);
+  localparam int unsigned CountW = 32;
+  localparam int unsigned AbortCycles = 4;
+  localparam int unsigned QuietCycles = 16;
+  localparam int unsigned FlagLast = 1;
+  localparam int unsigned HalfFrames = 1 << (DEC_FRAME_NUM_W - 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // register bus
+  logic reg_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reg_busy_q <= 1'b0;
+    else if (req_valid && req_ready) reg_busy_q <= 1'b1;
+    else if (resp_valid) reg_busy_q <= 1'b0;
+  end
+
+  a_reg_answer_requested :
+  assert property (resp_valid |-> reg_busy_q);
+  a_reg_one_access :
+  assert property (reg_busy_q && !resp_valid |-> !req_ready);
+
+  // job handoff
+  logic in_copy_q;
+  logic [CountW-1:0] decoding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_copy_q  <= 1'b0;
+      decoding_q <= '0;
+    end else begin
+      if (job_valid && job_ready) in_copy_q <= 1'b1;
+      else if (job_abort || job_copied) in_copy_q <= 1'b0;
+      decoding_q <= decoding_q + CountW'(job_copied) - CountW'(ev_frame);
+    end
+  end
+
+  a_job_held :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(job));
+  a_job_one_in_copy :
+  assert property (job_valid && job_ready |-> !in_copy_q);
+  a_job_end_once :
+  assert property (!(job_abort && job_copied));
+  a_job_abort_in_copy :
+  assert property (job_abort |-> in_copy_q);
+  a_job_copied_in_copy :
+  assert property (job_copied |-> in_copy_q);
+  a_job_abort_counted :
+  assert property (job_abort |-> ##[0:AbortCycles] (ev_drop || ev_flushed));
+  a_frame_after_copy :
+  assert property (ev_frame |-> decoding_q != '0);
+
+  // engines
+  logic vit_running_q;
+  logic ldpc_running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vit_running_q  <= 1'b0;
+      ldpc_running_q <= 1'b0;
+    end else begin
+      if (vit_start_valid && vit_start_ready) vit_running_q <= 1'b1;
+      else if (vit_done_valid) vit_running_q <= 1'b0;
+      if (ldpc_start_valid && ldpc_start_ready) ldpc_running_q <= 1'b1;
+      else if (ldpc_done_valid) ldpc_running_q <= 1'b0;
+    end
+  end
+
+  a_vit_done_started :
+  assert property (vit_done_valid |-> vit_running_q);
+  a_ldpc_done_started :
+  assert property (ldpc_done_valid |-> ldpc_running_q);
+  a_one_engine :
+  assert property (!(vit_running_q && ldpc_running_q));
+  a_engine_start_idle :
+  assert property (vit_start_valid || ldpc_start_valid |-> !vit_running_q && !ldpc_running_q);
+  a_engines_while_decoding :
+  assert property (vit_running_q || ldpc_running_q |-> decoding_q != '0);
+
+  // every job made ends in exactly one of its records, a drop or a flush count
+  logic [CountW-1:0] made_q;
+  logic [CountW-1:0] ends_q;
+  logic [$clog2(QuietCycles+1)-1:0] quiet_q;
+  logic quiet;
+
+  assign quiet = !job_valid && !in_copy_q && decoding_q == '0 && !job_made && !ev_drop
+      && !ev_flushed && !ev_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      made_q  <= '0;
+      ends_q  <= '0;
+      quiet_q <= '0;
+    end else begin
+      made_q <= made_q + CountW'(job_made) + CountW'(job_full_drop);
+      ends_q <= ends_q + CountW'(ev_frame) + CountW'(ev_drop) + CountW'(ev_flushed);
+      if (!quiet) quiet_q <= '0;
+      else if (quiet_q != ($bits(quiet_q))'(QuietCycles)) quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  a_no_end_without_job :
+  assert property (made_q - ends_q <= CountW'(JOBS + 2));
+  a_every_job_ends :
+  assert property (quiet_q == ($bits(quiet_q))'(QuietCycles) |-> made_q == ends_q);
+
+  // flushes of each stream, by a commit or a flush item of its channel
+  logic [Slots-1:0] flush;
+  logic [CH_W:0] commit_slot;
+
+  assign commit_slot = commit_stream < DEC_STREAM_W'(Channels) ? {CH_W'(commit_stream), 1'b0}
+      : {CH_W'(commit_stream - DEC_STREAM_W'(Channels) + DEC_STREAM_W'(L1_CHANNELS)), 1'b1};
+
+  always_comb begin
+    flush = '0;
+    if (commit_valid) flush[commit_slot] = 1'b1;
+    if (link_valid && link_flush) begin
+      flush[{link_ch, 1'b0}] = 1'b1;
+      flush[{link_ch, 1'b1}] = 1'b1;
+    end
+  end
+
+  // records of a stream in frame and part order
+  // verilator lint_off UNUSEDSIGNAL
+  // the fields that the checks read
+  rec_header_t header;
+  dec_rec_time_t time_fields;
+  // verilator lint_on UNUSEDSIGNAL
+  logic in_record_q;
+  logic header_beat;
+  logic [CH_W:0] slot;
+  logic [Slots-1:0] seen_q;
+  logic [Slots-1:0] open_q;
+  logic [Slots-1:0] restart_q;
+  logic [DEC_FRAME_NUM_W-1:0] frame_q[Slots];
+  logic [DEC_PART_W-1:0] part_q[Slots];
+  logic [DEC_FRAME_NUM_W-1:0] frame_step;
+  logic in_order;
+
+  assign header = record_data[63:0];
+  assign time_fields = record_data[127:64];
+  assign header_beat = record_valid && record_ready && !in_record_q;
+  assign slot = {header.ch, header.flags[0]};
+  assign frame_step = time_fields.frame - frame_q[slot];
+
+  always_comb begin
+    if (!seen_q[slot]) in_order = time_fields.part == '0;
+    else if (open_q[slot])
+      in_order = time_fields.frame == frame_q[slot] && time_fields.part == part_q[slot] + 1'b1;
+    else
+      in_order = time_fields.part == '0 && (frame_step != '0
+        && frame_step < DEC_FRAME_NUM_W'(HalfFrames) || restart_q[slot]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_record_q <= 1'b0;
+      seen_q <= '0;
+      open_q <= '0;
+      restart_q <= '0;
+    end else begin
+      if (record_valid && record_ready) in_record_q <= !record_last;
+      restart_q <= restart_q | flush;
+      if (header_beat) begin
+        seen_q[slot] <= 1'b1;
+        open_q[slot] <= !header.flags[FlagLast];
+        if (!open_q[slot] && !(frame_step != '0 && frame_step < DEC_FRAME_NUM_W'(HalfFrames)))
+          restart_q[slot] <= flush[slot];
+      end
+    end
+    if (header_beat) begin
+      frame_q[slot] <= time_fields.frame;
+      part_q[slot]  <= time_fields.part;
+    end
+  end
+
+  a_record_order :
+  assert property (header_beat |-> in_order);
+
+  // drop interrupt
+  a_irq_drop :
+  assert property ($past(rst_n) |-> irq_drop == $past(ev_drop));
+
+endmodule
