@@ -1151,6 +1151,34 @@ required as soon as it is written.
    * - ``c_commit_refused_sync``
      - ``rb_host_regs``
      - a commit is refused with ``CFG_ERR_SYNC``
+   * - ``c_dec_aligned_by_pattern``, ``c_dec_inverted_frame``
+     - ``rb_dec``
+     - a job is taken from a stream aligned by its pattern in the normal
+       sense, or from an inverted frame
+   * - ``c_dec_confirm_failed``
+     - ``rb_dec``
+     - a candidate's pattern is missed when it is confirmed
+   * - ``c_dec_alignment_lost``
+     - ``rb_dec``
+     - a stream loses its alignment after ``miss_limit`` misses
+   * - ``c_dec_overrun_drop``
+     - ``rb_dec``
+     - a frame is dropped by an overwrite or a full queue
+   * - ``c_dec_flush_in_copy``
+     - ``rb_dec``
+     - a commit or a flush item reaches the stream whose job is in its copy
+   * - ``c_dec_ldpc_fail``
+     - ``rb_dec``
+     - an LDPC codeword ends at ``iter_limit`` with a non-zero syndrome
+   * - ``c_dec_slip``
+     - ``rb_dec``
+     - a continuous stream toggles its pair phase
+   * - ``c_dec_mask_split_second``
+     - ``rb_dec``
+     - codeword 1 of a section split by a row mask leaves its record
+   * - ``c_dec_continuous_window``
+     - ``rb_dec``
+     - a continuous window leaves its record
 
 Mutants
 -------
