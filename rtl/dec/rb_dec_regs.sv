@@ -300,17 +300,30 @@ module rb_dec_regs
           streams: 8'(STREAMS)
       };
 
-  logic [2:0] counter_index;
+  always_comb begin
+    global_value = '0;
+    for (int i = 0; i < Counters; i++) begin
+      if (addr_q[2:0] == WordFrames[2:0] + 3'(i)) global_value = counters_q[i];
+    end
+    if (addr_q[2:0] == WordInfo[2:0]) global_value = info_word;
+    if (addr_q[2:0] == WordError[2:0]) global_value = error_q;
+  end
 
-  assign counter_index = addr_q[2:0] - WordFrames[2:0];
+  // stream words padded to a power of two, the extra entries never selected
+  dec_stream_cfg_t cfg_view[1<<StreamIndexW];
+  dec_region_t region_view[1<<StreamIndexW];
+  dec_stream_cfg_t cfg_read;
+  dec_region_t region_read;
 
   always_comb begin
-    unique case (addr_q[2:0])
-      WordInfo[2:0]: global_value = info_word;
-      WordError[2:0]: global_value = error_q;
-      default: global_value = counters_q[counter_index];
-    endcase
+    for (int s = 0; s < (1 << StreamIndexW); s++) begin
+      cfg_view[s] = s < STREAMS ? cfg_q[s] : '0;
+      region_view[s] = s < STREAMS ? region_q[s] : '0;
+    end
   end
+
+  assign cfg_read = cfg_view[stream_index[StreamIndexW-1:0]];
+  assign region_read = region_view[stream_index[StreamIndexW-1:0]];
 
   always_comb begin
     unique case (kind)
@@ -318,8 +331,8 @@ module rb_dec_regs
       REG_FORMAT: read_value = format_words_q[format_index][format_word];
       REG_CODE: read_value = code_words_q[code_index][code_word];
       REG_STREAM: begin
-        if (stream_word == StreamWordCfg) read_value = cfg_q[stream_index[StreamIndexW-1:0]];
-        else read_value = region_q[stream_index[StreamIndexW-1:0]];
+        if (stream_word == StreamWordCfg) read_value = cfg_read;
+        else read_value = region_read;
       end
       default: read_value = '0;
     endcase
@@ -420,8 +433,8 @@ module rb_dec_regs
 
   always_ff @(posedge clk) begin
     if (state_q == ST_CHECK && check_count_q == '0) begin
-      check_cfg_q <= stream_word == StreamWordCfg ? merged & cfg_mask() : cfg_q[stream_index[StreamIndexW-1:0]];
-      check_region_q <= stream_word == StreamWordRegion ? merged & region_mask() : region_q[stream_index[StreamIndexW-1:0]];
+      check_cfg_q <= stream_word == StreamWordCfg ? merged & cfg_mask() : cfg_read;
+      check_region_q <= stream_word == StreamWordRegion ? merged & region_mask() : region_read;
       check_stream_q <= stream_index;
       check_cfg_word_q <= stream_word == StreamWordCfg;
     end
@@ -439,6 +452,9 @@ module rb_dec_regs
   logic [DEC_WORD_ADDR_W+1:0] region_end_q;
   logic [CH_W-1:0] check_ch;
 
+  logic [(1<<ChannelIndexW)-1:0] four_quad_view;
+
+  assign four_quad_view = ($bits(four_quad_view))'(chan_four_quad);
   assign selected = formats[check_cfg_q.format];
   assign check_ch = check_stream_q < DEC_STREAM_W'(CHANNELS) ? CH_W'(check_stream_q)
       : CH_W'(check_stream_q - DEC_STREAM_W'(CHANNELS) + DEC_STREAM_W'(L1_CHANNELS));
@@ -449,7 +465,7 @@ module rb_dec_regs
       fmt_section_q[j] <= selected.sections[j].ctrl;
       fmt_dims_q[j] <= selected.sections[j].dims;
     end
-    four_quad_q <= chan_four_quad[check_ch[ChannelIndexW-1:0]];
+    four_quad_q <= four_quad_view[check_ch[ChannelIndexW-1:0]];
     region_end_q <= (DEC_WORD_ADDR_W + 2)'(check_region_q.base) + (DEC_WORD_ADDR_W + 2)'(check_region_q.size);
   end
 
