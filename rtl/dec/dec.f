@@ -1,5 +1,9 @@
 rb_dec_pkg.sv
+rb_dec_front_pkg.sv
 rb_dec_regs.sv
+rb_dec_front_align.sv
+rb_dec_queue.sv
+rb_dec_front.sv
 rb_dec_feed.sv
 rb_dec_window.sv
 rb_dec_record.sv
