@@ -17,7 +17,7 @@ module rb_dec_chk
     input logic                        commit_valid,
     input logic     [DEC_STREAM_W-1:0] commit_stream,
     input logic                        job_made,
-    input logic                        job_full_drop,
+    input logic                        queue_empty,
     input logic                        job_valid,
     input logic                        job_ready,
     input dec_job_t                    job,
@@ -123,13 +123,14 @@ module rb_dec_chk
   a_engines_while_decoding :
   assert property (vit_running_q || ldpc_running_q |-> decoding_q != '0);
 
-  // every job made ends in exactly one of its records, a drop or a flush count
+  // every job made ends in exactly one of its records, a drop or a flush count; a frame
+  // that meets a full queue counts as made and ends in its drop
   logic [CountW-1:0] made_q;
   logic [CountW-1:0] ends_q;
   logic [$clog2(QuietCycles+1)-1:0] quiet_q;
   logic quiet;
 
-  assign quiet = !job_valid && !in_copy_q && decoding_q == '0 && !job_made && !ev_drop
+  assign quiet = queue_empty && !in_copy_q && decoding_q == '0 && !job_made && !ev_drop
       && !ev_flushed && !ev_frame;
 
   always_ff @(posedge clk) begin
@@ -138,7 +139,7 @@ module rb_dec_chk
       ends_q  <= '0;
       quiet_q <= '0;
     end else begin
-      made_q <= made_q + CountW'(job_made) + CountW'(job_full_drop);
+      made_q <= made_q + CountW'(job_made);
       ends_q <= ends_q + CountW'(ev_frame) + CountW'(ev_drop) + CountW'(ev_flushed);
       if (!quiet) quiet_q <= '0;
       else if (quiet_q != ($bits(quiet_q))'(QuietCycles)) quiet_q <= quiet_q + 1'b1;
