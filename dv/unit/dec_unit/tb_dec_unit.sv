@@ -11,7 +11,6 @@ module tb_dec_unit;
   localparam int FrameLen = 64;
   localparam int Frames = 12;
   localparam int FlushAfter = 5;
-  localparam int SymbolGap = 8;
   localparam int RecordBeats = 3;
   localparam int AnswerLimit = 200;
   localparam int DrainLimit = 20000;
@@ -25,6 +24,7 @@ module tb_dec_unit;
   logic   rst_n = 1'b0;
   longint cycle = 0;
   int     errors = 0;
+  int     symbol_gap = 8;
 
   always #1.222 clk = !clk;
 
@@ -183,7 +183,7 @@ module tb_dec_unit;
         symbols.item  <= item;
         @(posedge clk);
         symbols.valid <= 1'b0;
-        repeat (SymbolGap - 1) @(posedge clk);
+        repeat (symbol_gap - 1) @(posedge clk);
       end
       expected.push_back(bits);
       frames_sent++;
@@ -199,6 +199,7 @@ module tb_dec_unit;
     regs.req_wstrb = '0;
     symbols.valid  = 1'b0;
     symbols.item   = '0;
+    void'($value$plusargs("SYMBOL_GAP=%d", symbol_gap));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
