@@ -118,7 +118,8 @@ bind rb_sync_search rb_cover_sync_search #(
 
 bind rb_dec rb_cover_dec #(
     .L1_CHANNELS(L1_CHANNELS),
-    .E5_CHANNELS(E5_CHANNELS)
+    .E5_CHANNELS(E5_CHANNELS),
+    .STREAM_W   (rb_dec_pkg::DEC_STREAM_W)
 ) u_cover_dec (
     .clk(clk),
     .rst_n(rst_n),
@@ -130,7 +131,7 @@ bind rb_dec rb_cover_dec #(
     .job_take(job_valid && job_ready),
     .job_stream(job.stream),
     .job_inverted(job.inverted),
-    .job_pattern(formats[job.format].ctrl.align == ALIGN_PATTERN),
+    .job_pattern(formats[job.format].ctrl.align == rb_dec_pkg::ALIGN_PATTERN),
     .job_abort(job_abort),
     .job_copied(job_copied),
     .confirm_fail(u_front.p3_q.active && u_front.p3_calc_q.at_confirm && !u_front.make_job
@@ -141,6 +142,7 @@ bind rb_dec rb_cover_dec #(
     .ev_slip(ev_slip),
     .record_fire(record.valid && record.ready),
     .record_last(record.last),
-    .record_low(record.data[BEAT_W/2-1:0]),
-    .formats(formats)
+    .record_continuous(record.data[63]),
+    .record_codeword(record.data[12]),
+    .record_mask_split(formats[record.data[15:13]].sections[record.data[17:16]].ctrl.mask_split)
 );

@@ -1,36 +1,36 @@
 module rb_cover_dec
   import rb_pkg::*;
-  import rb_dec_pkg::*;
 #(
     parameter int unsigned L1_CHANNELS = 48,
-    parameter int unsigned E5_CHANNELS = 32
+    parameter int unsigned E5_CHANNELS = 32,
+    parameter int unsigned STREAM_W = 7
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           link_valid,
-    input logic                           link_flush,
-    input logic        [        CH_W-1:0] link_ch,
-    input logic                           commit_valid,
-    input logic        [DEC_STREAM_W-1:0] commit_stream,
-    input logic                           job_take,
-    input logic        [DEC_STREAM_W-1:0] job_stream,
-    input logic                           job_inverted,
-    input logic                           job_pattern,
-    input logic                           job_abort,
-    input logic                           job_copied,
-    input logic                           confirm_fail,
-    input logic                           ev_lost,
-    input logic                           ev_drop,
-    input logic                           ev_fail,
-    input logic                           ev_slip,
-    input logic                           record_fire,
-    input logic                           record_last,
-    input logic        [    BEAT_W/2-1:0] record_low,
-    input dec_format_t                    formats      [DEC_FORMATS]
+    input logic                clk,
+    input logic                rst_n,
+    input logic                link_valid,
+    input logic                link_flush,
+    input logic [    CH_W-1:0] link_ch,
+    input logic                commit_valid,
+    input logic [STREAM_W-1:0] commit_stream,
+    input logic                job_take,
+    input logic [STREAM_W-1:0] job_stream,
+    input logic                job_inverted,
+    input logic                job_pattern,
+    input logic                job_abort,
+    input logic                job_copied,
+    input logic                confirm_fail,
+    input logic                ev_lost,
+    input logic                ev_drop,
+    input logic                ev_fail,
+    input logic                ev_slip,
+    input logic                record_fire,
+    input logic                record_last,
+    input logic                record_continuous,
+    input logic                record_codeword,
+    input logic                record_mask_split
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
-  localparam int unsigned FlagContinuous = 7;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -39,7 +39,7 @@ module rb_cover_dec
 
   // the stream of the job in copy
   logic in_copy_q;
-  logic [DEC_STREAM_W-1:0] copy_stream_q;
+  logic [STREAM_W-1:0] copy_stream_q;
   logic [CH_W-1:0] copy_ch;
   logic flush_in_copy;
 
@@ -50,24 +50,13 @@ module rb_cover_dec
     if (job_take) copy_stream_q <= job_stream;
   end
 
-  assign copy_ch = copy_stream_q < DEC_STREAM_W'(Channels) ? CH_W'(copy_stream_q)
-      : CH_W'(copy_stream_q - DEC_STREAM_W'(Channels) + DEC_STREAM_W'(L1_CHANNELS));
+  assign copy_ch = copy_stream_q < STREAM_W'(Channels) ? CH_W'(copy_stream_q)
+      : CH_W'(copy_stream_q - STREAM_W'(Channels) + STREAM_W'(L1_CHANNELS));
   assign flush_in_copy = in_copy_q && (commit_valid && commit_stream == copy_stream_q
       || link_valid && link_flush && link_ch == copy_ch);
 
-  // record beats
-  // verilator lint_off UNUSEDSIGNAL
-  // the fields that the cover points read
-  rec_header_t header;
-  dec_rec_part_t part_fields;
-  // verilator lint_on UNUSEDSIGNAL
+  // record beats, the header first and the part fields next
   logic [3:0] beat_q;
-  logic mask_split_second;
-
-  assign header = record_low;
-  assign part_fields = record_low;
-  assign mask_split_second = record_fire && beat_q == 4'd1 && part_fields.codeword
-      && formats[part_fields.format].sections[part_fields.section].ctrl.mask_split;
 
   always_ff @(posedge clk) begin
     if (!rst_n) beat_q <= '0;
@@ -96,8 +85,8 @@ module rb_cover_dec
   c_dec_slip :
   cover property (ev_slip);
   c_dec_mask_split_second :
-  cover property (mask_split_second);
+  cover property (record_fire && beat_q == 4'd1 && record_codeword && record_mask_split);
   c_dec_continuous_window :
-  cover property (record_fire && beat_q == '0 && header.flags[FlagContinuous]);
+  cover property (record_fire && beat_q == '0 && record_continuous);
 
 endmodule
