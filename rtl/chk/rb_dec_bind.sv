@@ -29,6 +29,7 @@ bind rb_dec rb_dec_chk #(
     .record_valid    (record.valid),
     .record_ready    (record.ready),
     .record_last     (record.last),
+    .record_ring     (record.ring),
     .record_data     (record.data),
     .ev_drop         (ev_drop),
     .ev_flushed      (ev_flushed),

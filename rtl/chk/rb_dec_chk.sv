@@ -32,6 +32,7 @@ module rb_dec_chk
     input logic                        record_valid,
     input logic                        record_ready,
     input logic                        record_last,
+    input ring_id_t                    record_ring,
     input logic     [      BEAT_W-1:0] record_data,
     input logic                        ev_drop,
     input logic                        ev_flushed,
@@ -223,6 +224,38 @@ module rb_dec_chk
 
   a_record_order :
   assert property (header_beat |-> in_order);
+
+  // record framing: whole records of the header's length, held while not taken
+  logic [3:0] beats_q;
+  logic [3:0] length_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_q  <= '0;
+      length_q <= '0;
+    end else if (record_valid && record_ready) begin
+      beats_q <= record_last ? '0 : beats_q + 1'b1;
+      if (!in_record_q) length_q <= header.length_beats;
+    end
+  end
+
+  a_record_ring :
+  assert property (record_valid |-> record_ring == RING_DEC);
+  a_record_header :
+  assert property (record_valid && !in_record_q |-> header.rec_type == REC_DEC
+                   && header.length_beats >= 4'd2 && header.length_beats <= 4'(MAX_RECORD_BEATS));
+  a_record_length :
+  assert property (record_valid && in_record_q |-> record_last == (beats_q + 1'b1 == length_q));
+  a_record_first_not_last :
+  assert property (record_valid && !in_record_q |-> !record_last);
+  a_record_held :
+  assert property (record_valid && !record_ready |=> record_valid && $stable(
+      record_data
+  ) && $stable(
+      record_last
+  ));
+  a_record_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !record_valid);
 
   // drop interrupt
   a_irq_drop :
