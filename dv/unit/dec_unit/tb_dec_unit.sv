@@ -25,6 +25,7 @@ module tb_dec_unit;
   longint cycle = 0;
   int     errors = 0;
   int     symbol_gap = 8;
+  bit     core_reset = 0;
 
   always #1.222 clk = !clk;
 
@@ -200,6 +201,7 @@ module tb_dec_unit;
     symbols.valid  = 1'b0;
     symbols.item   = '0;
     void'($value$plusargs("SYMBOL_GAP=%d", symbol_gap));
+    core_reset = $test$plusargs("CORE_RESET");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -209,6 +211,32 @@ module tb_dec_unit;
     write_word(FormatBase + 4, FrameLen << 12);
     write_word(StreamBase + 1, 8 << 16);
     write_word(StreamBase, 1);
+
+    // a core reset in mid-frame, with frames queued, and an access in its first free cycle
+    if (core_reset) begin
+      fork
+        send_frames(FlushAfter);
+        begin
+          repeat ((FlushAfter - 2) * FrameLen * symbol_gap + $urandom_range(
+              FrameLen * symbol_gap, 1
+          ))
+          @(posedge clk);
+          rst_n <= 1'b0;
+          repeat (5) @(posedge clk);
+          rst_n <= 1'b1;
+          write_word(FormatBase + 0, FrameLen << 4 | 1 << 24);
+        end
+      join
+      repeat (1000) @(posedge clk);
+      expected.delete();
+      records = 0;
+      beat = 0;
+      next_frame = 0;
+      frames_sent = 0;
+      write_word(FormatBase + 4, FrameLen << 12);
+      write_word(StreamBase + 1, 8 << 16);
+      write_word(StreamBase, 1);
+    end
     send_frames(FlushAfter);
 
     // a commit flushes the stream, and its frames count from 0 again
