@@ -966,6 +966,60 @@ module tb_dec_regs #(
     write_word(StreamBase, cfg_word(0, 1));
   endtask
 
+
+  // random accesses against the decoder model
+  task automatic run_random();
+    string case_dir;
+    string kind;
+    int fd;
+    int steps;
+    int word;
+    logic [31:0] data;
+    int expect_err;
+    int expect_commit;
+    int commits_before;
+    int refusals_before;
+    logic err;
+    logic [31:0] rdata;
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
+    fd = $fopen({case_dir, "/accesses.txt"}, "r");
+    if (fd == 0) $fatal(1, "no %s/accesses.txt", case_dir);
+    steps = 0;
+    while ($fscanf(
+        fd, "%s %h %h %d %d", kind, word, data, expect_err, expect_commit
+    ) == 5) begin
+      steps++;
+      if (kind == "Q") begin
+        chan_four_quad[word] = data[0];
+        continue;
+      end
+      commits_before  = commits;
+      refusals_before = refusals;
+      access (kind == "W", word, data, 4'hF, err, rdata);
+      repeat (2) @(posedge clk);
+      if (err !== 1'(expect_err)) begin
+        errors++;
+        $error("step %0d: %s of word 0x%0h answered err %0b, expected %0d", steps, kind, word, err,
+               expect_err);
+      end else if (kind == "R" && !err && rdata !== data) begin
+        errors++;
+        $error("step %0d: read of word 0x%0h gave 0x%08h, expected 0x%08h", steps, word, rdata,
+               data);
+      end
+      if (expect_commit == 0 && (commits != commits_before + 1 || refusals != refusals_before)
+          || expect_commit > 0 && (commits != commits_before || refusals != refusals_before + 1)
+          || expect_commit < 0 && (commits != commits_before || refusals != refusals_before)) begin
+        errors++;
+        $error(
+            "step %0d: write of word 0x%0h gave %0d commits and %0d refusals, expected outcome %0d",
+            steps, word, commits - commits_before, refusals - refusals_before, expect_commit);
+      end
+    end
+    $fclose(fd);
+    if (steps == 0) $fatal(1, "no steps in %s/accesses.txt", case_dir);
+    $display("random: %0d steps", steps);
+  endtask
+
   string test;
 
   initial begin
@@ -988,6 +1042,7 @@ module tb_dec_regs #(
       "commits": run_commits();
       "code_memory": run_code_memory();
       "reset": run_reset();
+      "random": run_random();
       "all": begin
         run_registers();
         run_counters();
