@@ -152,7 +152,8 @@ module rb_dec_job
 
   assign next_codeword = section_q_cfg.kind == SECTION_INTERLEAVER && section_q_cfg.two &&
       !codeword_q;
-  assign last_part = continuous_q || (section_q == format.ctrl.sections - 2'd1 && !next_codeword);
+  assign last_part = continuous_q || !next_codeword && (section_q == format.ctrl.sections - 2'd1 ||
+      section_q == 2'(DEC_SECTIONS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -250,7 +251,7 @@ module rb_dec_job
       .rst_n       (rst_n),
       .load        (state_q == JOB_PART && continuous_q),
       .stream      (job_q.stream),
-      .first_window(job_q.frame == '0),
+      .frame       (job_q.frame),
       .phase       (window_phase),
       .zero        (window_zero),
       .slipped     (window_slipped),
