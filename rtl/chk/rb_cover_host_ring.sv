@@ -25,6 +25,8 @@ module rb_cover_host_ring
   cover property (admit && rec_type == REC_SYM);
   c_record_acq :
   cover property (admit && rec_type == REC_ACQ);
+  c_record_dec :
+  cover property (admit && rec_type == REC_DEC);
   c_record_dropped :
   cover property (input_drop);
 

@@ -1,4 +1,6 @@
-bind rb_host rb_host_chk u_host_chk (
+bind rb_host rb_host_chk #(
+    .CHANNELS(L1_CHANNELS + E5_CHANNELS)
+) u_host_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rst_pin_n      (rst_pin_n),
@@ -30,6 +32,9 @@ bind rb_host rb_host_chk u_host_chk (
     .ctl_req_ch     (ctl.req_ch),
     .ctl_req_cfg    (ctl.req_cfg),
     .ctl_req_start  (ctl.req_start),
+    .ctl_resp_valid (ctl.resp_valid),
+    .ctl_resp_err   (ctl.resp_err),
+    .chan_four_quad (chan_four_quad),
     .mem_valid      (mem_wr.valid),
     .mem_ready      (mem_wr.ready),
     .mem_target     (mem_wr.target),

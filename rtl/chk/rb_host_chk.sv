@@ -1,6 +1,8 @@
 module rb_host_chk
   import rb_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = 80
+) (
     input logic clk,
     input logic rst_n,
     input logic rst_pin_n,
@@ -35,6 +37,10 @@ module rb_host_chk
     input logic      [CH_W-1:0] ctl_req_ch,
     input chan_cfg_t            ctl_req_cfg,
     input start_t               ctl_req_start,
+    input logic                 ctl_resp_valid,
+    input cfg_err_t             ctl_resp_err,
+
+    input logic [CHANNELS-1:0] chan_four_quad,
 
     input logic                            mem_valid,
     input logic                            mem_ready,
@@ -366,6 +372,21 @@ module rb_host_chk
 
   a_unit_idle_in_reset :
   assert property (@(posedge clk) !rst_n |=> !unit_req_valid);
+
+  // four-quadrant flags move only on an accepted answer, one channel at a time
+  a_four_quad_reset :
+  assert property (@(posedge clk) !rst_n |=> chan_four_quad == '0);
+
+  a_four_quad_on_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ctl_resp_valid && ctl_resp_err == CFG_OK) |=> $stable(
+      chan_four_quad
+  ));
+
+  a_four_quad_one_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      chan_four_quad ^ $past(chan_four_quad)
+  ));
 
   a_mem_target :
   assert property (@(posedge clk) disable iff (!rst_n)

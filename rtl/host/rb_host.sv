@@ -77,7 +77,10 @@ module rb_host
     output e5_mode_t                                    e5_mode,
     output logic                                        e5_mode_change,
     output logic     [    N_STREAMS-1:0][IF_RATE_W-1:0] if_rate,
-    output logic                                        irq
+    output logic                                        irq,
+
+    // committed loop settings
+    output logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_four_quad
 );
 
   localparam int unsigned IndexW = 28;
@@ -218,7 +221,8 @@ module rb_host
       .ring_record_count(ring_record_count),
       .ring_advance     (ring_advance),
       .ring_drop        (ring_drop),
-      .ring_error       (ring_error)
+      .ring_error       (ring_error),
+      .chan_four_quad   (chan_four_quad)
   );
 
   rb_host_dma #(

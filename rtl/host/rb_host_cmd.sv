@@ -10,6 +10,7 @@ module rb_host_cmd
     input logic                ctl_taken,
     input ctl_op_t             ctl_op,
     input logic     [CH_W-1:0] ctl_ch,
+    input logic                ctl_four_quad,
     input logic                answer_valid,
     input cfg_err_t            answer_err,
 
@@ -41,7 +42,10 @@ module rb_host_cmd
     output cfg_err_t                     cmd_error,
     output logic     [EVENT_COUNT_W-1:0] refused_count,
     output logic     [        N_IRQ-1:0] irq_raw,
-    output logic                         irq
+    output logic                         irq,
+
+    // committed loop settings
+    output logic [CHANNELS-1:0] chan_four_quad
 );
 
   localparam int unsigned ChanIndexW = $clog2(CHANNELS);
@@ -98,6 +102,21 @@ module rb_host_cmd
     end
   end
 
+  // PLL type of every accepted commit
+  logic cmd_four_quad_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_four_quad_q <= 1'b0;
+      chan_four_quad  <= '0;
+    end else begin
+      if (ctl_taken) cmd_four_quad_q <= ctl_four_quad;
+      if (answer_taken && cmd_op == CTL_COMMIT && answer_err == CFG_OK) begin
+        chan_four_quad[ChanIndexW'(cmd_chan)] <= cmd_four_quad_q;
+      end
+    end
+  end
+
   assign chan_error = chan < CH_W'(CHANNELS) ? chan_error_q[ChanIndexW'(chan)] : CFG_OK;
   assign chan_outstanding = cmd_outstanding && cmd_chan == chan;
 
@@ -124,6 +143,7 @@ module rb_host_cmd
     irq_set[IRQ_MEAS_RING] = irq_event[IRQ_MEAS_RING] | ring_advance[RING_MEAS];
     irq_set[IRQ_SYM_RING] = irq_event[IRQ_SYM_RING] | ring_advance[RING_SYM];
     irq_set[IRQ_ACQ_RING] = irq_event[IRQ_ACQ_RING] | ring_advance[RING_ACQ];
+    irq_set[IRQ_DEC_RING] = irq_event[IRQ_DEC_RING] | ring_advance[RING_DEC];
     irq_set[IRQ_RECORD_DROP] = irq_event[IRQ_RECORD_DROP] | (|ring_drop);
     irq_set[IRQ_AXI_ERROR] = irq_event[IRQ_AXI_ERROR] | (|ring_error);
     irq_set[IRQ_CFG_ERROR] = irq_event[IRQ_CFG_ERROR] | e5_refuse | commit_refuse | answer_refuse;

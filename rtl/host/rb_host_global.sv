@@ -141,6 +141,8 @@ module rb_host_global
   logic [N_HOST_RINGS-1:0] ring_cfg_reset_q;
   logic [N_HOST_RINGS-1:0] ring_rearm_q;
   logic error_q;
+  logic ring_access;
+  logic [GLOBAL_INDEX_W-1:0] ring_offset;
   logic [RingSelW-1:0] ring_sel;
   logic [RING_REG_W-1:0] ring_reg;
   logic [StreamSelW-1:0] stream_sel;
@@ -148,8 +150,11 @@ module rb_host_global
   logic [StreamSelW-1:0] rate_sel;
   logic rate_high;
 
-  assign ring_sel = global_index[RING_REG_W+:RingSelW];
-  assign ring_reg = global_index[RING_REG_W-1:0];
+  // the ring blocks start at GLOBAL_RING, which is not a multiple of their total span
+  assign ring_access = global_index >= GLOBAL_RING && global_index <= GLOBAL_RING_LAST;
+  assign ring_offset = global_index - GLOBAL_RING;
+  assign ring_sel = ring_offset[RING_REG_W+:RingSelW];
+  assign ring_reg = ring_offset[RING_REG_W-1:0];
   assign stream_sel = global_index[StreamWordW+:StreamSelW];
   assign stream_word = global_index[StreamWordW-1:0];
   assign rate_sel = global_index[1+:StreamSelW];
@@ -158,7 +163,7 @@ module rb_host_global
   // read data
   always_comb begin
     read_data = '0;
-    if (global_index >= GLOBAL_RING) begin
+    if (ring_access) begin
       case (ring_reg)
         RING_REG_BASE_LO: read_data = {ring_base_lo_q[ring_sel], RingBaseAlignW'(0)};
         RING_REG_BASE_HI: read_data = REG_DATA_W'(ring_base_hi_q[ring_sel]);
@@ -249,7 +254,7 @@ module rb_host_global
       ring_rearm_q <= '0;
 
       if (write) begin
-        if (global_index >= GLOBAL_RING) begin
+        if (ring_access) begin
           case (ring_reg)
             RING_REG_BASE_LO, RING_REG_BASE_HI, RING_REG_SIZE: begin
               if (ring_enable_q[ring_sel] || ring_busy[ring_sel]) begin

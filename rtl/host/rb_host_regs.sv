@@ -80,7 +80,10 @@ module rb_host_regs
     input  logic      [N_HOST_RINGS-1:0][   EVENT_COUNT_W-1:0] ring_record_count,
     input  logic      [N_HOST_RINGS-1:0]                       ring_advance,
     input  logic      [N_HOST_RINGS-1:0]                       ring_drop,
-    input  logic      [N_HOST_RINGS-1:0]                       ring_error
+    input  logic      [N_HOST_RINGS-1:0]                       ring_error,
+
+    // committed loop settings
+    output logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_four_quad
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
@@ -104,6 +107,7 @@ module rb_host_regs
   localparam int unsigned SlotRegionW = AXIL_ADDR_W - SlotRegionLsb;
   localparam logic [ChanRegionW-1:0] ChanRegion = ChanRegionW'('h02);
   localparam logic [ChanRegionW-1:0] SecRegion = ChanRegionW'('h08);
+  localparam logic [ChanRegionW-1:0] DecCodeRegion = ChanRegionW'('h0A);
   localparam logic [CodeRegionW-1:0] CodeRegion = CodeRegionW'('h1);
   localparam logic [SlotRegionW-1:0] SlotRegion = SlotRegionW'('h090);
 
@@ -479,6 +483,11 @@ module rb_host_regs
             kind_q <= acc_write_q ? KIND_WINDOW : KIND_NONE;
             target_q <= MEM_SLOT;
             word_addr_q <= WINDOW_ADDR_W'(acc_addr_q[SlotRegionLsb-1:WindowWordLsb]);
+          end else if (acc_addr_q[AXIL_ADDR_W-1:ChanRegionLsb] == DecCodeRegion) begin
+            kind_q <= KIND_UNIT;
+            unit_sel_q <= REG_UNIT_DEC;
+            unit_addr_q <= REG_ADDR_W'(REG_DEC_CODE_FLAG) |
+                REG_ADDR_W'(acc_addr_q[ChanRegionLsb-1:REG_BYTE_OFFSET_W]);
           end
           state_q <= ST_EXEC;
         end
@@ -660,6 +669,8 @@ module rb_host_regs
   end
 
   // command bookkeeping
+  chan_cfg_t commit_cfg;
+
   rb_host_cmd #(
       .CHANNELS(Channels)
   ) u_cmd (
@@ -668,6 +679,7 @@ module rb_host_regs
       .ctl_taken(ctl_valid_q && ctl.req_ready),
       .ctl_op(op_q),
       .ctl_ch(chan_q),
+      .ctl_four_quad(commit_cfg.loop.pll_type == PLL_FOUR_QUAD),
       .answer_valid(ctl.resp_valid),
       .answer_err(ctl.resp_err),
       .e5_refuse(e5_refuse),
@@ -698,14 +710,16 @@ module rb_host_regs
       .cmd_error(cmd_error_q),
       .refused_count(refused_count_q),
       .irq_raw(irq_raw_q),
-      .irq(irq)
+      .irq(irq),
+      .chan_four_quad(chan_four_quad)
   );
 
   // partner ports
+  assign commit_cfg = chan_cfg_t'(rows_q);
   assign ctl.req_valid = ctl_valid_q;
   assign ctl.req_op = op_q;
   assign ctl.req_ch = chan_q;
-  assign ctl.req_cfg = chan_cfg_t'(rows_q);
+  assign ctl.req_cfg = commit_cfg;
 
   always_comb begin
     ctl.req_start = '0;

@@ -882,7 +882,7 @@ package rb_pkg;
   localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_STREAM = GLOBAL_INDEX_W'(48);
   localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_STREAM_LAST = GLOBAL_INDEX_W'(63);
   localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING = GLOBAL_INDEX_W'(64);
-  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING_LAST = GLOBAL_INDEX_W'(127);
+  localparam logic [GLOBAL_INDEX_W-1:0] GLOBAL_RING_LAST = GLOBAL_INDEX_W'(143);
 
   // host ring register words
   localparam int unsigned RING_REG_W = 4;

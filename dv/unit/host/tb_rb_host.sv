@@ -9,7 +9,7 @@ module tb_rb_host;
   localparam int unsigned E5Channels = 4;
   localparam int unsigned Channels = L1Channels + E5Channels;
   localparam int unsigned Lanes = 2;
-  localparam int unsigned RecordInputs = 4;
+  localparam int unsigned RecordInputs = N_HOST_RINGS;
   localparam int unsigned FifoBeats = 32;
   localparam int unsigned Outstanding = 4;
   localparam int unsigned WatchdogCycles = 400000;
@@ -145,6 +145,7 @@ module tb_rb_host;
   logic e5_mode_change;
   logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate;
   logic irq;
+  logic [Channels-1:0] chan_four_quad;
 
   rb_host #(
       .L1_CHANNELS  (L1Channels),
@@ -215,7 +216,8 @@ module tb_rb_host;
       .e5_mode        (e5_mode),
       .e5_mode_change (e5_mode_change),
       .if_rate        (if_rate),
-      .irq            (irq)
+      .irq            (irq),
+      .chan_four_quad (chan_four_quad)
   );
 
   task automatic fail(string message);
@@ -820,7 +822,7 @@ module tb_rb_host;
 
     expect_reg(RegId, 32'h5242_4753, "ID");
     expect_reg(RegVersion, 32'h0001_0000, "VERSION");
-    expect_reg(RegBuild, 32'h0042_0404, "BUILD");
+    expect_reg(RegBuild, 32'h0052_0404, "BUILD");
     expect_reg(RegCtrl, 32'h0, "CTRL reset");
     expect_reg(RegE5Mode, 32'h0, "E5_MODE reset");
     expect_reg(RegCmdStatus, 32'h0, "CMD_STATUS reset");
@@ -834,7 +836,7 @@ module tb_rb_host;
       expect_reg(if_rate_lo(stream), 32'h0, "IF_RATE_LO reset");
       expect_reg(if_rate_lo(stream) + 20'h4, 32'h0, "IF_RATE_HI reset");
     end
-    for (int ring = 0; ring < 4; ring++) begin
+    for (int ring = 0; ring < N_HOST_RINGS; ring++) begin
       expect_reg(ring_reg(ring, RingBaseLo), 32'h0, "BASE_LO reset");
       expect_reg(ring_reg(ring, RingBaseHi), 32'h0, "BASE_HI reset");
       expect_reg(ring_reg(ring, RingSize), 32'd12, "SIZE reset");
@@ -845,7 +847,9 @@ module tb_rb_host;
       expect_reg(ring_reg(ring, RingDrops), 32'h0, "DROP_COUNT reset");
       expect_reg(ring_reg(ring, RingRecords), 32'h0, "RECORD_COUNT reset");
     end
-    if (enable !== 1'b0 || irq !== 1'b0 || e5_mode !== E5_FULL_BAND) fail("outputs after reset");
+    if (enable !== 1'b0 || irq !== 1'b0 || e5_mode !== E5_FULL_BAND || chan_four_quad !== '0) begin
+      fail("outputs after reset");
+    end
 
     // control and strobes
     write_reg(RegCtrl, 32'h1);
@@ -932,6 +936,24 @@ module tb_rb_host;
     write_reg(ring_reg(2, RingBaseLo), 32'h0001_0000);
     expect_reg(ring_reg(2, RingRdIndex), 32'h0, "RD_INDEX cleared by a base write");
 
+    // the decoder ring follows the acquisition ring and keeps its own settings
+    write_reg(ring_reg(RING_DEC, RingSize), 32'd16);
+    write_reg(ring_reg(RING_DEC, RingBaseLo), 32'h7654_3210);
+    write_reg(ring_reg(RING_DEC, RingBaseHi), 32'h0000_0012);
+    write_reg(ring_reg(RING_DEC, RingRdIndex), 32'h0000_1238);
+    expect_reg(ring_reg(RING_DEC, RingSize), 32'd16, "decoder ring SIZE");
+    expect_reg(ring_reg(RING_DEC, RingBaseLo), 32'h7654_3000, "decoder ring BASE_LO");
+    expect_reg(ring_reg(RING_DEC, RingBaseHi), 32'h12, "decoder ring BASE_HI");
+    expect_reg(ring_reg(RING_DEC, RingRdIndex), 32'h1230, "decoder ring RD_INDEX");
+    expect_reg(ring_reg(RING_ACQ, RingSize), 32'd12, "acquisition ring SIZE untouched");
+    expect_reg(ring_reg(RING_ACQ, RingBaseLo), 32'h0, "acquisition ring BASE_LO untouched");
+    write_reg(ring_reg(RING_DEC, RingCtrl), 32'h1);
+    expect_reg(ring_reg(RING_DEC, RingCtrl), 32'h1, "decoder ring ENABLE");
+    expect_reg(ring_reg(RING_ACQ, RingCtrl), 32'h0, "acquisition ring still disabled");
+    write_resp(ring_reg(RING_DEC, RingBaseLo), 32'h0, resp);
+    if (resp != AXI_SLVERR) fail("decoder ring BASE_LO write while enabled not refused");
+    write_reg(ring_reg(RING_DEC, RingCtrl), 32'h0);
+
     // a read and a write in the same cycle, after a read and after a write
     read_reg(RegCtrl, data);
     paired_access(RegCtrl, 32'h0, data);
@@ -962,9 +984,11 @@ module tb_rb_host;
         20'h000BC,
         20'h00124,
         20'h001E4,
-        20'h00200,
+        20'h00224,
+        20'h0023C,
+        20'h00240,
         20'h00FFC,
-        20'h06000,
+        20'h07000,
         20'h0F000,
         20'h10054,
         20'h1007C,
@@ -978,7 +1002,8 @@ module tb_rb_host;
         20'h47FFC,
         20'h48800,
         20'h4FFFC,
-        20'h50000,
+        20'h58000,
+        20'h5FFFC,
         20'hFFFFC
     };
     logic [19:0] quiet[$] = '{20'h20000, 20'h3FFFC, 20'h40000, 20'h48000, 20'h10040, 20'h10048};
@@ -1087,6 +1112,13 @@ module tb_rb_host;
     forward_case(chan_reg(5, 'hE4), 1'b1, REG_UNIT_LOOP, 16'h8000 + 16'(16 * 5 + 9), 32'h55aa_1234,
                  4'hc, AXI_OKAY, 32'h0);
 
+    // decoder code memory window, first and last entry
+    forward_case(20'h50000, 1'b1, REG_UNIT_DEC, 16'h8000, 32'h0003_f123, 4'hf, AXI_OKAY, 32'h0);
+    forward_case(20'h50000, 1'b0, REG_UNIT_DEC, 16'h8000, 32'h0, 4'h0, AXI_OKAY, 32'h0003_f123);
+    forward_case(20'h57FFC, 1'b0, REG_UNIT_DEC, 16'h9FFF, 32'h0, 4'h0, AXI_SLVERR, 32'h0);
+    forward_case(20'h5246A, 1'b1, REG_UNIT_DEC, 16'h8000 + 16'('h246A >> 2), 32'h0000_1234, 4'h3,
+                 AXI_OKAY, 32'h0);
+
     // late answers, and a unit that is slow to take the request
     unit_delay_min = 40;
     unit_delay_max = 120;
@@ -1150,7 +1182,7 @@ module tb_rb_host;
       write_reg(RegIrqEnable, 32'((1 << N_IRQ) - 1));
     end
     write_reg(RegIrqEnable, 32'hffff_ffff);
-    expect_reg(RegIrqEnable, 32'h0000_3fff, "IRQ_ENABLE holds 14 causes");
+    expect_reg(RegIrqEnable, 32'h0000_ffff, "IRQ_ENABLE holds 16 causes");
     read_reg(RegIrqRaw, data);
     if (data != 32'h0) fail("IRQ_RAW not clear at the end");
   endtask
@@ -1364,6 +1396,55 @@ module tb_rb_host;
     sched_error = CFG_OK;
   endtask
 
+  // one commit of a channel with the given PLL type, and the per-channel flags after its answer
+  task automatic four_quad_case(int chan, pll_type_t pll_type, lane_cfg_t lane,
+                                logic [Channels-1:0] expected, string what);
+    chan_cfg_t config_value;
+    config_value = '0;
+    config_value.lane = lane;
+    config_value.loop.pll_type = pll_type;
+    write_config(chan, config_value);
+    write_reg(chan_reg(chan, ChanCommit), 32'h0);
+    wait_command();
+    sched_commit_pending[chan] = 1'b0;
+    if (chan_four_quad !== expected) begin
+      fail($sformatf("%s: four-quadrant flags %b, expected %b", what, chan_four_quad, expected));
+    end
+  endtask
+
+  // the committed PLL type per channel, as the decoder sees it
+  task automatic test_four_quad();
+    lane_cfg_t bad_lane;
+    logic [Channels-1:0] expected;
+    bad_lane = valid_lane();
+    bad_lane.int_len = 8'd0;
+    expected = '0;
+
+    expected[5] = 1'b1;
+    four_quad_case(5, PLL_FOUR_QUAD, valid_lane(), expected, "accepted commit");
+    four_quad_case(5, PLL_COSTAS, bad_lane, expected, "commit refused by a check");
+    sched_error = CFG_ERR_BUSY;
+    four_quad_case(5, PLL_COSTAS, valid_lane(), expected, "commit refused by the scheduler");
+    sched_error = CFG_OK;
+    expected[Channels-1] = 1'b1;
+    four_quad_case(Channels - 1, PLL_FOUR_QUAD, valid_lane(), expected, "last channel");
+    expected[0] = 1'b1;
+    four_quad_case(0, PLL_FOUR_QUAD, valid_lane(), expected, "first channel");
+
+    // starts and stops leave the flags alone, the next accepted commit clears one
+    write_reg(chan_reg(5, ChanStop), 32'h0);
+    wait_command();
+    write_reg(chan_reg(5, ChanStart), 32'h0);
+    wait_command();
+    if (chan_four_quad !== expected) fail("four-quadrant flags changed by a start or stop");
+    expected[5] = 1'b0;
+    four_quad_case(5, PLL_COSTAS, valid_lane(), expected, "Costas commit");
+
+    // a core reset clears every flag
+    apply_reset(4);
+    if (chan_four_quad !== '0) fail("four-quadrant flags kept through reset");
+  endtask
+
   // shadow access, commit capture, start and stop
   task automatic test_shadow();
     logic [511:0] shadow;
@@ -1534,21 +1615,22 @@ module tb_rb_host;
 
   // records of four rings with random backpressure
   task automatic test_dma();
-    int lengths[4] = '{8, 4, 2, 4};
-    int counts[4] = '{70, 90, 120, 60};
-    logic [39:0] bases[4] = '{
+    int lengths[N_HOST_RINGS] = '{8, 4, 2, 4, 8};
+    int counts[N_HOST_RINGS] = '{70, 90, 120, 60, 50};
+    logic [39:0] bases[N_HOST_RINGS] = '{
         40'h12_3456_0000,
         40'h00_8000_2000,
         40'hff_ffff_8000,
-        40'h00_0000_1000
+        40'h00_0000_1000,
+        40'h00_0400_0000
     };
-    int sizes[4] = '{13, 13, 14, 12};
+    int sizes[N_HOST_RINGS] = '{13, 13, 14, 12, 12};
     logic done;
     logic [31:0] data;
     int drops;
 
-    for (int ring = 0; ring < 4; ring++) setup_ring(ring, bases[ring], sizes[ring]);
-    write_reg(RegIrqEnable, 32'hfff);
+    for (int ring = 0; ring < N_HOST_RINGS; ring++) setup_ring(ring, bases[ring], sizes[ring]);
+    write_reg(RegIrqEnable, 32'hffff);
     done = 1'b0;
     fork
       begin
@@ -1557,15 +1639,16 @@ module tb_rb_host;
           for (int index = 0; index < counts[1]; index++) send_record(1, index % 8, lengths[1], 40);
           for (int index = 0; index < counts[2]; index++) send_record(2, index % 8, lengths[2], 50);
           for (int index = 0; index < counts[3]; index++) send_record(3, index % 8, lengths[3], 20);
+          for (int index = 0; index < counts[4]; index++) send_record(4, index % 8, lengths[4], 60);
         join
         wait_quiet(200);
         done = 1'b1;
       end
       while (!done) begin
-        for (int ring = 0; ring < 4; ring++) drain_ring(ring, lengths[ring], 1'b1);
+        for (int ring = 0; ring < N_HOST_RINGS; ring++) drain_ring(ring, lengths[ring], 1'b1);
       end
     join
-    for (int ring = 0; ring < 4; ring++) begin
+    for (int ring = 0; ring < N_HOST_RINGS; ring++) begin
       drain_ring(ring, lengths[ring], 1'b1);
       check_order(ring);
       expect_reg(ring_reg(ring, RingRecords), 32'(delivered_ids[ring].size()), "RECORD_COUNT");
@@ -1585,7 +1668,7 @@ module tb_rb_host;
     end
     $display("longest burst %0d beats", max_beats_seen);
     read_reg(RegIrqRaw, data);
-    if (data[3:0] != 4'hf) fail("ring interrupts not raised");
+    if (data[3:0] != 4'hf || !data[IRQ_DEC_RING]) fail("ring interrupts not raised");
   endtask
 
   // a full host ring makes records wait, then drop
@@ -1861,6 +1944,7 @@ module tb_rb_host;
       "unmapped": test_unmapped();
       "shadow": test_shadow();
       "commit_checks": test_commit_checks();
+      "four_quad": test_four_quad();
       "staging": test_staging();
       "dma": test_dma();
       "ring_full": test_ring_full();
