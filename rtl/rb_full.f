@@ -11,5 +11,6 @@
 -F sync/sync.f
 -F acq/acq.f
 -F meas/meas.f
+-F dec/dec.f
 -F host/host.f
 -F top/top.f

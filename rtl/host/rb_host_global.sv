@@ -142,7 +142,7 @@ module rb_host_global
   logic [N_HOST_RINGS-1:0] ring_rearm_q;
   logic error_q;
   logic ring_access;
-  logic [GLOBAL_INDEX_W-1:0] ring_offset;
+  logic [RING_REG_W+RingSelW-1:0] ring_offset;
   logic [RingSelW-1:0] ring_sel;
   logic [RING_REG_W-1:0] ring_reg;
   logic [StreamSelW-1:0] stream_sel;
@@ -152,7 +152,7 @@ module rb_host_global
 
   // the ring blocks start at GLOBAL_RING, which is not a multiple of their total span
   assign ring_access = global_index >= GLOBAL_RING && global_index <= GLOBAL_RING_LAST;
-  assign ring_offset = global_index - GLOBAL_RING;
+  assign ring_offset = (RING_REG_W + RingSelW)'(global_index - GLOBAL_RING);
   assign ring_sel = ring_offset[RING_REG_W+:RingSelW];
   assign ring_reg = ring_offset[RING_REG_W-1:0];
   assign stream_sel = global_index[StreamWordW+:StreamSelW];

@@ -3,7 +3,9 @@ module rb_top
 #(
     parameter int unsigned LANES = 8,
     parameter int unsigned L1_CHANNELS = 48,
-    parameter int unsigned E5_CHANNELS = 32
+    parameter int unsigned E5_CHANNELS = 32,
+    parameter int unsigned DEC_MEM_WORDS = 2048,
+    parameter int unsigned DEC_JOBS = 128
 ) (
     input logic fe_clk,
     input logic fe_rst_n,
@@ -141,6 +143,9 @@ module rb_top
   logic irq_overrun;
   logic [N_IRQ-1:0] irq_event;
   logic [N_STREAMS-1:0][IF_RATE_W-1:0] if_rate;
+  logic [L1_CHANNELS+E5_CHANNELS-1:0] chan_four_quad;
+  logic irq_dec_drop;
+  logic irq_dec_cfg_error;
 
   // sample intake and crossing
   rb_intake u_intake (
@@ -323,6 +328,23 @@ module rb_top
       .tol_magnitude(sync_tol_magnitude)
   );
 
+  // symbol decoder
+  rb_dec #(
+      .L1_CHANNELS(L1_CHANNELS),
+      .E5_CHANNELS(E5_CHANNELS),
+      .MEM_WORDS  (DEC_MEM_WORDS),
+      .JOBS       (DEC_JOBS)
+  ) u_dec (
+      .clk           (core_clk),
+      .rst_n         (core_rst_sync_n),
+      .symbols       (sym_link),
+      .regs          (unit_reg[REG_UNIT_DEC]),
+      .record        (records[RING_DEC]),
+      .chan_four_quad(chan_four_quad),
+      .irq_drop      (irq_dec_drop),
+      .irq_cfg_error (irq_dec_cfg_error)
+  );
+
   // interrupt events from the units
   always_comb begin
     irq_event = '0;
@@ -333,6 +355,8 @@ module rb_top
     irq_event[IRQ_LOCK] = irq_loop_lock;
     irq_event[IRQ_COAST_TIMEOUT] = irq_coast_timeout;
     irq_event[IRQ_TIME_MARK] = irq_time_mark;
+    irq_event[IRQ_DEC_DROP] = irq_dec_drop;
+    irq_event[IRQ_CFG_ERROR] = irq_dec_cfg_error;
   end
 
   // host interface and DMA
@@ -403,7 +427,8 @@ module rb_top
       .e5_mode        (e5_mode),
       .e5_mode_change (e5_mode_change),
       .if_rate        (if_rate),
-      .irq            (irq)
+      .irq            (irq),
+      .chan_four_quad (chan_four_quad)
   );
 
 endmodule

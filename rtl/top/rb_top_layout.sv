@@ -63,9 +63,11 @@ module rb_top_layout
 );
 
   rb_top #(
-      .LANES      (2),
-      .L1_CHANNELS(4),
-      .E5_CHANNELS(4)
+      .LANES        (2),
+      .L1_CHANNELS  (4),
+      .E5_CHANNELS  (4),
+      .DEC_MEM_WORDS(256),
+      .DEC_JOBS     (16)
   ) u_top (
       .*
   );
