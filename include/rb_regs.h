@@ -65,6 +65,7 @@
 #define RB_RING_MEAS            1u
 #define RB_RING_SYM             2u
 #define RB_RING_ACQ             3u
+#define RB_RING_DEC             4u
 
 /* interrupt causes */
 #define RB_IRQ_DUMP_RING        (1u << 0)
@@ -81,7 +82,9 @@
 #define RB_IRQ_ACQ_DONE         (1u << 11)
 #define RB_IRQ_COAST_TIMEOUT    (1u << 12)
 #define RB_IRQ_TIME_MARK        (1u << 13)
-#define RB_IRQ_ALL              0x00003FFFu
+#define RB_IRQ_DEC_RING         (1u << 14)
+#define RB_IRQ_DEC_DROP         (1u << 15)
+#define RB_IRQ_ALL              0x0000FFFFu
 
 /* unit register ranges, forwarded to the unit that holds them */
 #define RB_UNIT_INTAKE          0u
@@ -89,7 +92,8 @@
 #define RB_UNIT_ACQ             2u
 #define RB_UNIT_COMB            3u
 #define RB_UNIT_LOOP            4u
-#define RB_UNIT_COUNT           5u
+#define RB_UNIT_DEC             5u
+#define RB_UNIT_COUNT           6u
 #define RB_UNIT_BASE(u)         (0x01000u * ((u) + 1u))
 #define RB_UNIT_SIZE            0x01000u
 #define RB_UNIT_REG(u, w)       (RB_UNIT_BASE(u) + 4u * (w))
@@ -508,5 +512,117 @@
 #define RB_SECONDARY(c)         (0x40000u + 0x100u * (c))
 #define RB_CODE_SLOT(s)         (0x48000u + 0x20u * (s))
 #define RB_STAGE_WORDS          8u
+
+/* decoder registers, in the unit range RB_UNIT_BASE(RB_UNIT_DEC) */
+#define RB_DEC_REG(w)               (RB_UNIT_BASE(RB_UNIT_DEC) + 4u * (w))
+#define RB_DEC_INFO                 RB_DEC_REG(0x000u)
+#define RB_DEC_INFO_STREAMS_MASK    0x000000FFu
+#define RB_DEC_INFO_MEM_WORDS_SHIFT 8
+#define RB_DEC_INFO_MEM_WORDS_MASK  0x000FFF00u
+#define RB_DEC_INFO_JOBS_SHIFT      20
+#define RB_DEC_INFO_JOBS_MASK       0x0FF00000u
+#define RB_DEC_ERROR                RB_DEC_REG(0x001u)
+#define RB_DEC_ERROR_CODE_MASK      0x0000000Fu
+#define RB_DEC_ERROR_STREAM_SHIFT   8
+#define RB_DEC_ERROR_STREAM_MASK    0x00007F00u
+#define RB_DEC_FRAMES               RB_DEC_REG(0x002u)
+#define RB_DEC_DROPS                RB_DEC_REG(0x003u)
+#define RB_DEC_FLUSHED              RB_DEC_REG(0x004u)
+#define RB_DEC_LOST                 RB_DEC_REG(0x005u)
+#define RB_DEC_FAILS                RB_DEC_REG(0x006u)
+#define RB_DEC_SLIPS                RB_DEC_REG(0x007u)
+
+/* refused stream commits, DEC_ERROR code */
+#define RB_DEC_ERR_REGION           1u
+#define RB_DEC_ERR_FORMAT           2u
+#define RB_DEC_ERR_POLARITY         3u
+
+/* format f (0 to 7), word i */
+#define RB_DEC_FORMAT(f, i)         RB_DEC_REG(0x040u + 16u * (f) + (i))
+#define RB_DEC_FMT_ALIGN_MASK       0x00000003u
+#define RB_DEC_FMT_ALIGN_NONE       0u
+#define RB_DEC_FMT_ALIGN_PATTERN    1u
+#define RB_DEC_FMT_ALIGN_SECONDARY  2u
+#define RB_DEC_FMT_CONTINUOUS       0x00000004u
+#define RB_DEC_FMT_FRAME_LEN_SHIFT  4
+#define RB_DEC_FMT_FRAME_LEN_MASK   0x0000FFF0u
+#define RB_DEC_FMT_PATTERN_LEN_SHIFT 16
+#define RB_DEC_FMT_PATTERN_LEN_MASK  0x001F0000u
+#define RB_DEC_FMT_SECTIONS_SHIFT   24
+#define RB_DEC_FMT_SECTIONS_MASK    0x03000000u
+#define RB_DEC_FMT_MISS_LIMIT_SHIFT 28
+#define RB_DEC_FMT_MISS_LIMIT_MASK  0xF0000000u
+#define RB_DEC_FMT_PATTERN_MASK     0x00FFFFFFu
+#define RB_DEC_FMT_SEC_START_MASK   0x000007FFu
+#define RB_DEC_FMT_SLIP_COST_SHIFT  16
+#define RB_DEC_FMT_SLIP_COST_MASK   0x0FFF0000u
+#define RB_DEC_FMT_SLIP_WINDOWS_SHIFT 28
+#define RB_DEC_FMT_SLIP_WINDOWS_MASK  0xF0000000u
+
+/* section j of a format: words 4 + 4j to 7 + 4j */
+#define RB_DEC_FMT_SECTION_WORD(j)  (4u + 4u * (j))
+#define RB_DEC_SEC_KIND_MASK        0x00000003u
+#define RB_DEC_SEC_KIND_UNCODED     0u
+#define RB_DEC_SEC_KIND_INTERLEAVER 1u
+#define RB_DEC_SEC_KIND_CONTINUOUS  2u
+#define RB_DEC_SEC_BY_COLUMNS       0x00000004u
+#define RB_DEC_SEC_TWO              0x00000008u
+#define RB_DEC_SEC_MASK_SPLIT       0x00000010u
+#define RB_DEC_SEC_CODE0_SHIFT      5
+#define RB_DEC_SEC_CODE0_MASK       0x000000E0u
+#define RB_DEC_SEC_CODE1_SHIFT      8
+#define RB_DEC_SEC_CODE1_MASK       0x00000700u
+#define RB_DEC_SEC_LENGTH_SHIFT     12
+#define RB_DEC_SEC_LENGTH_MASK      0x00FFF000u
+#define RB_DEC_SEC_ROWS_MASK        0x00000FFFu
+#define RB_DEC_SEC_COLUMNS_SHIFT    16
+#define RB_DEC_SEC_COLUMNS_MASK     0x0FFF0000u
+
+/* code slot d (0 to 7), word i (0 to 2) */
+#define RB_DEC_CODE(d, i)           RB_DEC_REG(0x0C0u + 4u * (d) + (i))
+#define RB_DEC_CODE_TYPE_MASK       0x00000003u
+#define RB_DEC_CODE_TYPE_NONE       0u
+#define RB_DEC_CODE_TYPE_CONV       1u
+#define RB_DEC_CODE_TYPE_LDPC       2u
+#define RB_DEC_CODE_TYPE_GF64       3u
+#define RB_DEC_CODE_G0_SHIFT        2
+#define RB_DEC_CODE_G0_MASK         0x000001FCu
+#define RB_DEC_CODE_G1_SHIFT        9
+#define RB_DEC_CODE_G1_MASK         0x0000FE00u
+#define RB_DEC_CODE_INV0            0x00010000u
+#define RB_DEC_CODE_INV1            0x00020000u
+#define RB_DEC_CODE_COLUMNS_MASK    0x000007FFu
+#define RB_DEC_CODE_ROWS_SHIFT      16
+#define RB_DEC_CODE_ROWS_MASK       0x03FF0000u
+#define RB_DEC_CODE_BASE_MASK       0x00001FFFu
+#define RB_DEC_CODE_ITER_LIMIT_SHIFT 16
+#define RB_DEC_CODE_ITER_LIMIT_MASK  0x001F0000u
+
+/* stream s: channel c for lobe 0, CHANNELS + c - L1_CHANNELS for lobe 1 */
+#define RB_DEC_STREAM_CFG(s)        RB_DEC_REG(0x100u + 4u * (s))
+#define RB_DEC_STREAM_ENABLE        0x00000001u
+#define RB_DEC_STREAM_FORMAT_SHIFT  1
+#define RB_DEC_STREAM_FORMAT_MASK   0x0000000Eu
+#define RB_DEC_STREAM_REGION(s)     RB_DEC_REG(0x101u + 4u * (s))
+#define RB_DEC_REGION_BASE_MASK     0x000007FFu
+#define RB_DEC_REGION_SIZE_SHIFT    16
+#define RB_DEC_REGION_SIZE_MASK     0x0FFF0000u
+#define RB_DEC_STREAM_STATUS(s)     RB_DEC_REG(0x102u + 4u * (s))
+#define RB_DEC_STATUS_ALIGNED       0x00000001u
+#define RB_DEC_STATUS_INVERTED      0x00000002u
+#define RB_DEC_STATUS_CONFIRMING    0x00000004u
+#define RB_DEC_STATUS_MISSES_SHIFT  4
+#define RB_DEC_STATUS_MISSES_MASK   0x000000F0u
+#define RB_DEC_STATUS_FRAME_SHIFT   16
+#define RB_DEC_STATUS_FRAME_MASK    0xFFFF0000u
+
+/* decoder code memory window, entry e (0 to 8191) */
+#define RB_DEC_CODE_MEM_WINDOW      0x50000u
+#define RB_DEC_CODE_MEM(e)          (RB_DEC_CODE_MEM_WINDOW + 4u * (e))
+#define RB_DEC_CODE_MEM_ENTRIES     8192u
+#define RB_DEC_ENTRY_COLUMN_MASK    0x000007FFu
+#define RB_DEC_ENTRY_LAST           0x00000800u
+#define RB_DEC_ENTRY_COEF_SHIFT     12
+#define RB_DEC_ENTRY_COEF_MASK      0x0003F000u
 
 #endif
