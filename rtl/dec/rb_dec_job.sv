@@ -81,6 +81,10 @@ module rb_dec_job
   job_state_t state_q;
   job_state_t state_d;
 
+  logic feed_idle;
+  logic record_sent;
+  logic last_part_q;
+
   // job in hand
   // verilator lint_off UNUSEDSIGNAL
   // the epoch stays with the front
@@ -98,12 +102,14 @@ module rb_dec_job
   end
 
   // copy into the job buffer
-  logic feed_idle;
   logic feed_done;
   logic feed_we;
   logic [DEC_BUF_ADDR_W-4:0] feed_waddr;
   logic [31:0] feed_wdata;
   logic [Parts-1:0][DEC_BUF_ADDR_W-1:0] part_base;
+  logic [(1<<PartW)-1:0][DEC_BUF_ADDR_W-1:0] part_base_padded;
+
+  assign part_base_padded = $bits(part_base_padded)'(part_base);
   logic copy_abort;
 
   assign copy_abort = state_q == JOB_COPY && job_abort;
@@ -168,18 +174,22 @@ module rb_dec_job
     end
   end
 
+  dec_section_t [3:0] sections;
+  dec_section_ctrl_t section_ctrl;
+
+  assign sections = {$bits(dec_section_t)'(0), format.sections};
+  assign section_ctrl = sections[section_q].ctrl;
+
   always_ff @(posedge clk) begin
     if (state_q == JOB_SELECT) begin
-      section_q_cfg <= format.sections[section_q].ctrl;
-      code_q <= codes[codeword_q ? format.sections[section_q].ctrl.code1 :
-          format.sections[section_q].ctrl.code0];
+      section_q_cfg <= section_ctrl;
+      code_q <= codes[codeword_q?section_ctrl.code1 : section_ctrl.code0];
       continuous_q <= format.ctrl.continuous;
     end
   end
 
   // part descriptor
   engine_t engine_q;
-  logic last_part_q;
   logic [DEC_PART_BITS_W-1:0] bits_q;
   logic [VIT_STEP_W-1:0] steps_q;
   logic [DEC_BUF_ADDR_W-1:0] base_q;
@@ -205,7 +215,7 @@ module rb_dec_job
 
   always_ff @(posedge clk) begin
     if (state_q == JOB_PART) begin
-      base_q <= part_base[part_q];
+      base_q <= part_base_padded[part_q];
       if (continuous_q) begin
         bits_q  <= window_bits;
         steps_q <= VIT_STEP_W'(window_bits) + VIT_STEP_W'(VIT_DEPTH);
@@ -400,7 +410,6 @@ module rb_dec_job
       !ldpc_done_syndrome_zero;
 
   // record
-  logic record_sent;
   logic [7:0] flags;
   dec_rec_time_t time_fields;
   dec_rec_part_t part_fields;
