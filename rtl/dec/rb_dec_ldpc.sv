@@ -2,43 +2,41 @@ module rb_dec_ldpc
   import rb_pkg::*;
   import rb_dec_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // codeword start and end
-    input  logic                          start_valid,
-    output logic                          start_ready,
+    input  logic                            start_valid,
+    output logic                            start_ready,
     // verilator lint_off UNUSEDSIGNAL
     // the convolutional fields
-    input  dec_code_t                     start_code,
+    input  dec_code_t                       start_code,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [    DEC_BUF_ADDR_W-1:0] start_base,
-    output logic                          done_valid,
-    output logic                          done_syndrome_zero,
-    output logic [       LDPC_ITER_W-1:0] done_iterations,
+    input  logic      [ DEC_BUF_ADDR_W-1:0] start_base,
+    output logic                            done_valid,
+    output logic                            done_syndrome_zero,
+    output logic      [    LDPC_ITER_W-1:0] done_iterations,
     // job buffer
-    output logic                          buf_rd_en,
-    output logic [    DEC_BUF_ADDR_W-4:0] buf_rd_addr,
-    input  logic [                  31:0] buf_rd_data,
+    output logic                            buf_rd_en,
+    output logic      [ DEC_BUF_ADDR_W-4:0] buf_rd_addr,
+    input  logic      [               31:0] buf_rd_data,
     // decoded bits
-    output logic                          bit_valid,
-    output logic [   DEC_PART_BITS_W-1:0] bit_addr,
-    output logic                          bit_value,
+    output logic                            bit_valid,
+    output logic      [DEC_PART_BITS_W-1:0] bit_addr,
+    output logic                            bit_value,
     // code memory host port
-    input  logic                          code_req_valid,
-    output logic                          code_req_ready,
-    input  logic                          code_req_write,
-    input  logic [   DEC_CODE_ADDR_W-1:0] code_req_addr,
-    input  logic [                  17:0] code_req_wdata,
-    output logic                          code_resp_valid,
-    output logic [                  17:0] code_resp_rdata
+    input  logic                            code_req_valid,
+    output logic                            code_req_ready,
+    input  logic                            code_req_write,
+    input  logic      [DEC_CODE_ADDR_W-1:0] code_req_addr,
+    input  logic      [               17:0] code_req_wdata,
+    output logic                            code_resp_valid,
+    output logic      [               17:0] code_resp_rdata
 );
 
   localparam int unsigned EntryWidth = 18;
   localparam int unsigned LastBit = LDPC_COL_W;
   localparam int unsigned CodeWordWidth = DEC_CODE_ADDR_W - 1;
   localparam int unsigned PositionWidth = $clog2(LDPC_DEGREE_MAX);
-  localparam int unsigned MagnitudeWidth = 5;
-  localparam int unsigned MagnitudeMax = 31;
   localparam int unsigned RamWidth = 39;
   localparam int unsigned RamDepth = 2048;
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
@@ -46,7 +44,6 @@ module rb_dec_ldpc
   localparam int unsigned SlotWidth = $clog2(MessagesPerWord);
   localparam int unsigned MessageWordWidth = DEC_CODE_ADDR_W - SlotWidth;
   localparam int unsigned SymbolSlotWidth = 3;
-  localparam logic signed [LDPC_L_W:0] PosteriorMax = 127;
 
   typedef enum logic [2:0] {
     LDPC_IDLE,
@@ -59,31 +56,25 @@ module rb_dec_ldpc
     LDPC_DONE
   } ldpc_state_t;
 
-  function automatic logic [LDPC_L_W-1:0] saturate(input logic signed [LDPC_L_W:0] value);
-    if (value > PosteriorMax) return LDPC_L_W'(PosteriorMax);
-    if (value < -PosteriorMax) return LDPC_L_W'(-PosteriorMax);
-    return value[LDPC_L_W-1:0];
-  endfunction
-
-  ldpc_state_t                        state_q;
-  logic                               start_take;
+  ldpc_state_t                       state_q;
+  logic                              start_take;
 
   // codeword settings
-  logic        [     LDPC_COL_W-1:0]  load_end_q;
-  logic        [     LDPC_ROW_W-1:0]  row_end_q;
-  logic        [DEC_CODE_ADDR_W-1:0]  base_q;
-  logic        [    LDPC_ITER_W-1:0]  limit_q;
-  logic        [DEC_PART_BITS_W-1:0]  output_end_q;
+  logic        [     LDPC_COL_W-1:0] load_end_q;
+  logic        [     LDPC_ROW_W-1:0] row_end_q;
+  logic        [DEC_CODE_ADDR_W-1:0] base_q;
+  logic        [    LDPC_ITER_W-1:0] limit_q;
+  logic        [DEC_PART_BITS_W-1:0] output_end_q;
 
   assign start_ready = state_q == LDPC_IDLE;
   assign start_take  = start_valid && start_ready;
 
   always_ff @(posedge clk) begin
     if (start_take) begin
-      load_end_q   <= start_code.size.columns - 1'b1;
-      row_end_q    <= start_code.size.rows - 1'b1;
-      base_q       <= start_code.list.base;
-      limit_q      <= start_code.list.iter_limit;
+      load_end_q <= start_code.size.columns - 1'b1;
+      row_end_q <= start_code.size.rows - 1'b1;
+      base_q <= start_code.list.base;
+      limit_q <= start_code.list.iter_limit;
       output_end_q <= DEC_PART_BITS_W'(start_code.size.columns - LDPC_COL_W'(start_code.size.rows) -
                                         1'b1);
     end
@@ -108,7 +99,7 @@ module rb_dec_ldpc
   logic                       syndrome_want;
   logic                       syndrome_read;
   logic [  CodeWordWidth-1:0] syndrome_word;
-  logic [ 2*EntryWidth-1:0]   code_data;
+  logic [   2*EntryWidth-1:0] code_data;
   logic                       code_stall;
   logic [DEC_CODE_ADDR_W-1:0] fetch_entry_q;
 
@@ -130,16 +121,16 @@ module rb_dec_ldpc
   );
 
   // posterior and hard decision memories
-  logic                      p_en;
-  logic                      p_we;
-  logic [  RamAddrWidth-1:0] p_addr;
-  logic [      LDPC_L_W-1:0] p_wdata;
+  logic                     p_en;
+  logic                     p_we;
+  logic [ RamAddrWidth-1:0] p_addr;
+  logic [     LDPC_L_W-1:0] p_wdata;
   // verilator lint_off UNUSEDSIGNAL
   // the macro's spare bits
-  logic [      RamWidth-1:0] p_rdata;
-  logic [      RamWidth-1:0] e_rdata;
+  logic [     RamWidth-1:0] p_rdata;
+  logic [     RamWidth-1:0] e_rdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ LDPC_COLS_MAX-1:0] hard_q;
+  logic [LDPC_COLS_MAX-1:0] hard_q;
 
   rb_ram_sp #(
       .DEPTH(RamDepth),
@@ -154,14 +145,14 @@ module rb_dec_ldpc
   );
 
   // load of the soft values
-  logic [    LDPC_COL_W-1:0] load_column_q;
-  logic [DEC_BUF_ADDR_W-1:0] load_symbol_q;
-  logic                      load_valid_q;
-  logic [    LDPC_COL_W-1:0] load_write_column_q;
-  logic [ SymbolSlotWidth-1:0] load_slot_q;
-  logic [    DEC_SOFT_W-1:0] load_soft;
-  logic                      load_issue;
-  logic                      load_last;
+  logic [     LDPC_COL_W-1:0] load_column_q;
+  logic [ DEC_BUF_ADDR_W-1:0] load_symbol_q;
+  logic                       load_valid_q;
+  logic [     LDPC_COL_W-1:0] load_write_column_q;
+  logic [SymbolSlotWidth-1:0] load_slot_q;
+  logic [     DEC_SOFT_W-1:0] load_soft;
+  logic                       load_issue;
+  logic                       load_last;
 
   assign load_issue  = state_q == LDPC_LOAD;
   assign load_last   = load_column_q == load_end_q;
@@ -263,11 +254,11 @@ module rb_dec_ldpc
     end
   end
 
-  logic                       a_valid_q;
-  logic                       a_last_q;
-  logic [     LDPC_COL_W-1:0] a_column_q;
-  logic [  PositionWidth-1:0] a_position_q;
-  logic [     SlotWidth-1:0]  a_slot_q;
+  logic                     a_valid_q;
+  logic                     a_last_q;
+  logic [   LDPC_COL_W-1:0] a_column_q;
+  logic [PositionWidth-1:0] a_position_q;
+  logic [    SlotWidth-1:0] a_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,16 +278,16 @@ module rb_dec_ldpc
   end
 
   // message memory, four messages a word in entry order
-  logic                                    e_en;
-  logic                                    e_we;
-  logic        [      RamAddrWidth-1:0]    e_addr;
-  logic                                    e_flush;
-  logic                                    pending_valid_q;
-  logic        [  MessageWordWidth-1:0]    pending_word_q;
+  logic                                       e_en;
+  logic                                       e_we;
+  logic        [            RamAddrWidth-1:0] e_addr;
+  logic                                       e_flush;
+  logic                                       pending_valid_q;
+  logic        [        MessageWordWidth-1:0] pending_word_q;
   logic        [MessagesPerWord*LDPC_R_W-1:0] pending_slots_q;
-  logic                                    w_valid_q;
-  logic        [DEC_CODE_ADDR_W-1:0]       w_entry_q;
-  logic signed [          LDPC_R_W-1:0]    w_message_q;
+  logic                                       w_valid_q;
+  logic        [         DEC_CODE_ADDR_W-1:0] w_entry_q;
+  logic signed [                LDPC_R_W-1:0] w_message_q;
 
   // the write pass gathers a word before writing it, as the memory has no write mask; the
   // read pass meets no gathered word, since each of its entries lies at or past the last written
@@ -337,11 +328,11 @@ module rb_dec_ldpc
   end
 
   // posterior read, message of the last iteration
-  logic                           b_valid_q;
-  logic                           b_last_q;
-  logic        [LDPC_COL_W-1:0]   b_column_q;
+  logic                            b_valid_q;
+  logic                            b_last_q;
+  logic        [   LDPC_COL_W-1:0] b_column_q;
   logic        [PositionWidth-1:0] b_position_q;
-  logic signed [  LDPC_R_W-1:0]   b_message_q;
+  logic signed [     LDPC_R_W-1:0] b_message_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,124 +352,31 @@ module rb_dec_ldpc
     end
   end
 
-  // extrinsic value
-  logic                            c_valid_q;
-  logic                            c_last_q;
-  logic        [ LDPC_COL_W-1:0]   c_column_q;
-  logic        [PositionWidth-1:0] c_position_q;
-  logic signed [   LDPC_L_W-1:0]   c_value_q;
-  logic signed [     LDPC_L_W:0]   c_difference;
-
-  assign c_difference = $signed(p_rdata[LDPC_L_W-1:0]) - (LDPC_L_W + 1)'(b_message_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid_q <= 1'b0;
-    end else begin
-      c_valid_q <= b_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_valid_q) begin
-      c_last_q     <= b_last_q;
-      c_column_q   <= b_column_q;
-      c_position_q <= b_position_q;
-      c_value_q    <= saturate(c_difference);
-    end
-  end
-
-  // row buffer for the write pass
-  logic signed [   LDPC_L_W-1:0] row_value_q [LDPC_DEGREE_MAX];
-  logic        [ LDPC_COL_W-1:0] row_column_q[LDPC_DEGREE_MAX];
-
-  always_ff @(posedge clk) begin
-    if (c_valid_q) begin
-      row_value_q[c_position_q]  <= c_value_q;
-      row_column_q[c_position_q] <= c_column_q;
-    end
-  end
-
-  // magnitude and sign
-  logic                      d_valid_q;
-  logic                      d_last_q;
-  logic [PositionWidth-1:0]  d_position_q;
-  logic [MagnitudeWidth-1:0] d_magnitude_q;
-  logic                      d_sign_q;
-  logic [      LDPC_L_W-1:0] c_absolute;
-
-  assign c_absolute = c_value_q[LDPC_L_W-1] ? -c_value_q : c_value_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_q <= 1'b0;
-    end else begin
-      d_valid_q <= c_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c_valid_q) begin
-      d_last_q      <= c_last_q;
-      d_position_q  <= c_position_q;
-      d_magnitude_q <= c_absolute > LDPC_L_W'(MagnitudeMax) ? MagnitudeWidth'(MagnitudeMax) :
-          c_absolute[MagnitudeWidth-1:0];
-      d_sign_q      <= c_value_q[LDPC_L_W-1];
-    end
-  end
-
-  // two smallest magnitudes and sign parity of the row
-  logic [MagnitudeWidth-1:0] min1_q;
-  logic [MagnitudeWidth-1:0] min2_q;
-  logic [ PositionWidth-1:0] min1_position_q;
-  logic                      parity_q;
-  logic [ PositionWidth-1:0] degree_end_q;
-
-  assign row_read_done = d_valid_q && d_last_q;
-
-  always_ff @(posedge clk) begin
-    if (d_valid_q) begin
-      if (d_position_q == '0) begin
-        min1_q          <= d_magnitude_q;
-        min2_q          <= MagnitudeWidth'(MagnitudeMax);
-        min1_position_q <= '0;
-        parity_q        <= d_sign_q;
-      end else begin
-        if (d_magnitude_q < min1_q) begin
-          min1_q          <= d_magnitude_q;
-          min2_q          <= min1_q;
-          min1_position_q <= d_position_q;
-        end else if (d_magnitude_q < min2_q) begin
-          min2_q <= d_magnitude_q;
-        end
-        parity_q <= parity_q ^ d_sign_q;
-      end
-      if (d_last_q) begin
-        degree_end_q <= d_position_q;
-      end
-    end
-  end
-
-  // message and posterior of each entry
-  logic [ PositionWidth-1:0]         write_position_q;
-  logic [DEC_CODE_ADDR_W-1:0]        write_entry_q;
-  logic                              write_issue;
-  logic [MagnitudeWidth-1:0]         write_min;
-  logic [MagnitudeWidth-1:0]         write_scaled;
-  logic signed [LDPC_L_W-1:0]        write_value;
-  logic signed [LDPC_R_W-1:0]        write_message;
-  logic                              w_sign;
-  logic signed [LDPC_L_W-1:0]        w_value_q;
-  logic [   LDPC_COL_W-1:0]          w_column_q;
-  logic signed [LDPC_L_W:0]          w_sum;
+  // check node
+  logic                       write_issue;
+  logic [     LDPC_COL_W-1:0] w_column;
+  logic [       LDPC_L_W-1:0] w_posterior;
+  logic [DEC_CODE_ADDR_W-1:0] write_entry_q;
 
   assign write_issue = state_q == LDPC_WRITE;
-  assign row_write_done = write_issue && write_position_q == degree_end_q;
-  assign write_value = row_value_q[write_position_q];
-  assign write_min = write_position_q == min1_position_q ? min2_q : min1_q;
-  assign write_scaled = write_min - (write_min >> 2);
-  assign w_sign = parity_q ^ write_value[LDPC_L_W-1];
-  assign write_message = w_sign ? -$signed({1'b0, write_scaled}) : $signed({1'b0, write_scaled});
+
+  rb_dec_ldpc_row u_row (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .entry_valid   (b_valid_q),
+      .entry_last    (b_last_q),
+      .entry_column  (b_column_q),
+      .entry_position(b_position_q),
+      .entry_message (b_message_q),
+      .posterior     (p_rdata[LDPC_L_W-1:0]),
+      .read_done     (row_read_done),
+      .write_issue   (write_issue),
+      .write_done    (row_write_done),
+      .update_valid  (w_valid_q),
+      .update_column (w_column),
+      .update_value  (w_posterior),
+      .update_message(w_message_q)
+  );
 
   always_ff @(posedge clk) begin
     if (row_start) begin
@@ -489,43 +387,22 @@ module rb_dec_ldpc
   end
 
   always_ff @(posedge clk) begin
-    if (row_read_done) begin
-      write_position_q <= '0;
-    end else if (write_issue) begin
-      write_position_q <= write_position_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid_q <= 1'b0;
-    end else begin
-      w_valid_q <= write_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (write_issue) begin
-      w_entry_q   <= write_entry_q;
-      w_value_q   <= write_value;
-      w_message_q <= write_message;
-      w_column_q  <= row_column_q[write_position_q];
+      w_entry_q <= write_entry_q;
     end
   end
-
-  assign w_sum = w_value_q + (LDPC_L_W + 1)'(w_message_q);
 
   // posterior port: load writes, read pass reads, write pass writes, never two at once
   always_comb begin
     p_en    = load_valid_q || a_valid_q || w_valid_q;
     p_we    = load_valid_q || w_valid_q;
     p_addr  = RamAddrWidth'(a_column_q);
-    p_wdata = saturate(w_sum);
+    p_wdata = w_posterior;
     if (load_valid_q) begin
       p_addr  = RamAddrWidth'(load_write_column_q);
       p_wdata = LDPC_L_W'($signed(load_soft));
     end else if (w_valid_q) begin
-      p_addr = RamAddrWidth'(w_column_q);
+      p_addr = RamAddrWidth'(w_column);
     end
   end
 
@@ -533,7 +410,7 @@ module rb_dec_ldpc
     if (load_valid_q) begin
       hard_q[load_write_column_q] <= load_soft[DEC_SOFT_W-1];
     end else if (w_valid_q) begin
-      hard_q[w_column_q] <= p_wdata[LDPC_L_W-1];
+      hard_q[w_column] <= w_posterior[LDPC_L_W-1];
     end
   end
 
