@@ -561,8 +561,8 @@ bit ``sec[j].base + x``, and +1 stands for bit 0 as for primary codes.
 Records
 -------
 
-Records leave through the DMA master into four host rings (dump, measurement,
-symbol, acquisition) as whole multiples of 16-byte beats. Bits 63:0 of every
+Records leave through the DMA master into five host rings (dump, measurement,
+symbol, acquisition, decoded frame) as whole multiples of 16-byte beats. Bits 63:0 of every
 record's first beat are its header.
 
 .. list-table::
@@ -573,7 +573,7 @@ record's first beat are its header.
      - Meaning
    * - 3:0
      - ``rec_type``
-     - 1 dump, 2 measurement, 3 symbol, 4 acquisition
+     - 1 dump, 2 measurement, 3 symbol, 4 acquisition, 5 decoded frame
    * - 7:4
      - 
      - zero
@@ -592,7 +592,7 @@ record's first beat are its header.
    * - 37:22
      - ``seq``
      - per-channel sequence number of the record type, from 0 after each
-       start
+       start (for decoded frames, from 0 after each reset)
    * - 55:38
      - 
      - zero
@@ -600,9 +600,10 @@ record's first beat are its header.
      - ``flags``
      - record type specific
 
-The dump record's remaining fields are given in the combiner section. A
-channel's records of one type are written in ``seq`` order, and a gap in
-``seq`` means a record was dropped and counted.
+The dump record's remaining fields are given in the combiner section, and
+the decoded-frame record's in the decoder section. A channel's records of
+one type are written in ``seq`` order, and a gap in ``seq`` means a record
+was dropped and counted.
 
 Registers
 ---------
@@ -628,6 +629,8 @@ wide. An access to an unmapped address is answered SLVERR.
      - combiner registers (combiner section)
    * - ``0x05000`` to ``0x05FFF``
      - global loop registers (loop section)
+   * - ``0x06000`` to ``0x06FFF``
+     - decoder registers (decoder section)
    * - ``0x10000`` to ``0x17FFF``
      - channel blocks, channel ``c`` at ``0x10000 + 0x100 * c``: shadow
        configuration, commit, start, stop, status, start parameters, and
@@ -639,6 +642,8 @@ wide. An access to an unmapped address is answered SLVERR.
      - secondary memory window, 2,048 bits per channel
    * - ``0x48000`` to ``0x487FF``
      - code slot descriptors, 32 bytes per slot
+   * - ``0x50000`` to ``0x57FFF``
+     - decoder code memory, one 32-bit register per entry (decoder section)
 
 The registers of the first and the channel ranges are listed in the host
 section. The host holds no state for the unit ranges. It passes each access
@@ -646,8 +651,9 @@ in them to the unit that owns the range over that unit's register bus
 (``rb_reg_if``), one access at a time, and answers the AXI4-Lite access when
 the unit answers. A unit answers an offset it does not map with an error,
 which the host returns as SLVERR. The unit sees the word address of the
-access: the byte offset within its range divided by four, or for the loop's
-channel registers ``0x8000 + 16 * c + (offset - 0xC0) / 4``. Unit registers
+access: the byte offset within its range divided by four, for the loop's
+channel registers ``0x8000 + 16 * c + (offset - 0xC0) / 4``, and for the
+decoder code memory ``0x8000 + (offset - 0x50000) / 4``. Unit registers
 reset with the core.
 
 Where requests meet

@@ -5,7 +5,7 @@ rb_host is the block's only software-visible unit. It contains an AXI4-Lite
 slave with 32-bit data and a 20-bit byte address, the shadow channel
 configuration, the staging register for the code and secondary memories, the
 interrupt logic, and an AXI4 write master with 128-bit data that copies
-records into four rings in host memory. Both ports run on core_clk and are
+records into five rings in host memory. Both ports run on core_clk and are
 reset by core_rst_n. The C register header ``include/rb_regs.h`` carries every
 offset, shift and mask of this section.
 
@@ -18,15 +18,15 @@ Parameter          Meaning
 ``L1_CHANNELS``    channels 0 to L1_CHANNELS-1 are L1/E1 channels
 ``E5_CHANNELS``    the next E5_CHANNELS channels are L5/E5 channels
 ``LANES``          lane count, reported in BUILD
-``RECORD_INPUTS``  record inputs, 1 to 4. Input i feeds host ring i
+``RECORD_INPUTS``  record inputs, 1 to 5. Input i feeds host ring i
 ``FIFO_BEATS``     record FIFO depth per ring in 128-bit beats (power of two)
 ``OUTSTANDING``    bursts in flight per ring (power of two, at most 16)
 =================  ==============================================================
 
-Both builds use RECORD_INPUTS = 4, FIFO_BEATS = 256 and OUTSTANDING = 4. Input
+Both builds use RECORD_INPUTS = 5, FIFO_BEATS = 256 and OUTSTANDING = 4. Input
 0 carries the combiner's dump records, input 1 the measurement unit's
-records, input 2 the synchronization unit's symbol records and input 3 the
-acquisition records.
+records, input 2 the synchronization unit's symbol records, input 3 the
+acquisition records and input 4 the decoder's decoded-frame records.
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -64,8 +64,8 @@ Responses
 
    * - Access
      - Response
-   * - an address in no register of the map, including ``0x06000`` to
-       ``0x0FFFF``, a channel block at or above L1_CHANNELS + E5_CHANNELS
+   * - an address in no register of the map, including ``0x07000`` to
+       ``0x0FFFF`` and ``0x58000`` to ``0xFFFFF``, a channel block at or above L1_CHANNELS + E5_CHANNELS
        (offsets ``0xC0`` to ``0xFF`` included) and an unlisted channel offset
      - SLVERR
    * - an access forwarded to a unit (see below)
@@ -115,6 +115,12 @@ flag, data and byte strobes (zero for a read) and a 16-bit word address.
    * - ``0x05000`` to ``0x05FFF``
      - 4, loop
      - ``(offset - 0x05000) / 4``
+   * - ``0x06000`` to ``0x06FFF``
+     - 5, decoder
+     - ``(offset - 0x06000) / 4``
+   * - ``0x50000`` to ``0x57FFF``
+     - 5, decoder (code memory)
+     - ``0x8000 + (offset - 0x50000) / 4``
    * - ``0x10000 + 0x100c + 0xC0`` to ``0x10000 + 0x100c + 0xFF``,
        channel ``c`` below L1_CHANNELS + E5_CHANNELS
      - 4, loop
@@ -166,7 +172,8 @@ Offset           Name                  Access   Reset
 ===============  ====================  =======  ======================
 
 Stream s is the stream_t value (0 L1, 1 E5, 2 E5L, 3 E5U). Ring r is the
-ring_id_t value (0 dump, 1 measurement, 2 symbol, 3 acquisition).
+ring_id_t value (0 dump, 1 measurement, 2 symbol, 3 acquisition, 4 decoded
+frame).
 
 ================  =========  ==================================================
 Register          Bits       Field
@@ -195,7 +202,7 @@ STREAM_COUNT_HI   9:0        the same count, bits 41:32
 STREAM_COUNT_HI   31         RUNNING, stream s has started and not stopped
 STREAM_ORIGIN_LO  31:0       receiver tick of the stream's sample 0, bits 31:0
 STREAM_ORIGIN_HI  31:0       the same tick, bits 63:32
-IRQ_*             13:0       one bit per irq_cause_t value
+IRQ_*             15:0       one bit per irq_cause_t value
 ================  =========  ==================================================
 
 An IF rate takes effect as a whole when its HI register is written. A write
@@ -227,15 +234,21 @@ Bit  Cause                 Event
 5    IRQ_AXI_ERROR         a ring stopped on an error response
 6    IRQ_OVERRUN           ``irq_event[6]`` from the ring unit
 7    IRQ_LATE              ``irq_event[7]`` from the scheduler
-8    IRQ_CFG_ERROR         a command or E5 mode write was refused
+8    IRQ_CFG_ERROR         a command or E5 mode write was refused, or
+                           ``irq_event[8]`` (the decoder refused a stream
+                           commit)
 9    IRQ_LOCK              ``irq_event[9]`` from the loop
 10   IRQ_STREAM_RESTART    ``irq_event[10]`` from the scheduler
 11   IRQ_ACQ_DONE          ``irq_event[11]`` from acquisition
 12   IRQ_COAST_TIMEOUT     ``irq_event[12]`` from the loop
 13   IRQ_TIME_MARK         ``irq_event[13]`` from measurement
+14   IRQ_DEC_RING          the decoded-frame ring's WR_INDEX advanced
+15   IRQ_DEC_DROP          ``irq_event[15]`` from the decoder
 ===  ====================  ====================================================
 
-Bits 0 to 5 and 8 of ``irq_event`` are also ORed into their causes.
+Bits 0 to 5, 8 and 14 of ``irq_event`` are also ORed into their causes. A
+decoder refusal raises IRQ_CFG_ERROR only. It is latched in the decoder's
+DEC_ERROR and is not counted in REFUSED_COUNT or CMD_STATUS.
 
 Host ring registers
 ^^^^^^^^^^^^^^^^^^^
@@ -427,6 +440,14 @@ A start sends the channel's start parameters as read at the START write,
 and a stop sends the channel only. The scheduler makes its own checks and
 answers with their outcome.
 
+The host keeps one bit per channel, driven on ``chan_four_quad``, that is
+set when the channel's committed ``pll_type`` is PLL_FOUR_QUAD. It takes the
+``pll_type`` of a commit in the cycle after the scheduler answers that commit
+with CFG_OK, so a commit refused by a check or by the scheduler leaves it
+unchanged, and starts and stops never change it. Every bit is 0 after reset.
+The decoder reads it to check streams that take their polarity from the
+secondary code.
+
 A CFGk write is refused with SLVERR, and the shadow kept, while the channel's
 commit is pending. The commit is pending from the COMMIT write until it has
 been answered, and after that while the scheduler reports COMMIT_PENDING.
@@ -500,6 +521,7 @@ late_count              in     late chunk count
 overrun_count           in     ring overrun count
 irq_event[N_IRQ]        in     one-cycle cause events of the other units
 enable                  out    CTRL.ENABLE
+chan_four_quad[c]       out    channel c's committed pll_type is PLL_FOUR_QUAD
 e5_mode                 out    E5_MODE.MODE
 e5_mode_change          out    one-cycle pulse when the mode changes
 if_rate[N_STREAMS]      out    IF offset rate per stream
