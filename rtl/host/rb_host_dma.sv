@@ -56,6 +56,7 @@ module rb_host_dma
 
   localparam int unsigned Rings = RECORD_INPUTS;
   localparam int unsigned RingW = $clog2(N_HOST_RINGS);
+  localparam int unsigned RingSlots = 1 << RingW;
   localparam int unsigned JobDepth = 8;
   localparam int unsigned JobPtrW = $clog2(JobDepth) + 1;
   localparam int unsigned PrefetchDepth = 4;
@@ -66,17 +67,26 @@ module rb_host_dma
   localparam logic [AXI_CACHE_W-1:0] CacheModifiable = AXI_CACHE_W'('b0011);
   localparam logic [AXI_PROT_W-1:0] ProtData = AXI_PROT_W'('b000);
 
-  logic [N_HOST_RINGS-1:0] burst_ready;
-  logic [AXI_ADDR_W-1:0] burst_addr[N_HOST_RINGS];
-  logic [BURST_BEATS_W-1:0] burst_beats[N_HOST_RINGS];
+  // ring status padded to every code of the ring number, so that no read passes the array's end
+  logic [RingSlots-1:0] burst_ready;
+  logic [AXI_ADDR_W-1:0] burst_addr[RingSlots];
+  logic [BURST_BEATS_W-1:0] burst_beats[RingSlots];
   // verilator lint_off UNUSEDSIGNAL
   // absent rings never request
-  logic [N_HOST_RINGS-1:0] grant;
-  logic [N_HOST_RINGS-1:0] read_req;
-  logic [N_HOST_RINGS-1:0] read_ack;
-  logic [BEAT_W-1:0] read_data[N_HOST_RINGS];
+  logic [RingSlots-1:0] grant;
+  logic [RingSlots-1:0] read_req;
+  logic [RingSlots-1:0] read_ack;
+  logic [BEAT_W-1:0] read_data[RingSlots];
   logic [N_HOST_RINGS-1:0] resp_valid;
   // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar slot = N_HOST_RINGS; slot < RingSlots; slot++) begin : g_pad
+    assign burst_ready[slot] = 1'b0;
+    assign burst_addr[slot] = '0;
+    assign burst_beats[slot] = '0;
+    assign read_ack[slot] = 1'b0;
+    assign read_data[slot] = '0;
+  end
 
   // ring writers
   for (genvar ring = 0; ring < N_HOST_RINGS; ring++) begin : g_ring

@@ -164,21 +164,24 @@ module rb_host_global
   always_comb begin
     read_data = '0;
     if (ring_access) begin
-      case (ring_reg)
-        RING_REG_BASE_LO: read_data = {ring_base_lo_q[ring_sel], RingBaseAlignW'(0)};
-        RING_REG_BASE_HI: read_data = REG_DATA_W'(ring_base_hi_q[ring_sel]);
-        RING_REG_SIZE: read_data = REG_DATA_W'(ring_size_q[ring_sel]);
-        RING_REG_WR_INDEX: read_data = {ring_wr_index[ring_sel], BEAT_OFFSET_W'(0)};
-        RING_REG_RD_INDEX: read_data = {ring_rd_q[ring_sel], BEAT_OFFSET_W'(0)};
-        RING_REG_CTRL: read_data = REG_DATA_W'(ring_enable_q[ring_sel]);
-        RING_REG_STATUS:
-        read_data = REG_DATA_W'({
-          ring_busy[ring_sel], ring_stop_resp[ring_sel], ring_stopped[ring_sel]
-        });
-        RING_REG_DROP_COUNT: read_data = ring_drop_count[ring_sel];
-        RING_REG_RECORD_COUNT: read_data = ring_record_count[ring_sel];
-        default: read_data = '0;
-      endcase
+      // the ring count is not a power of two, so the ring is chosen by comparison
+      for (int ring = 0; ring < N_HOST_RINGS; ring++) begin
+        if (ring_sel == RingSelW'(ring)) begin
+          case (ring_reg)
+            RING_REG_BASE_LO: read_data = {ring_base_lo_q[ring], RingBaseAlignW'(0)};
+            RING_REG_BASE_HI: read_data = REG_DATA_W'(ring_base_hi_q[ring]);
+            RING_REG_SIZE: read_data = REG_DATA_W'(ring_size_q[ring]);
+            RING_REG_WR_INDEX: read_data = {ring_wr_index[ring], BEAT_OFFSET_W'(0)};
+            RING_REG_RD_INDEX: read_data = {ring_rd_q[ring], BEAT_OFFSET_W'(0)};
+            RING_REG_CTRL: read_data = REG_DATA_W'(ring_enable_q[ring]);
+            RING_REG_STATUS:
+            read_data = REG_DATA_W'({ring_busy[ring], ring_stop_resp[ring], ring_stopped[ring]});
+            RING_REG_DROP_COUNT: read_data = ring_drop_count[ring];
+            RING_REG_RECORD_COUNT: read_data = ring_record_count[ring];
+            default: read_data = '0;
+          endcase
+        end
+      end
     end else if (global_index >= GLOBAL_STREAM && global_index <= GLOBAL_STREAM_LAST) begin
       case (stream_word)
         StreamCountLo: read_data = stream_written[stream_sel][REG_DATA_W-1:0];
@@ -255,44 +258,47 @@ module rb_host_global
 
       if (write) begin
         if (ring_access) begin
-          case (ring_reg)
-            RING_REG_BASE_LO, RING_REG_BASE_HI, RING_REG_SIZE: begin
-              if (ring_enable_q[ring_sel] || ring_busy[ring_sel]) begin
-                error_q <= 1'b1;
-              end else begin
-                ring_cfg_reset_q[ring_sel] <= 1'b1;
-                ring_rd_q[ring_sel] <= '0;
-                if (ring_reg == RING_REG_BASE_LO) begin
-                  ring_base_lo_q[ring_sel] <=
-                      merge_base(ring_base_lo_q[ring_sel], data, write_strobe);
-                end else if (ring_reg == RING_REG_BASE_HI) begin
-                  ring_base_hi_q[ring_sel] <=
-                      write_strobe[0] ? data[RingBaseHiW-1:0] : ring_base_hi_q[ring_sel];
-                end else if (write_strobe[0]) begin
-                  ring_size_q[ring_sel] <= data[RING_SIZE_LOG2_W-1:0] < MinSizeLog2 ?
-                      MinSizeLog2 : data[RING_SIZE_LOG2_W-1:0];
+          for (int ring = 0; ring < N_HOST_RINGS; ring++) begin
+            if (ring_sel == RingSelW'(ring)) begin
+              case (ring_reg)
+                RING_REG_BASE_LO, RING_REG_BASE_HI, RING_REG_SIZE: begin
+                  if (ring_enable_q[ring] || ring_busy[ring]) begin
+                    error_q <= 1'b1;
+                  end else begin
+                    ring_cfg_reset_q[ring] <= 1'b1;
+                    ring_rd_q[ring] <= '0;
+                    if (ring_reg == RING_REG_BASE_LO) begin
+                      ring_base_lo_q[ring] <= merge_base(ring_base_lo_q[ring], data, write_strobe);
+                    end else if (ring_reg == RING_REG_BASE_HI) begin
+                      ring_base_hi_q[ring] <=
+                              write_strobe[0] ? data[RingBaseHiW-1:0] : ring_base_hi_q[ring];
+                    end else if (write_strobe[0]) begin
+                      ring_size_q[ring] <= data[RING_SIZE_LOG2_W-1:0] < MinSizeLog2 ?
+                              MinSizeLog2 : data[RING_SIZE_LOG2_W-1:0];
+                    end
+                  end
                 end
-              end
-            end
-            RING_REG_RD_INDEX: begin
-              ring_rd_q[ring_sel] <=
-                  merge_index(ring_rd_q[ring_sel], data, write_strobe, ring_size_q[ring_sel]);
-            end
-            RING_REG_CTRL: begin
-              if (write_strobe[0]) begin
-                ring_enable_q[ring_sel] <= data[RingEnableBit];
-                if (data[RingRearmBit] && ring_stopped[ring_sel]) begin
-                  if (ring_busy[ring_sel]) error_q <= 1'b1;
-                  else ring_rearm_q[ring_sel] <= 1'b1;
+                RING_REG_RD_INDEX: begin
+                  ring_rd_q[ring] <=
+                      merge_index(ring_rd_q[ring], data, write_strobe, ring_size_q[ring]);
                 end
-                if (data[RingRearmBit] && ring_stopped[ring_sel] && ring_busy[ring_sel]) begin
-                  ring_enable_q[ring_sel] <= ring_enable_q[ring_sel];
+                RING_REG_CTRL: begin
+                  if (write_strobe[0]) begin
+                    ring_enable_q[ring] <= data[RingEnableBit];
+                    if (data[RingRearmBit] && ring_stopped[ring]) begin
+                      if (ring_busy[ring]) error_q <= 1'b1;
+                      else ring_rearm_q[ring] <= 1'b1;
+                    end
+                    if (data[RingRearmBit] && ring_stopped[ring] && ring_busy[ring]) begin
+                      ring_enable_q[ring] <= ring_enable_q[ring];
+                    end
+                  end
                 end
-              end
+                default: begin
+                end
+              endcase
             end
-            default: begin
-            end
-          endcase
+          end
         end else if (global_index >= GLOBAL_IF_RATE && global_index <= GLOBAL_IF_RATE_LAST) begin
           if (rate_high) begin
             if_rate_q[rate_sel] <= {
