@@ -1089,7 +1089,7 @@ required as soon as it is written.
      - ``rb_loop``
      - aiding switches on or off at a closed update
    * - ``c_record_dump``, ``c_record_meas``, ``c_record_symbol``,
-       ``c_record_acq``
+       ``c_record_acq``, ``c_record_dec``
      - ``rb_host_ring``
      - a record of each kind is admitted into its host ring
    * - ``c_record_dropped``

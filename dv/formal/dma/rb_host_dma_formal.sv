@@ -71,7 +71,7 @@ module rb_host_dma_formal
       .clk              (clk),
       .rst_n            (rst_n),
       .records          (records),
-      .ring_enable      (4'b0001),
+      .ring_enable      (N_HOST_RINGS'(1)),
       .ring_base        ('0),
       .ring_size_log2   ({4{5'(RING_W + 4)}}),
       .ring_rd_index    (rd_index),
