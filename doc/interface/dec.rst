@@ -334,11 +334,12 @@ job order.
 Records
 ~~~~~~~
 
-A decoded-frame record is ``2 + ceil(bits / 128)`` beats on ring
-``RING_DEC``, at most 8. The header carries ``rec_type`` 5, the channel, the
-generation, the length and the channel's ``seq``, which counts the records
-of both of its streams from 0 after each reset. A gap in ``seq`` means a
-record was dropped at the ring and counted there.
+A decoded-frame record is 8 beats on ring ``RING_DEC`` whatever its bit
+count, because every record of a host ring must have one power-of-two
+length (see the host section). The header carries ``rec_type`` 5, the
+channel, the generation, the length and the channel's ``seq``, which counts
+the records of both of its streams from 0 after each reset. A gap in ``seq``
+means a record was dropped at the ring and counted there.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +405,7 @@ record was dropped at the ring and counted there.
      - data
      - bit ``i`` of the part at bit ``i mod 128`` of beat ``2 + i / 128``,
        in order (hard decisions in symbol order, information bits from
-       ``b(0)`` or column 0); unused bits are zero
+       ``b(0)`` or column 0); unused bits and beats are zero
 
 Every field not named is zero.
 
