@@ -12,7 +12,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 include tools/tools.mk
 
 .PHONY: all lint format-check elab test coverage formal synth pnr equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
-        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search \
+        dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search dec-figures \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -150,7 +150,8 @@ gate-xreset:
 # that does not pass, including one left undecided or cut off, fails the target
 FORMAL_TASKS := dma:bmc afifo:bmc sched:commit_cover sched:bmc pick:prove lane:step_cover \
                 sched:free_cover sched:free afifo:cover split:bmc lane:step sched:cover dma:cover \
-                lane:bmc pick:top sched:commit dma:progress split:finish split:cover pick:cover
+                lane:bmc pick:top sched:commit dma:progress split:finish split:cover pick:cover \
+                dec_queue:bmc dec_queue:cover
 FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 600
 
@@ -209,6 +210,10 @@ dumplevel-cn0:
 # sync-search: Monte Carlo of the secondary-code search on prompt signs at the dump level
 sync-search:
 	python3 dv/dumplevel/sync_search.py
+
+# dec-figures: the fixed-point decoders against double-precision decoders of the same algorithms
+dec-figures:
+	python3 dv/model/dec_figures.py
 
 # mutants: every row of the mutant table; mutants-ci: rows of enabled units
 mutants:

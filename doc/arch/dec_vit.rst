@@ -7,8 +7,8 @@ trellis step a cycle through 64 add-compare-select units, writes each step's
 64 decisions into a survivor memory of 512 rows (``rb_ram_sp``, four
 128 x 64 macros) and then traces back one row a cycle from the last step to
 step 0. A job of ``s`` steps takes about ``2s + 17`` cycles from its start
-to ``done_valid``. A new job is taken only while the engine is idle, in the
-cycle of ``done_valid`` at the earliest.
+to ``done_valid``. A new job is taken only while the engine is idle and out of
+reset, in the cycle of ``done_valid`` at the earliest.
 
 Forward pass
 ^^^^^^^^^^^^
@@ -79,6 +79,8 @@ Checks
 
    * - Property
      - Rule
+   * - closed in reset
+     - ``start_ready`` is low while ``rst_n`` is low
    * - start held
      - ``start_valid`` and the start fields stay unchanged until
        ``start_ready``
@@ -98,6 +100,9 @@ Checks
    * - metric spread
      - at most 84 in a window job, and in a block job once six steps are
        done (at most 212 before)
+   * - minimum search
+     - the window cost is the smallest snapshot metric, and the traceback
+       starts from the lowest state that holds the smallest final metric
    * - saved metrics
      - every saved metric at most 84, so that seven bits hold it
 
@@ -119,11 +124,12 @@ against the decoder model, and checks that a job takes at most
      - 200 codewords of random ``k`` (1 to 506, with ``k`` = 1, 2, 114, 238
        and 506 always included), random or standard polynomials, random
        inversions and noise, random ``start_base``, and two codewords at the
-       largest metrics, where every decision is a tie
+       largest metrics, where every decision is a tie, some offered while
+       the traceback before them runs
    * - ``dec_vit_window``
      - 200 windows of streams with random ``W`` (1 to 448), each window from
        the saved metrics of the one before or now and then from zero, the
        next job offered while the traceback runs
    * - ``dec_vit_reset``
-     - 80 mixed jobs, a reset in mid-job in 30% of them, the same job then
-       offered in the first cycle after the reset
+     - 40 codewords and 40 windows, a reset in mid-job in 30% of them, the
+       same job then offered in the first cycle after the reset
