@@ -118,9 +118,11 @@ module rb_dec_queue
     end
   end
 
-  assign copy_hit = write_valid && copy_valid_q && !job_copied &&
+  // an abort in the cycle that ends the copy wins, and the job path then withholds job_copied;
+  // gating the abort with job_copied would close a loop through the job path
+  assign copy_hit = write_valid && copy_valid_q &&
       copy_stream_q == write_stream && copy_start_q == write_addr;
-  assign copy_flushed = copy_valid_q && !job_copied && !copy_hit && stream_flushed(
+  assign copy_flushed = copy_valid_q && !copy_hit && stream_flushed(
       flush_valid, flush_stream, copy_stream_q
   );
   assign job_abort = copy_hit || copy_flushed;
