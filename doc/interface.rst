@@ -37,6 +37,14 @@ Builds and parameters
      - 32
      - 4
      - channels on the L5/E5 band, numbered from ``L1_CHANNELS``
+   * - ``DEC_MEM_WORDS``
+     - 2,048
+     - 256
+     - decoder symbol memory words (the decoder's ``MEM_WORDS``)
+   * - ``DEC_JOBS``
+     - 128
+     - 16
+     - decoder job queue entries (the decoder's ``JOBS``)
 
 The full build is ``rb_top`` with default parameters. The layout build is
 ``rb_top_layout``, which sets the reduced parameters and has the same ports.
