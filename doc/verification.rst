@@ -1308,6 +1308,11 @@ the module split that followed found no copy of it. No RTL file holds that
 line. The synchronization row M040 and the loop row M044 left for the same
 reason.
 
+The host row M028 (``else ring_rearm_q[ring_sel] <= 1'b1;``, in
+``rb_host_global.sv``) left with its line when the fifth ring made the ring
+registers select their ring by comparison, and M108 was drawn from the
+host's new lines in its place.
+
 Every row is killed by its test except four survivors. Two are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
 ``tools/mutant_equiv.sh ROW`` proves a row by comparing the synthesized
