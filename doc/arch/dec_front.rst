@@ -22,8 +22,8 @@ stage 4.
    * - Stage
      - Work
    * - 0
-     - issue, state RAM read, the stream's settings and its format's
-       constants looked up
+     - issue, state RAM read, the stream's settings, its format's constants
+       and its flushed bit looked up
    * - 1
      - state word (or the state after a flush), mean used and the position of
        its highest bit, mean difference, new hard-decision history, symbol
@@ -51,9 +51,9 @@ write of stage 3. They also make sure that a stream's state is written back
 before it is read again, so no bypass is needed. Flush items and commits are
 issued without waiting. A symbol item waits behind a commit until the commit
 has left stage 3, because the commit changes the settings that stage 0
-reads. A symbol that follows a link flush of its stream sees the flush
-through a compare with the flushes in stages 1 and 2, made when it is issued,
-since those reach the flushed bits only in stage 3.
+reads. A symbol reads its stream's flushed bit when it is issued and compares
+its stream with the flushes in stages 1 to 3, which set the bits only at the
+end of stage 3.
 
 The link's items of one update (flush, stream 0 symbol, stream 1 symbol)
 arrive on three consecutive cycles and are issued on cycles 0, 1 and 3.
@@ -114,7 +114,10 @@ Frames and windows
 The position counts symbols from the start of the frame (from the candidate
 while a pattern is confirmed). A pattern frame's last symbol passes before
 its confirmation, so the index, generation and polarity of that symbol are
-kept in the pending fields until the frame is confirmed. A continuous window
+kept in the pending fields until the frame is confirmed. When the pattern is
+as long as the frame, the frame after the confirmed one also ends on the
+confirming symbol, and its job follows the first into the queue one cycle
+later. A continuous window
 ends with its last symbol, whose index, generation and polarity are kept
 likewise, and its job is made when the position in the next window reaches
 ``2D``. The window's start is then the write address less ``2W + 2D``,
@@ -145,7 +148,9 @@ flushed head leaves with ``ev_flushed``. Neither waits for the job unit.
 Overwritten and flushed jobs keep their slots until they reach the head, so
 they count toward a full queue. No job is offered while a flush or commit
 waits in the FIFO or the stages, while a job is in copy, or in a cycle with
-a symbol write.
+a symbol write, so ``job_valid`` can fall without a take. While ``rst_n`` is
+low, ``job_valid``, ``job_abort`` and ``mem_rd_ready`` are held low and no
+link item or commit is taken.
 
 Choices the specification leaves open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -156,15 +161,12 @@ Choices the specification leaves open
    * - Case
      - Outcome in this design
    * - overwritten or flushed job behind the head
-     - keeps its slot until it reaches the head
+     - keeps its slot until it reaches the head, so it counts toward a full
+       queue
    * - flush or commit while a job is copied
      - takes effect when it reaches stage 3, a few cycles after it arrived,
        and a copy that ended before that is decoded
    * - generation and polarity of a continuous window
      - those of the window's last symbol, as its index
-   * - miss count after a loss of alignment
-     - cleared
-   * - ``STREAM_STATUS`` after a flush
-     - zero until the stream's next symbol, also for ``ALIGN_NONE``
-   * - frame number of a frame dropped on a full queue or by an overwrite
+   * - frame number of a frame dropped on a full queue
      - used, so the next frame takes the next number

@@ -144,7 +144,7 @@ module rb_dec_front
   } calc_b_t;
 
   // link FIFO
-  link_op_t                                              fifo_q        [  FifoDepth];
+  link_op_t                                              fifo_q         [  FifoDepth];
   logic          [      FifoSlotW-1:0]                   fifo_rd_q;
   logic          [      FifoSlotW-1:0]                   fifo_wr_q;
   logic          [        FifoSlotW:0]                   fifo_count_q;
@@ -156,10 +156,10 @@ module rb_dec_front
   logic                                                  head_item;
 
   // per-stream flops
-  settings_t                                             settings_q    [    STREAMS];
-  front_status_t                                         status_q      [    STREAMS];
+  settings_t                                             settings_q     [    STREAMS];
+  front_status_t                                         status_q       [    STREAMS];
   logic          [        STREAMS-1:0]                   fresh_q;
-  format_info_t                                          info_q        [DEC_FORMATS];
+  format_info_t                                          info_q         [DEC_FORMATS];
 
   // stages
   stage_t                                                p1_q;
@@ -177,7 +177,8 @@ module rb_dec_front
   logic          [     StateAddrW-1:0]                   state_addr;
   front_state_t                                          state_wdata;
   logic                                                  p1_fresh;
-  logic                                                  p1_bypass_q;
+  logic                                                  p1_fresh_q;
+  front_state_t                                          ram_state;
   front_state_t                                          p1_state;
   front_status_t                                         p1_status;
 
@@ -190,6 +191,13 @@ module rb_dec_front
   logic                                                  lost;
   dec_job_t                                              new_job;
   logic          [           SymW-1:0]                   new_job_start;
+  logic                                                  make_second;
+  dec_job_t                                              second_job;
+  logic          [           SymW-1:0]                   second_start;
+  logic                                                  second_valid_q;
+  logic                                                  second_stale_q;
+  dec_job_t                                              second_job_q;
+  logic          [           SymW-1:0]                   second_start_q;
 
   // stage 4 job
   logic                                                  p4_valid_q;
@@ -219,6 +227,7 @@ module rb_dec_front
   logic                                                  ev_full;
   logic                                                  ev_overwrite;
   logic                                                  queue_flushed;
+  logic                                                  queue_abort;
 
   function automatic logic [4:0] msb_index(input logic [DEC_MEAN_W-1:0] value);
     logic [4:0] index = '0;
@@ -245,7 +254,7 @@ module rb_dec_front
                      (commit && committed == stream));
   endfunction
 
-  // arrival: stream number and magnitude
+  // stream number and magnitude on arrival
   always_comb begin
     arrival = '0;
     arrival.item_valid = symbols.valid;
@@ -304,8 +313,8 @@ module rb_dec_front
   assign head = fifo_q[fifo_rd_q];
   assign head_item = head.item_valid && !head.flush && head.item_ok;
 
-  // issue: one item in two cycles, none while an item of the same stream still has to write
-  // its state back, and none behind a commit, which changes the settings that the item reads
+  // issue at most one item in two cycles, none while an item of the same stream still has to
+  // write its state back, and none behind a commit, which changes the settings the item reads
   assign commit_ahead = (p1_q.valid && p1_q.op.commit_valid) ||
       (p2_q.valid && p2_q.op.commit_valid) || (p3_q.valid && p3_q.op.commit_valid);
   assign can_issue = !head_item || (!p1_q.item && !p3_q.item && !commit_ahead &&
@@ -334,7 +343,7 @@ module rb_dec_front
     end
   end
 
-  // stage 1: settings and the state read
+  // stage 1, settings and the state read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_q.valid  <= 1'b0;
@@ -355,11 +364,12 @@ module rb_dec_front
     end
   end
 
-  // a flush two or three stages ahead of the item has not reached the flushed bits yet, so
-  // the item compares with it when it is issued
+  // the flushed bit is read at issue, together with the flushes in stages 1 to 3, which reach
+  // the bits only at the end of stage 3
   always_ff @(posedge clk) begin
     if (pop) begin
-      p1_bypass_q <= flushes(
+      p1_fresh_q <= head.stream >= DEC_STREAM_W'(STREAMS) ||
+          fresh_q[StreamIndexW'(head.stream)] || flushes(
           head.stream,
           p1_q.valid,
           p1_q.op.item_valid && p1_q.op.flush,
@@ -377,15 +387,24 @@ module rb_dec_front
           p2_q.op.pair_stream,
           p2_q.op.commit_valid,
           p2_q.op.commit_stream
+      ) || flushes(
+          head.stream,
+          p3_q.valid,
+          p3_q.op.item_valid && p3_q.op.flush,
+          p3_q.op.stream,
+          p3_q.op.pair_ok,
+          p3_q.op.pair_stream,
+          p3_q.op.commit_valid,
+          p3_q.op.commit_stream
       );
     end
   end
 
-  assign p1_fresh = p1_q.op.stream >= DEC_STREAM_W'(STREAMS) ||
-      fresh_q[StreamIndexW'(p1_q.op.stream)] || p1_bypass_q;
+  assign p1_fresh  = p1_fresh_q;
+  assign ram_state = front_state_t'(state_rdata);
 
   always_comb begin
-    p1_state = p1_fresh ? '0 : front_state_t'(state_rdata);
+    p1_state = p1_fresh ? '0 : ram_state;
     if (p1_fresh) begin
       p1_status = '0;
       p1_status.mode = p1_q.info.align == ALIGN_NONE ? MODE_ALIGNED : MODE_SEARCH;
@@ -403,7 +422,8 @@ module rb_dec_front
     calc_a.first = p1_state.lead == '0;
     used = calc_a.first ? p1_q.op.magnitude : p1_state.mean;
     calc_a.msb = msb_index(used);
-    calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, p1_state.mean});
+    // the difference is used only after the first symbol, so it skips the flush select
+    calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, ram_state.mean});
 
     // newest decision at bit pattern_len - 1
     for (int bit_index = 0; bit_index < DEC_PATTERN_MAX; bit_index++) begin
@@ -421,7 +441,7 @@ module rb_dec_front
     calc_a.sec_match = p1_q.op.sec_idx == p1_q.info.sec_start;
   end
 
-  // stage 2: scaling, matches and positions; the symbol word is read
+  // stage 2, scaling, matches and positions, and the symbol word read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_q.valid  <= 1'b0;
@@ -488,7 +508,7 @@ module rb_dec_front
     calc_b.back = p2_calc_q.back_raw[SymW] ? wrapped : p2_calc_q.back_raw[SymW-1:0];
   end
 
-  // stage 3: alignment, state and symbol writes
+  // stage 3, alignment and the state and symbol writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p3_q.valid  <= 1'b0;
@@ -536,7 +556,10 @@ module rb_dec_front
       .make_job        (make_job),
       .lost            (lost),
       .job             (new_job),
-      .job_start       (new_job_start)
+      .job_start       (new_job_start),
+      .make_second     (make_second),
+      .second          (second_job),
+      .second_start    (second_start)
   );
 
   // the link's items of one stream never meet in stages 1 to 3, so the state is read
@@ -596,10 +619,10 @@ module rb_dec_front
     end
   end
 
-  // symbol memory: a symbol is read in stage 2 and written back in stage 3, and the
+  // a symbol word is read in stage 2 and written back in stage 3, and the
   // job unit's reads take the other cycles
   assign grant = mem_rd_valid && mem_rd_ready;
-  assign mem_rd_ready = !p2_q.active && !p3_q.active;
+  assign mem_rd_ready = rst_n && !p2_q.active && !p3_q.active;
   assign mem_en = p2_q.active || p3_q.active || mem_rd_valid;
   assign mem_we = p3_q.active;
 
@@ -640,12 +663,15 @@ module rb_dec_front
     if (grant_q) mem_rd_data <= mem_rdata;
   end
 
-  // stage 4: the job enters the queue
+  // stage 4, the job enters the queue, and a second job of the same symbol follows a cycle
+  // later, before the next item can reach stage 4
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p4_valid_q <= 1'b0;
+      p4_valid_q     <= 1'b0;
+      second_valid_q <= 1'b0;
     end else begin
-      p4_valid_q <= p3_q.active && make_job;
+      p4_valid_q     <= (p3_q.active && make_job) || second_valid_q;
+      second_valid_q <= p3_q.active && make_second;
     end
   end
 
@@ -656,6 +682,19 @@ module rb_dec_front
       p4_start_q <= new_job_start;
       p4_base_q <= p3_q.settings.base;
       p4_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
+    end else if (second_valid_q) begin
+      p4_job_q   <= second_job_q;
+      p4_start_q <= second_start_q;
+      p4_stale_q <= second_stale_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_q.active && make_second) begin
+      second_job_q <= second_job;
+      second_job_q.stream <= p3_q.op.stream;
+      second_start_q <= second_start;
+      second_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
     end
   end
 
@@ -667,9 +706,9 @@ module rb_dec_front
   // flushes waiting in the FIFO or the stages hold the head, since they mark jobs stale
   // only when they reach stage 3
   assign hold = (|fifo_flush_q) || commit_valid || (symbols.valid && symbols.item.flush) ||
-      (p1_q.valid && (p1_q.op.commit_valid || p1_q.op.flush)) ||
-      (p2_q.valid && (p2_q.op.commit_valid || p2_q.op.flush)) ||
-      (p3_q.valid && (p3_q.op.commit_valid || p3_q.op.flush));
+      (p1_q.valid && (p1_q.op.commit_valid || (p1_q.op.item_valid && p1_q.op.flush))) ||
+      (p2_q.valid && (p2_q.op.commit_valid || (p2_q.op.item_valid && p2_q.op.flush))) ||
+      (p3_q.valid && (p3_q.op.commit_valid || (p3_q.op.item_valid && p3_q.op.flush)));
 
   rb_dec_queue #(
       .JOBS       (JOBS),
@@ -689,7 +728,7 @@ module rb_dec_front
       .job_valid   (queue_valid),
       .job_ready   (job_ready),
       .job         (queue_job),
-      .job_abort   (job_abort),
+      .job_abort   (queue_abort),
       .job_copied  (job_copied),
       .ev_full     (ev_full),
       .ev_overwrite(ev_overwrite),
@@ -713,7 +752,9 @@ module rb_dec_front
     job.region.size = settings_of(queue_job.stream).size;
   end
 
-  assign job_valid = queue_valid;
+  // nothing is offered or granted while the unit is in reset, whatever its flops hold
+  assign job_valid = queue_valid && rst_n;
+  assign job_abort = queue_abort && rst_n;
 
   // events leave registered, since the overwrite compare spans every job slot
   always_ff @(posedge clk) begin
@@ -728,12 +769,19 @@ module rb_dec_front
     end
   end
 
-  // status lookup
+  // status lookup, where a flushed stream shows its state after reset, in which an enabled
+  // stream without alignment is aligned
   always_comb begin
     front_status_t looked_up;
-    looked_up   = status_of(status_stream);
+    logic enable;
+    logic [DEC_FORMAT_W-1:0] format;
+    looked_up = status_of(status_stream);
+    enable = settings_of(status_stream).enable;
+    format = settings_of(status_stream).format;
     status_next = '0;
-    if (status_stream < DEC_STREAM_W'(STREAMS) && !fresh_q[StreamIndexW'(status_stream)]) begin
+    if (status_stream < DEC_STREAM_W'(STREAMS) && fresh_q[StreamIndexW'(status_stream)]) begin
+      status_next[0] = enable && info_q[format].align == ALIGN_NONE;
+    end else begin
       status_next[0] = looked_up.mode == MODE_ALIGNED;
       status_next[1] = looked_up.inverted;
       status_next[2] = looked_up.mode == MODE_CONFIRM;

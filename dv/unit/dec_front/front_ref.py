@@ -4,7 +4,10 @@ decoder specification gives for it."""
 
 import argparse
 import random
+import sys
 from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
 
 L1_CHANNELS = 4
 E5_CHANNELS = 4
@@ -13,6 +16,7 @@ STREAMS = CHANNELS + E5_CHANNELS
 MEM_WORDS = 256
 JOBS = 16
 DEPTH = 64
+HOLD_CYCLES = 1200
 
 ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
 
@@ -83,6 +87,8 @@ class Front:
         self.lost = 0
         self.cycle = 0
         self.last_job = [-1000] * STREAMS
+        self.in_copy = None
+        self.aborts = 0
 
     def recent(self, streams, cycles=80):
         return any(self.cycle - self.last_job[s] < cycles for s in streams)
@@ -107,6 +113,10 @@ class Front:
 
     def flush_stream(self, index):
         self.streams[index].flush()
+        if self.in_copy is not None and self.in_copy["stream"] == index:
+            self.flushed += 1
+            self.aborts += 1
+            self.in_copy = None
         for entry in self.queue:
             if entry["stream"] == index and not entry["dead"]:
                 entry["stale"] = True
@@ -142,8 +152,17 @@ class Front:
         t = stream.t
         address = self.region_address(stream, t)
 
-        # protection of the oldest undecoded frame
-        for entry in self.queue:
+        # protection of the oldest undecoded frame, the one in copy first
+        copy = self.in_copy
+        if copy is not None and copy["stream"] == index:
+            if copy["start"] == address:
+                self.drops += 1
+                self.aborts += 1
+                self.in_copy = None
+            queue = []
+        else:
+            queue = self.queue
+        for entry in queue:
             if entry["stream"] == index and not entry["dead"] and not entry["stale"]:
                 if entry["start"] == address:
                     entry["dead"] = True
@@ -209,6 +228,11 @@ class Front:
                     stream.skip = True
                     stream.missed = False
                     stream.miss = 0
+                    if length == frame:
+                        # the frame whose pattern confirmed ends on the same symbol
+                        self.make_job(index, c + frame, t, stream.inverted, False)
+                        stream.frame_start = c + 2 * frame
+                        stream.skip = False
                 else:
                     self.search(stream, fmt, t, polarity)
         else:
@@ -219,9 +243,9 @@ class Front:
                     stream.miss = 0
                 else:
                     miss_now = True
-                    stream.miss += 1
+                    stream.miss = min(stream.miss + 1, 15)
                     stream.missed = True
-                    if fmt.miss_limit and stream.miss == fmt.miss_limit:
+                    if fmt.miss_limit and stream.miss >= fmt.miss_limit:
                         self.lost += 1
                         stream.missed = False
                         self.search(stream, fmt, t, polarity)
@@ -236,7 +260,7 @@ class Front:
         stream = self.streams[index]
         fmt = self.formats[stream.format]
         if stream.t == 0:
-            return 0
+            return int(bool(stream.enable) and fmt.align == ALIGN_NONE)
         if fmt.align == ALIGN_PATTERN:
             mode = stream.mode
         elif stream.s0 is None:
@@ -247,6 +271,14 @@ class Front:
         word |= int(mode == "confirm") << 2 | (stream.miss & 15) << 4
         return word | (stream.number & 0xFFFF) << 16
 
+    def reset(self):
+        self.streams = [Stream() for _ in range(STREAMS)]
+        self.queue = []
+        self.in_copy = None
+        self.drops = 0
+        self.flushed = 0
+        self.lost = 0
+
     def trim(self):
         # overwritten and flushed jobs keep their place until they reach the head, where
         # they leave without the job port
@@ -254,6 +286,20 @@ class Front:
             if not self.queue[0]["dead"]:
                 self.flushed += 1
             self.queue.pop(0)
+
+    def take(self):
+        self.trim()
+        if self.queue:
+            self.in_copy = self.queue.pop(0)
+
+    def copied(self):
+        job = self.in_copy
+        if job is not None:
+            base, size = job["region"]
+            job["soft"] = [self.memory[64 * base + (job["start_t"] + i) % (64 * size)]
+                           for i in range(job["length"])]
+            self.jobs.append(job)
+        self.in_copy = None
 
     def release(self):
         for entry in self.queue:
@@ -293,6 +339,7 @@ def scenario(kind, rng):
         formats[2] = Format(ALIGN_SECONDARY, continuous=1, frame_len=132, sec_start=7)
         plan = {0: (1, 0, 8), 4: (2, 8, 8), 8: (2, 16, 8)}
     else:
+        # stalled and reset
         formats[1] = Format(ALIGN_NONE, frame_len=40)
         formats[2] = Format(ALIGN_PATTERN, frame_len=64, pattern_len=8, miss_limit=2,
                             pattern=0x4D)
@@ -314,12 +361,34 @@ def traffic(kind, rng, formats, settings, updates):
     polarity = {ch: rng.randrange(2) for ch in channels}
     releases = []
     next_release = 2500
+    next_reset = 3000
+    next_hold = 1500
+    holds = []
     for update in range(updates):
-        if kind == "stalled" and cycle > next_release:
+        if kind in ("stalled", "reset", "hold") and cycle > next_release:
             # the job port takes jobs only in quiet gaps of the link
             releases.append(cycle)
             cycle += 600
             next_release = cycle + 8000
+            next_hold = max(next_hold, cycle + 100)
+        if kind == "hold" and cycle > next_hold:
+            # the job unit takes one job in a quiet moment and keeps it in copy while
+            # traffic goes on
+            cycle += 20
+            holds.append(cycle)
+            cycle += 20
+            next_hold = cycle + 3000 + rng.randrange(1000)
+            next_release = max(next_release, cycle + HOLD_CYCLES + 100)
+        if kind == "reset" and cycle > next_reset:
+            # a core reset in mid-traffic, then the settings again from the first cycle after it,
+            # with a link item in that cycle
+            events.append([cycle, ("X",), None])
+            cycle += 3
+            for number, (stream, (enable, fmt, base, size)) in enumerate(sorted(settings.items())):
+                events.append([cycle + number, None, (stream, enable, fmt, base, size)])
+            next_reset = cycle + 3000 + rng.randrange(2000)
+            events.append([cycle, ("S", channels[0], 0, 0, 0, 0, 0, 3), None])
+            cycle += len(settings)
         ch = rng.choice(channels)
         burst = []
         if rng.random() < 0.002:
@@ -354,13 +423,15 @@ def traffic(kind, rng, formats, settings, updates):
             burst.append(("S", ch, lobe, gen[ch], polarity[ch], sec, index[ch] + lobe, value))
         for number, item in enumerate(burst):
             events.append([cycle + number, item, None])
-        gap = 8 if kind in ("burst", "stalled") else rng.choice([8, 8, 9, 12, 20, 20, 25, 40])
+        gap = 8 if kind in ("burst", "stalled", "hold") else rng.choice([8, 8, 9, 12, 20, 20, 25, 40])
         cycle += max(gap, len(burst) + 5)
 
     # commits ride on items: a move of the region, or a disable and a later enable
     streams = sorted(settings)
     for _ in range(6):
         position = rng.randrange(len(events) // 10, len(events) * 8 // 10)
+        while events[position][1] is None or events[position][1][0] == "X":
+            position += 1
         stream = rng.choice(streams)
         enable, fmt, base, size = settings[stream]
         if rng.random() < 0.4:
@@ -368,7 +439,9 @@ def traffic(kind, rng, formats, settings, updates):
             position += 40
         events[position][2] = (stream, 1, fmt, base, size)
     events.extend([start, ("R",), None] for start in releases)
-    events.sort(key=lambda event: event[0])
+    events.extend([start, ("H",), None] for start in holds)
+    events.extend([start + HOLD_CYCLES, ("D",), None] for start in holds)
+    events.sort(key=lambda event: (event[0], event[1] is None))
     return events, cycle
 
 
@@ -376,7 +449,7 @@ def run(kind, seed, updates, out):
     rng = random.Random(seed)
     formats, settings = scenario(kind, rng)
     events, end = traffic(kind, rng, formats, settings, updates)
-    front = Front(formats, stalled=(kind == "stalled"))
+    front = Front(formats, stalled=(kind in ("stalled", "reset", "hold")))
     out.mkdir(parents=True, exist_ok=True)
     with (out / "stimulus.txt").open("w") as stimulus:
         for number, fmt in enumerate(formats):
@@ -393,6 +466,17 @@ def run(kind, seed, updates, out):
             if item is not None and item[0] == "R":
                 stimulus.write(f"R {cycle} {cycle + 600}\n")
                 front.release()
+                continue
+            if item is not None and item[0] == "H":
+                stimulus.write(f"H {cycle} {cycle + HOLD_CYCLES}\n")
+                front.take()
+                continue
+            if item is not None and item[0] == "D":
+                front.copied()
+                continue
+            if item is not None and item[0] == "X":
+                stimulus.write(f"X {cycle}\n")
+                front.reset()
                 continue
             if item is not None and item[0] == "F":
                 _, ch, gen = item
@@ -433,18 +517,90 @@ def run(kind, seed, updates, out):
             expected.write(f"W {stream} {front.status(stream):x}\n")
         expected.write(f"E {front.drops} {front.flushed} {front.lost} {len(front.jobs)}\n")
     print(f"front_ref: {kind} seed {seed}: {len(front.jobs)} jobs, {front.drops} drops, "
-          f"{front.flushed} flushed, {front.lost} lost")
+          f"{front.flushed} flushed, {front.lost} lost, {front.aborts} copies abandoned")
+
+
+def check_with_model(out):
+    """Replays the traffic through the decoder model and compares its jobs and status words
+    with the expected ones. Only traffic whose jobs are taken as they are made is replayed,
+    since the model has no clock."""
+    sys.path.insert(0, str(ROOT))
+    from dv.model import dec_stream as model_stream
+
+    model = model_stream.DecoderModel(L1_CHANNELS, E5_CHANNELS, MEM_WORDS, JOBS,
+                                      auto_decode=False)
+    for ch in range(CHANNELS):
+        model.set_four_quad(ch, 1)
+    # a convolutional code in slot 0, so that every format of the traffic is valid
+    model.reg_write(model_stream.CODE_BASE, 1 | 0x79 << 2 | 0x5B << 9)
+    model.reg_write(model_stream.CODE_BASE + 1, 10)
+    jobs = []
+    for line in (out / "stimulus.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "T":
+            number = int(fields[1])
+            word0, word1, word2 = (int(word, 16) for word in fields[2:5])
+            base = model_stream.FORMAT_BASE + 16 * number
+            for offset, word in enumerate((word0, word1, word2)):
+                model.reg_write(base + offset, word)
+            if word0 >> 2 & 1:
+                model.reg_write(base + 4, 2)
+            else:
+                model.reg_write(base + 4, min(max(word0 >> 4 & 0xFFF, 1), 768) << 12)
+        elif fields[0] == "C":
+            stream, enable, fmt, base, size = (int(word) for word in fields[2:7])
+            if not model.commit(stream, enable | fmt << 1, base | size << 16) and enable:
+                sys.exit(f"front_ref: the model refused the commit {line}")
+        elif fields[0] == "F":
+            model.link({"flush": 1, "ch": int(fields[2]), "gen": int(fields[3])})
+        elif fields[0] == "S":
+            ch, lobe, gen, polarity, sec = (int(word) for word in fields[2:7])
+            value = int(fields[8], 16)
+            value -= (value & 0x800000) << 1
+            model.link({"ch": ch, "lobe": lobe, "gen": gen, "polarity": polarity,
+                        "sec_idx": sec, "index": int(fields[7], 16), "value": value})
+        while model.queue:
+            job = model.queue.popleft()
+            stream = model.streams[job.stream]
+            if job.dropped or job.epoch != stream.epoch:
+                sys.exit(f"front_ref: the model dropped job {job}")
+            if stream.undecoded and stream.undecoded[0] is job:
+                stream.undecoded.popleft()
+            jobs.append((job.stream, 64 * job.base + job.start, job.frame, job.inverted,
+                         job.polarity, job.pattern_missed, job.index, job.gen))
+    expected = []
+    status = {}
+    for line in (out / "expected.txt").read_text().splitlines():
+        fields = line.split()
+        if fields[0] == "J":
+            expected.append(tuple(int(word) for word in fields[1:7])
+                            + (int(fields[7], 16), int(fields[8])))
+        elif fields[0] == "W":
+            status[int(fields[1])] = int(fields[2], 16)
+    if jobs != expected:
+        first = next((number for number, pair in enumerate(zip(jobs, expected))
+                      if pair[0] != pair[1]), min(len(jobs), len(expected)))
+        sys.exit(f"front_ref: the model gives {len(jobs)} jobs, the reference {len(expected)}, "
+                 f"first difference at job {first}")
+    for stream, word in status.items():
+        if model.status(model.streams[stream]) != word:
+            sys.exit(f"front_ref: the model's status of stream {stream} differs")
+    print(f"front_ref: the decoder model gives the same {len(jobs)} jobs and status words")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst"],
+    parser.add_argument("--kind", choices=["none", "pattern", "continuous", "stalled", "burst", "reset", "hold"],
                         required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--updates", type=int, default=3000)
     parser.add_argument("--out", type=Path, default=Path("cases"))
+    parser.add_argument("--model", action="store_true",
+                        help="check the expected jobs against the decoder model")
     arguments = parser.parse_args()
     run(arguments.kind, arguments.seed, arguments.updates, arguments.out)
+    if arguments.model:
+        check_with_model(arguments.out)
 
 
 if __name__ == "__main__":
