@@ -1089,7 +1089,7 @@ required as soon as it is written.
      - ``rb_loop``
      - aiding switches on or off at a closed update
    * - ``c_record_dump``, ``c_record_meas``, ``c_record_symbol``,
-       ``c_record_acq``
+       ``c_record_acq``, ``c_record_dec``
      - ``rb_host_ring``
      - a record of each kind is admitted into its host ring
    * - ``c_record_dropped``
@@ -1307,6 +1307,11 @@ dumps into the operand selection of ``rb_comb.sv`` as different lines, and
 the module split that followed found no copy of it. No RTL file holds that
 line. The synchronization row M040 and the loop row M044 left for the same
 reason.
+
+The host row M028 (``else ring_rearm_q[ring_sel] <= 1'b1;``, in
+``rb_host_global.sv``) left with its line when the fifth ring made the ring
+registers select their ring by comparison, and M108 was drawn from the
+host's new lines in its place.
 
 Every row is killed by its test except four survivors. Two are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
