@@ -239,6 +239,16 @@ module tb_top;
       .bready(m_axi_bready)
   );
 
+  // symbol link driver, forced onto the link in place of synchronization
+  logic link_valid;
+  rb_pkg::sym_item_t link_item;
+
+  tb_sym_driver link_driver (
+      .clk  (core_clk),
+      .valid(link_valid),
+      .item (link_item)
+  );
+
 `ifdef RB_TB_LOAD
   tb_load_monitor #(
       .Lanes(Lanes)
@@ -1857,6 +1867,19 @@ module tb_top;
           fields = $sscanf(line, "%s %h", command, a);
           final_check(a);
         end
+        "link_take": begin
+          $assertoff(0, dut.u_sync.u_sym_link_chk);
+          force dut.sym_link.valid = link_valid;
+          force dut.sym_link.item = link_item;
+        end
+        "link_release": begin
+          release dut.sym_link.valid;
+          release dut.sym_link.item;
+        end
+        "link": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          link_driver.send(a);
+        end
         "end": break;
         default: report($sformatf("line %0d: unknown command %s", line_number, command));
       endcase
@@ -1875,6 +1898,7 @@ module tb_top;
     load_items(dir);
     load_acq_expected(dir);
     load_meas_expected(dir);
+    link_driver.load(dir);
 
     // the design state is undefined until each reset has been held for four cycles, so the
     // bound checkers are held off until then
