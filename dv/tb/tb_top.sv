@@ -1466,6 +1466,162 @@ module tb_top;
              real'(tb_snap_pkg::sum_q) / real'(32 * words));
   endtask
 
+
+  // decoder ring: expected records from dec_records.hex, each with the link item of its frame's
+  // last symbol for the latency figure
+  localparam int unsigned MaxDecRecords = 4096;
+  localparam logic [19:0] RegDecWrIndex = 20'h0020C;
+  localparam logic [19:0] RegDecRdIndex = 20'h00210;
+  localparam logic [19:0] RegDecDropCount = 20'h0021C;
+  localparam logic [19:0] RegDecRecordCount = 20'h00220;
+  localparam logic [3:0] DecRingId = 4'd4;
+  logic [1023:0] dec_expected[MaxDecRecords];
+  logic [31:0] dec_expected_item[MaxDecRecords];
+  int unsigned dec_expected_count = 0;
+  int unsigned dec_pending[int unsigned][$];
+  logic [39:12] dec_base = '0;
+  int unsigned dec_size_log2 = 12;
+  int unsigned dec_read = 0;
+  int unsigned dec_received = 0;
+  int unsigned dec_mismatches = 0;
+  longint unsigned dec_latency[MaxDecRecords];
+  bit dec_seen[MaxDecRecords];
+
+  // cycle of the write response that made each beat of the decoder ring visible
+  longint unsigned dec_written[logic [35:0]];
+  logic [39:4] dec_burst_address[$];
+  int unsigned dec_burst_beats[$];
+
+  always @(posedge core_clk) begin
+    if (m_axi_awvalid && m_axi_awready && m_axi_awid == DecRingId) begin
+      dec_burst_address.push_back(m_axi_awaddr[39:4]);
+      dec_burst_beats.push_back(int'(m_axi_awlen) + 1);
+    end
+    if (m_axi_bvalid && m_axi_bready && m_axi_bid == DecRingId && dec_burst_address.size() != 0)
+    begin
+      for (int beat = 0; beat < dec_burst_beats[0]; beat++)
+      dec_written[dec_burst_address[0]+36'(beat)] = core_cycle;
+      void'(dec_burst_address.pop_front());
+      void'(dec_burst_beats.pop_front());
+    end
+  end
+
+  task automatic load_dec_expected(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/dec_records.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", dec_expected_count);
+    $fclose(handle);
+    if (found != 1 || dec_expected_count > MaxDecRecords) $fatal(1, "unreadable dec_records.txt");
+    if (dec_expected_count != 0) begin
+      $readmemh({dir, "/dec_records.hex"}, dec_expected);
+      $readmemh({dir, "/dec_record_items.hex"}, dec_expected_item);
+    end
+    for (int unsigned index = 0; index < dec_expected_count; index++)
+      dec_pending[record_channel(dec_expected[index][14:8])].push_back(index);
+  endtask
+
+  function automatic int unsigned dec_beats(input logic [1023:0] record);
+    return int'(record[21:18]);
+  endfunction
+
+  task automatic check_dec(input logic [1023:0] record, input longint unsigned written);
+    int unsigned channel;
+    int unsigned index;
+    logic [1023:0] want;
+    channel = record_channel(record[14:8]);
+    dec_received++;
+    if (!dec_pending.exists(channel) || dec_pending[channel].size() == 0) begin
+      report($sformatf("unexpected decoder record %s", record_key(record[37:8])));
+      return;
+    end
+    index = dec_pending[channel].pop_front();
+    want  = dec_expected[index];
+    dec_seen[index] = 1'b1;
+    if (link_driver.sent_cycle[dec_expected_item[index]] != 0)
+      dec_latency[index] = written - link_driver.sent_cycle[dec_expected_item[index]];
+    if (record !== want) begin
+      dec_mismatches++;
+      report($sformatf("decoder record %s differs from the model", record_key(record[37:8])));
+      for (int beat = 0; beat < 8; beat++)
+      if (record[128*beat+:128] !== want[128*beat+:128])
+        $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
+                 want[128*beat+:128]);
+    end
+  endtask
+
+  // records are read beat by beat as the header's length gives them; beats past it stay zero
+  task automatic drain_dec();
+    logic [31:0] write_index;
+    logic [1023:0] record;
+    logic [39:4] address;
+    int unsigned beats;
+    int unsigned moved = 0;
+    longint unsigned written;
+    checked_read(RegDecWrIndex, write_index);
+    while (dec_read != write_index) begin
+      record = '0;
+      address = {dec_base, 8'h00} | 36'(dec_read >> 4);
+      record[127:0] = memory.peek(address);
+      beats = dec_beats(record);
+      if (beats < 2 || beats > 8) begin
+        report($sformatf("decoder record at ring offset %h has %0d beats", dec_read, beats));
+        beats = 8;
+      end
+      for (int beat = 1; beat < beats; beat++) begin
+        address = {dec_base, 8'h00} | 36'(((dec_read + 16 * beat) % (1 << dec_size_log2)) >> 4);
+        record[128*beat+:128] = memory.peek(address);
+      end
+      written = dec_written.exists(address) ? dec_written[address] : core_cycle;
+      check_dec(record, written);
+      dec_read = (dec_read + 16 * beats) % (1 << dec_size_log2);
+      moved++;
+    end
+    if (moved != 0) host_write_checked(RegDecRdIndex, dec_read);
+  endtask
+
+  function automatic int unsigned dec_left(input int unsigned limit);
+    int unsigned count = 0;
+    foreach (dec_pending[channel])
+    for (int position = 0; position < dec_pending[channel].size(); position++)
+    if (dec_pending[channel][position] < limit) count++;
+    return count;
+  endfunction
+
+  // every record arrived and the ring counted them all
+  task automatic dec_final();
+    logic [31:0] value;
+    drain_dec();
+    foreach (dec_pending[channel])
+      for (int position = 0; position < dec_pending[channel].size(); position++)
+        report($sformatf("decoder record %s never arrived",
+                         record_key(dec_expected[dec_pending[channel][position]][37:8])));
+    checked_read(RegDecRecordCount, value);
+    if (value != dec_received)
+      report($sformatf("decoder RECORD_COUNT %0d, %0d records seen", value, dec_received));
+    checked_read(RegDecDropCount, value);
+    if (value != 0) report($sformatf("decoder ring DROP_COUNT %0d", value));
+    $display("decoder scoreboard: %0d records checked, %0d mismatches", dec_received,
+             dec_mismatches);
+  endtask
+
+  // latency from the link item of a frame's last symbol to the write response of its record
+  task automatic dec_latency_check(input longint unsigned limit, input int line_number);
+    longint unsigned worst = 0;
+    int unsigned measured = 0;
+    for (int unsigned index = 0; index < dec_expected_count; index++)
+    if (dec_seen[index]) begin
+      measured++;
+      if (dec_latency[index] > worst) worst = dec_latency[index];
+    end
+    $display("decoder latency: worst %0d core cycles (%0.3f ms) over %0d records", worst,
+             real'(worst) / 409.2e3, measured);
+    if (measured == 0 || worst > limit)
+      report($sformatf("line %0d: worst decoder latency %0d cycles over %0d records, limit %0d",
+                       line_number, worst, measured, limit));
+  endtask
+
   // host script
   task automatic run_script(input string dir);
     int handle;
@@ -1876,6 +2032,29 @@ module tb_top;
           release dut.sym_link.valid;
           release dut.sym_link.item;
         end
+        "dec_ring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          dec_base = {b[7:0], a[31:12]};
+          dec_size_log2 = c < 12 ? 12 : int'(c);
+          dec_read = 0;
+        end
+        "dec_records": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(a);
+          while (dec_left(b) != 0 && core_cycle < limit) begin
+            drain_dec();
+            if (dec_left(b) != 0) repeat (2000) @(posedge core_clk);
+          end
+          if (dec_left(b) != 0)
+            report($sformatf("line %0d: %0d decoder records missing after %0d cycles",
+                             line_number, dec_left(b), a));
+        end
+        "dec_drain": drain_dec();
+        "dec_final": dec_final();
+        "dec_latency": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          dec_latency_check(64'(a), line_number);
+        end
         "link": begin
           fields = $sscanf(line, "%s %h", command, a);
           link_driver.send(a);
@@ -1899,6 +2078,7 @@ module tb_top;
     load_acq_expected(dir);
     load_meas_expected(dir);
     link_driver.load(dir);
+    load_dec_expected(dir);
 
     // the design state is undefined until each reset has been held for four cycles, so the
     // bound checkers are held off until then
