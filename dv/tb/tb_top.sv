@@ -1474,6 +1474,7 @@ module tb_top;
   localparam logic [19:0] RegDecRdIndex = 20'h00210;
   localparam logic [19:0] RegDecDropCount = 20'h0021C;
   localparam logic [19:0] RegDecRecordCount = 20'h00220;
+  localparam logic [19:0] RegDecFrames = 20'h06008;
   localparam logic [3:0] DecRingId = 4'd4;
   logic [1023:0] dec_expected[MaxDecRecords];
   logic [31:0] dec_expected_item[MaxDecRecords];
@@ -1484,6 +1485,7 @@ module tb_top;
   int unsigned dec_read = 0;
   int unsigned dec_received = 0;
   int unsigned dec_mismatches = 0;
+  int unsigned dec_jobs = 0;
   longint unsigned dec_latency[MaxDecRecords];
   bit dec_seen[MaxDecRecords];
 
@@ -1532,6 +1534,7 @@ module tb_top;
     logic [1023:0] want;
     channel = record_channel(record[14:8]);
     dec_received++;
+    if (record[57]) dec_jobs++;
     if (!dec_pending.exists(channel) || dec_pending[channel].size() == 0) begin
       report($sformatf("unexpected decoder record %s", record_key(record[37:8])));
       return;
@@ -1602,6 +1605,10 @@ module tb_top;
       report($sformatf("decoder RECORD_COUNT %0d, %0d records seen", value, dec_received));
     checked_read(RegDecDropCount, value);
     if (value != 0) report($sformatf("decoder ring DROP_COUNT %0d", value));
+    checked_read(RegDecFrames, value);
+    if (value != dec_jobs)
+      report($sformatf("DEC_FRAMES %0d, %0d records flagged as a frame's last part", value,
+                       dec_jobs));
     $display("decoder scoreboard: %0d records checked, %0d mismatches", dec_received,
              dec_mismatches);
   endtask

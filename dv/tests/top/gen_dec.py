@@ -1,0 +1,832 @@
+#!/usr/bin/env python3
+"""Case folders for tb_top on the decoder: link items driven in place of synchronization, the
+host script, and the decoded-frame records expected from the decoder model."""
+
+import argparse
+import os
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from dv.model import signals  # noqa: E402
+from dv.model.lane import MASK32  # noqa: E402
+from dv.model.stimulus import STREAM_L1  # noqa: E402
+from gen_top import (PACKAGE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_IRQ_RAW,  # noqa: E402
+                     REG_IRQ_STATUS, RING_BASE_HI, RING_BASE_LO, RING_CTRL, RING_SIZE,
+                     RING_STATUS, Case, default_loop_cfg, open_loop_bpsk, reg_ring)
+
+L1_CHANNELS, E5_CHANNELS = 4, 4
+CHANNELS = L1_CHANNELS + E5_CHANNELS
+STREAMS = CHANNELS + E5_CHANNELS
+CORE_HZ = 409.2e6
+RING_DEC = 4
+IRQ_CFG_ERROR, IRQ_DEC_RING, IRQ_DEC_DROP = 1 << 8, 1 << 14, 1 << 15
+DEC_RING_BASE = 0x12_3460_0000
+RECORD_TIMEOUT = 0x2000000
+# idle cycles ahead of a flush or commit, so that the stream's last job has finished its copy
+FLUSH_GAP = 0x4000
+
+# decoder registers, by word
+DEC_UNIT, CODE_WINDOW = 0x06000, 0x50000
+DEC_INFO, DEC_ERROR, DEC_FRAMES, DEC_DROPS = 0x000, 0x001, 0x002, 0x003
+DEC_FLUSHED, DEC_LOST, DEC_FAILS, DEC_SLIPS = 0x004, 0x005, 0x006, 0x007
+DEC_ERR_REGION, DEC_ERR_FORMAT, DEC_ERR_POLARITY = 1, 2, 3
+
+ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
+SECTION_UNCODED, SECTION_INTERLEAVER, SECTION_CONTINUOUS = 0, 1, 2
+CODE_NONE, CODE_CONV, CODE_LDPC, CODE_GF64 = 0, 1, 2, 3
+G0, G1 = 0x79, 0x5B
+TAIL, DEPTH = 6, 64
+
+
+def dec_reg(word):
+    return DEC_UNIT + 4 * word
+
+
+def format_reg(f, i):
+    return dec_reg(0x040 + 16 * f + i)
+
+
+def code_reg(d, i):
+    return dec_reg(0x0C0 + 4 * d + i)
+
+
+def stream_cfg_reg(s):
+    return dec_reg(0x100 + 4 * s)
+
+
+def stream_region_reg(s):
+    return dec_reg(0x101 + 4 * s)
+
+
+def stream_status_reg(s):
+    return dec_reg(0x102 + 4 * s)
+
+
+def stream_of(ch, lobe):
+    return ch if lobe == 0 else CHANNELS + ch - L1_CHANNELS
+
+
+# formats and codes
+@dataclass
+class Section:
+    kind: int = SECTION_UNCODED
+    length: int = 0
+    rows: int = 0
+    columns: int = 0
+    by_columns: int = 0
+    two: int = 0
+    mask_split: int = 0
+    code0: int = 0
+    code1: int = 0
+    split: int = 0
+
+    def words(self):
+        return [self.kind | self.by_columns << 2 | self.two << 3 | self.mask_split << 4
+                | self.code0 << 5 | self.code1 << 8 | self.length << 12,
+                self.rows | self.columns << 16, self.split & MASK32, self.split >> 32]
+
+
+@dataclass
+class Format:
+    align: int = ALIGN_NONE
+    continuous: int = 0
+    frame_len: int = 0
+    pattern_len: int = 0
+    pattern: int = 0
+    miss_limit: int = 0
+    sec_start: int = 0
+    slip_cost: int = 0
+    slip_windows: int = 0
+    sections: list = field(default_factory=list)
+
+    def words(self):
+        words = [self.align | self.continuous << 2 | self.frame_len << 4 | self.pattern_len << 16
+                 | len(self.sections) << 24 | self.miss_limit << 28,
+                 self.pattern, self.sec_start | self.slip_cost << 16 | self.slip_windows << 28, 0]
+        for section in self.sections:
+            words += section.words()
+        return words + [0] * (16 - len(words))
+
+
+@dataclass
+class Code:
+    code_type: int = CODE_NONE
+    g0: int = G0
+    g1: int = G1
+    inv0: int = 0
+    inv1: int = 0
+    columns: int = 0
+    rows: int = 0
+    base: int = 0
+    iter_limit: int = 0
+    checks: list = None
+
+    def words(self):
+        return [self.code_type | self.g0 << 2 | self.g1 << 9 | self.inv0 << 16 | self.inv1 << 17,
+                self.columns | self.rows << 16, self.base | self.iter_limit << 16]
+
+
+def conv_encode(bits, code):
+    """Block encoding with six zero tail bits from state 0."""
+    state, out = 0, []
+    for bit in list(bits) + [0] * TAIL:
+        r = int(bit) << 6 | state
+        out.append(bin(r & code.g0).count("1") & 1 ^ code.inv0)
+        out.append(bin(r & code.g1).count("1") & 1 ^ code.inv1)
+        state = r >> 1
+    return out
+
+
+def conv_stream(bits, code):
+    """Continuous encoding, the encoder starting in state 0."""
+    state, out = 0, []
+    for bit in bits:
+        r = int(bit) << 6 | state
+        out.append(bin(r & code.g0).count("1") & 1 ^ code.inv0)
+        out.append(bin(r & code.g1).count("1") & 1 ^ code.inv1)
+        state = r >> 1
+    return out
+
+
+def ldpc_code(n, m, seed, base, iter_limit=20, info_weight=3):
+    """A random binary code with a dual-diagonal parity part, so encoding is a running sum. The
+    information columns have `info_weight` ones each, spread so that no row passes 32 entries."""
+    rng = np.random.default_rng(seed)
+    k = n - m
+    rows = [[] for _ in range(m)]
+    for column in range(k):
+        for row in rng.choice(m, size=info_weight, replace=False):
+            rows[row].append(column)
+    for row in range(m):
+        rows[row].append(k + row)
+        if row:
+            rows[row].append(k + row - 1)
+        assert len(rows[row]) <= 32
+    return Code(CODE_LDPC, columns=n, rows=m, base=base, iter_limit=iter_limit, checks=rows)
+
+
+def ldpc_encode(info, code):
+    k = code.columns - code.rows
+    word = list(info) + [0] * code.rows
+    parity = 0
+    for row, entries in enumerate(code.checks):
+        total = parity
+        for column in entries:
+            if column < k:
+                total ^= word[column]
+        word[k + row] = total
+        parity = total
+    return word
+
+
+def interleave(codeword_symbols, rows, columns, by_columns):
+    """Section symbols for codeword symbols given in read order."""
+    section = [0] * (rows * columns)
+    position = 0
+    if not by_columns:
+        for column in range(columns):
+            for row in range(rows):
+                section[row * columns + column] = codeword_symbols[position]
+                position += 1
+    else:
+        for row in range(rows):
+            for column in range(columns):
+                section[column * rows + row] = codeword_symbols[position]
+                position += 1
+    return section
+
+
+class DecCase:
+    """One decoder scenario: the host script, the link items that the testbench forces onto the
+    link, and the same writes and items in order for the model."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.top = Case(name, l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+        self.script = self.top.script
+        self.rng = np.random.default_rng(seed)
+        self.items = []
+        self.events = []
+        self.formats = {}
+        self.codes = {}
+        self.index = {}
+        self.sec_idx = {}
+        self.gen = [0] * CHANNELS
+        self.sent_bits = {}
+        self.drops = set()
+
+    # host set-up
+    def setup(self, four_quad=()):
+        script = self.script
+        script.add("link_take")
+        script.rd(REG_ID, 0x52424753)
+        script.wr(REG_CTRL, 1)
+        script.wr(REG_IRQ_ENABLE, IRQ_CFG_ERROR | IRQ_DEC_RING | IRQ_DEC_DROP)
+        script.add("show", "%x" % dec_reg(DEC_INFO))
+        script.rd(dec_reg(DEC_INFO), STREAMS, 0xFF)
+        size_log2 = 16
+        base = DEC_RING_BASE & ~((1 << size_log2) - 1)
+        script.wr(reg_ring(RING_DEC, RING_BASE_LO), base & 0xFFFFF000)
+        script.wr(reg_ring(RING_DEC, RING_BASE_HI), base >> 32)
+        script.wr(reg_ring(RING_DEC, RING_SIZE), size_log2)
+        script.wr(reg_ring(RING_DEC, RING_CTRL), 1)
+        script.add("dec_ring", "%x" % (base & MASK32), "%x" % (base >> 32), "%x" % size_log2)
+        if four_quad:
+            self.four_quad(four_quad)
+
+    def four_quad(self, channels):
+        """Commit a four-quadrant loop on L1 channels, so their chan_four_quad bits are set. The
+        channels are never started."""
+        stream = signals.l1_stream(seed=77)
+        configs = []
+        for ch in channels:
+            _, cfg, _ = open_loop_bpsk(self.top, ch, STREAM_L1, stream, 0, 31, 3, 1, 0.0)
+            configs.append((ch, cfg))
+        self.top.load_codes()
+        for ch, cfg in configs:
+            self.top.commit(ch, cfg, default_loop_cfg(pll_type=1))
+            self.events.append(("four_quad", ch, 1))
+
+    def write(self, address, value, note=None):
+        self.script.wr(address, value)
+        if DEC_UNIT <= address < DEC_UNIT + 0x1000:
+            self.events.append(("wr", (address - DEC_UNIT) >> 2, value & MASK32))
+        elif CODE_WINDOW <= address < CODE_WINDOW + 0x8000:
+            self.events.append(("wr", 0x8000 + ((address - CODE_WINDOW) >> 2), value & MASK32))
+
+    def set_code(self, slot, code):
+        self.codes[slot] = code
+        for i, word in enumerate(code.words()):
+            self.write(code_reg(slot, i), word)
+        if code.checks:
+            entry = code.base
+            for entries in code.checks:
+                for position, column in enumerate(entries):
+                    self.write(CODE_WINDOW + 4 * entry,
+                               column | int(position == len(entries) - 1) << 11)
+                    entry += 1
+
+    def set_format(self, number, fmt):
+        self.formats[number] = fmt
+        for i, word in enumerate(fmt.words()):
+            if i == 3 or word == 0 and i > 3 + 4 * len(fmt.sections):
+                continue
+            self.write(format_reg(number, i), word)
+
+    def stream(self, s, fmt_number, base, size):
+        self.write(stream_cfg_reg(s), 0)
+        self.write(stream_region_reg(s), base | size << 16)
+        self.write(stream_cfg_reg(s), 1 | fmt_number << 1)
+
+    # link items
+    def flush(self, ch, gap=8):
+        self.gen[ch] = (self.gen[ch] + 1) & 3
+        item = dict(flush=1, ch=ch, gen=self.gen[ch])
+        self.items.append((gap, item))
+        self.events.append(("item", item))
+
+    def symbol(self, ch, lobe, value, polarity=1, gap=8, sec_len=0, sec_idx=None):
+        key = (ch, lobe)
+        self.index[key] = self.index.get(key, 1000 * (ch + 1)) + 4092
+        if sec_idx is None and sec_len:
+            sec_idx = self.sec_idx.get(key, -1) + 1
+            sec_idx %= sec_len
+        self.sec_idx[key] = sec_idx or 0
+        item = dict(flush=0, ch=ch, gen=self.gen[ch], lobe=lobe, polarity=polarity,
+                    sec_idx=sec_idx or 0, index=self.index[key] & ((1 << 42) - 1),
+                    value=int(value))
+        self.items.append((gap, item))
+        self.events.append(("item", item))
+
+    def values(self, bits, esn0_db=20.0, amplitude=3000.0, invert=False):
+        """Soft link values of hard bits (bit 0 positive) at a symbol SNR."""
+        signs = 1.0 - 2.0 * np.asarray(bits, dtype=float)
+        if invert:
+            signs = -signs
+        sigma = amplitude / np.sqrt(2.0 * 10 ** (esn0_db / 10.0))
+        values = np.rint(amplitude * signs + sigma * self.rng.standard_normal(len(signs)))
+        return np.clip(values, -(1 << 23), (1 << 23) - 1).astype(np.int64)
+
+    def send(self):
+        self.script.add("link", "%x" % len(self.items))
+
+    # closing checks
+    def records(self, timeout=RECORD_TIMEOUT):
+        self.script.add("dec_records", "%x" % timeout, "%x" % 0xFFFFFFFF)
+
+    def counters(self, **counts):
+        names = dict(frames=DEC_FRAMES, drops=DEC_DROPS, flushed=DEC_FLUSHED, lost=DEC_LOST,
+                     fails=DEC_FAILS, slips=DEC_SLIPS)
+        for name, value in counts.items():
+            self.script.rd(dec_reg(names[name]), value)
+
+    def final(self):
+        self.script.add("dec_final")
+        self.script.rd(reg_ring(RING_DEC, RING_STATUS), 0, 0x7)
+
+    # expected records and files
+    def expected(self):
+        return model_records(self)
+
+    def write_files(self, directory, command):
+        records = self.expected()
+        os.makedirs(directory, exist_ok=True)
+        banner = "generated by " + command
+        self.top.write(directory, command)
+        with open(os.path.join(directory, "dec_items.txt"), "w") as handle:
+            handle.write("%d\n" % len(self.items))
+        with open(os.path.join(directory, "dec_items.hex"), "w") as handle:
+            handle.write("// %s\n" % banner)
+            for gap, item in self.items:
+                handle.write("%032x\n" % (gap << 96 | PACKAGE.pack("sym_item_t", item)))
+        last_item = {}
+        for position, (_, item) in enumerate(self.items):
+            if not item["flush"]:
+                last_item[(item["ch"], item["lobe"], item["index"])] = position
+        with open(os.path.join(directory, "dec_records.txt"), "w") as handle:
+            handle.write("%d\n" % len(records))
+        with open(os.path.join(directory, "dec_records.hex"), "w") as handle:
+            handle.write("// %s\n" % banner)
+            for record in records:
+                handle.write("%0256x\n" % record)
+        with open(os.path.join(directory, "dec_record_items.hex"), "w") as handle:
+            handle.write("// %s\n" % banner)
+            for record in records:
+                ch, lobe = (record >> 8) & 0x7F, (record >> 56) & 1
+                last_index = (record >> 64) & ((1 << 42) - 1)
+                handle.write("%08x\n" % last_item.get((ch, lobe, last_index), 0))
+        return records
+
+
+def record_fields(record):
+    return dict(ch=(record >> 8) & 0x7F, gen=(record >> 16) & 3, beats=(record >> 18) & 15,
+                seq=(record >> 22) & 0xFFFF, flags=(record >> 56) & 0xFF,
+                last_index=(record >> 64) & ((1 << 42) - 1), part=(record >> 106) & 15,
+                kind=(record >> 110) & 3, frame=(record >> 112) & 0xFFFF,
+                bits=(record >> 128) & 0x3FF, codeword=(record >> 140) & 1,
+                format=(record >> 141) & 7, section=(record >> 144) & 3,
+                syndrome_zero=(record >> 160) & 1, iterations=(record >> 161) & 31,
+                cost=(record >> 176) & 0xFFFF)
+
+
+def record_data(record):
+    bits = record_fields(record)["bits"]
+    return [(record >> (256 + i)) & 1 for i in range(bits)]
+
+
+def model_records(case):
+    """Replay the case's decoder writes and link items into the decoder model and return its
+    records, less those of frames that the case drops on purpose."""
+    try:
+        from dv.model.dec import DecoderModel
+    except ImportError as problem:
+        raise SystemExit("%s: the decoder model is not available (%s)" % (case.name, problem))
+    model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+    for event in case.events:
+        if event[0] == "wr":
+            model.write(event[1], event[2])
+        elif event[0] == "four_quad":
+            model.set_four_quad(event[1], event[2])
+        else:
+            model.item(event[1])
+    records = []
+    for record in model.records():
+        fields = record_fields(record)
+        key = (fields["ch"], fields["flags"] & 1, fields["frame"])
+        if key not in case.drops:
+            records.append(record)
+    return records
+
+
+# frame builders
+def inav_format(invertible):
+    """I/NAV-like page part: a 10-symbol pattern, then one codeword of 114 bits in an 8 by 30
+    block interleaver."""
+    return Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=10,
+                  pattern=pattern_value([0, 1, 0, 1, 1, 0, 0, 0, 0, 0]), miss_limit=3,
+                  sections=[Section(SECTION_UNCODED, length=10),
+                            Section(SECTION_INTERLEAVER, rows=8, columns=30, code0=0)])
+
+
+def fnav_format():
+    """F/NAV-like page: a 12-symbol pattern, then one codeword of 238 bits in an 8 by 61 block
+    interleaver."""
+    return Format(align=ALIGN_PATTERN, frame_len=500, pattern_len=12,
+                  pattern=pattern_value([1, 0, 1, 1, 0, 1, 1, 1, 0, 0, 0, 0]), miss_limit=3,
+                  sections=[Section(SECTION_UNCODED, length=12),
+                            Section(SECTION_INTERLEAVER, rows=8, columns=61, code0=1)])
+
+
+def pattern_value(bits):
+    """Pattern bit j is the decision of the j-th symbol of the pattern in time order."""
+    return sum(bit << j for j, bit in enumerate(bits))
+
+
+def pattern_bits(fmt):
+    return [(fmt.pattern >> j) & 1 for j in range(fmt.pattern_len)]
+
+
+def block_frame(case, fmt, rng, info_bits=None):
+    """Symbol decisions of one frame of a pattern or block format, and the data of each part."""
+    symbols, parts = [], []
+    for section in fmt.sections:
+        if section.kind == SECTION_UNCODED:
+            if not symbols and fmt.align == ALIGN_PATTERN:
+                bits = pattern_bits(fmt)[:section.length]
+                bits += list(rng.integers(0, 2, section.length - len(bits)))
+            else:
+                bits = list(rng.integers(0, 2, section.length))
+            symbols += bits
+            parts.append(bits)
+            continue
+        codewords = []
+        for number in range(1 + section.two):
+            code = case.codes[section.code1 if number else section.code0]
+            if code.code_type == CODE_CONV:
+                info = list(rng.integers(0, 2, code.columns)) if info_bits is None else info_bits
+                codewords.append(conv_encode(info, code))
+            else:
+                info = list(rng.integers(0, 2, code.columns - code.rows))
+                codewords.append(ldpc_encode(info, code))
+            parts.append(info)
+        read_order = [bit for word in codewords for bit in word]
+        symbols += interleave(read_order, section.rows, section.columns, section.by_columns)
+    return symbols + list(rng.integers(0, 2, fmt.frame_len - len(symbols))), parts
+
+
+# cases
+def case_inav(seed=11):
+    """I/NAV-like pages on E1 channels: channel 0 with polarity known, channel 1 with polarity
+    unknown and every symbol inverted, each starting mid-page so the pattern search runs."""
+    case = DecCase("dec_inav", seed)
+    case.setup()
+    conv = Code(CODE_CONV, columns=114, inv1=1)
+    case.set_code(0, conv)
+    fmt = inav_format(True)
+    case.set_format(0, fmt)
+    for ch in (0, 1):
+        case.stream(ch, 0, 16 * ch, 8)
+    streams = {}
+    for ch in (0, 1):
+        case.flush(ch)
+        frames = [block_frame(case, fmt, case.rng) for _ in range(6)]
+        symbols = [bit for frame, _ in frames for bit in frame][97:]
+        streams[ch] = case.values(symbols, invert=ch == 1)
+        case.sent_bits[ch] = frames
+    for position in range(len(streams[0])):
+        for ch in (0, 1):
+            case.symbol(ch, 0, streams[ch][position], polarity=int(ch == 0), gap=24)
+    case.send()
+    case.records()
+    case.counters(drops=0, lost=0)
+    case.script.rd(stream_status_reg(1), 0x3, 0x3)
+    case.final()
+    return case
+
+
+def case_e5(seed=12):
+    """F/NAV-like on lobe 0 and I/NAV-like on lobe 1 of E5 channel 4, items of an update in the
+    order flush, stream 0, stream 1."""
+    case = DecCase("dec_e5", seed)
+    case.setup()
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_code(1, Code(CODE_CONV, columns=238, inv1=1))
+    case.set_format(0, inav_format(True))
+    case.set_format(1, fnav_format())
+    ch = 4
+    case.stream(stream_of(ch, 0), 1, 0, 12)
+    case.stream(stream_of(ch, 1), 0, 16, 8)
+    fnav = [block_frame(case, case.formats[1], case.rng) for _ in range(4)]
+    inav = [block_frame(case, case.formats[0], case.rng) for _ in range(8)]
+    lobe0 = case.values([bit for frame, _ in fnav for bit in frame][31:])
+    lobe1 = case.values([bit for frame, _ in inav for bit in frame][5:])
+    count = min(len(lobe0), len(lobe1))
+    case.flush(ch)
+    for position in range(count):
+        case.symbol(ch, 0, lobe0[position], gap=0 if position == 0 else 24)
+        case.symbol(ch, 1, lobe1[position], gap=0)
+    case.send()
+    case.records()
+    case.counters(drops=0)
+    case.final()
+    return case
+
+
+def continuous_format(bits, align, sec_start=0, slip_cost=0, slip_windows=0):
+    return Format(align=align, continuous=1, frame_len=2 * bits, sec_start=sec_start,
+                  slip_cost=slip_cost, slip_windows=slip_windows,
+                  sections=[Section(SECTION_CONTINUOUS, code0=2)])
+
+
+def case_continuous(seed=13):
+    """CNAV-like continuous streams with secondary alignment, on channel 0 started on the first
+    symbol of a pair and on channel 1 on the second, and a data-only continuous stream on
+    channel 2 started on the second symbol of a pair with no alignment, which must slip."""
+    case = DecCase("dec_continuous", seed)
+    case.setup(four_quad=(0, 1))
+    case.set_code(2, Code(CODE_CONV, columns=100, inv1=1))
+    sec_len, window = 20, 100
+    case.set_format(0, continuous_format(window, ALIGN_SECONDARY, sec_start=7))
+    case.set_format(1, continuous_format(window, ALIGN_SECONDARY, sec_start=12))
+    case.set_format(2, continuous_format(window, ALIGN_NONE, slip_cost=24, slip_windows=2))
+    case.stream(0, 0, 0, 12)
+    case.stream(1, 1, 16, 12)
+    case.stream(2, 2, 32, 12)
+    code = case.codes[2]
+    streams = {}
+    for ch in (0, 1, 2):
+        case.flush(ch)
+        bits = list(case.rng.integers(0, 2, 8 * window))
+        encoded = conv_stream(bits, code)
+        # symbol 0 of the link is encoder symbol `offset`; the secondary index is chosen so the
+        # aligned start falls on a pair's first symbol
+        offset = {0: 6, 1: 3, 2: 1}[ch]
+        streams[ch] = case.values(encoded[offset:], esn0_db=12.0)
+        case.sent_bits[ch] = bits
+    starts = {0: 7 - 8, 1: 12 - 9}
+    for position in range(len(streams[0])):
+        for ch in (0, 1, 2):
+            if position >= len(streams[ch]):
+                continue
+            sec_idx = (position - starts[ch]) % sec_len if ch in starts else position % sec_len
+            case.symbol(ch, 0, streams[ch][position], gap=16, sec_idx=sec_idx)
+    case.send()
+    case.records()
+    case.script.add("rd_min", "%x" % dec_reg(DEC_SLIPS), "1")
+    case.final()
+    return case
+
+
+def l1c_codes(case):
+    case.set_code(3, ldpc_code(1200, 600, 301, base=0, iter_limit=25))
+    case.set_code(4, ldpc_code(548, 274, 302, base=4096, iter_limit=25))
+
+
+def l1c_format():
+    """L1C-like frame of 1,800 symbols on code 0's secondary index: 52 uncoded decisions, then a
+    38 by 46 interleaver holding two codewords split by count."""
+    return Format(align=ALIGN_SECONDARY, frame_len=1800, sec_start=0,
+                  sections=[Section(SECTION_UNCODED, length=52),
+                            Section(SECTION_INTERLEAVER, rows=38, columns=46, two=1, code0=3,
+                                    code1=4, split=1200)])
+
+
+def l1c_frames(case, ch, frames, esn0_db, first_sec=1500, gap=8):
+    fmt = case.formats[5]
+    built = [block_frame(case, fmt, case.rng) for _ in range(frames + 1)]
+    symbols = [bit for frame, _ in built for bit in frame][first_sec:]
+    values = case.values(symbols, esn0_db=esn0_db)
+    case.sent_bits[ch] = built
+    return [(values[position], (first_sec + position) % 1800) for position in range(len(values))]
+
+
+def case_l1c(seed=14, name="dec_l1c", esn0_db=8.0):
+    """L1C-like frames aligned on code 0's secondary index (1,800 chips, one symbol an epoch):
+    52 uncoded decisions and the (1200, 600) and (548, 274) codewords, split by count."""
+    case = DecCase(name, seed)
+    case.setup(four_quad=(0,))
+    l1c_codes(case)
+    case.set_format(5, l1c_format())
+    case.stream(0, 5, 0, 40)
+    case.flush(0)
+    for value, sec_idx in l1c_frames(case, 0, 2, esn0_db):
+        case.symbol(0, 0, value, gap=4, sec_idx=sec_idx)
+    case.send()
+    case.records()
+    case.counters(drops=0)
+    case.final()
+    return case
+
+
+def case_low_snr(seed=15):
+    """I/NAV-like pages and L1C-like frames at low symbol SNR, where hard decisions err and the
+    decoders correct them."""
+    case = DecCase("dec_low_snr", seed)
+    case.setup(four_quad=(2,))
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_format(0, inav_format(True))
+    l1c_codes(case)
+    case.set_format(5, l1c_format())
+    case.stream(0, 0, 0, 8)
+    case.stream(2, 5, 64, 40)
+    case.flush(0)
+    case.flush(2)
+    frames = [block_frame(case, case.formats[0], case.rng) for _ in range(8)]
+    case.sent_bits[0] = frames
+    inav = case.values([bit for frame, _ in frames for bit in frame][40:], esn0_db=1.5)
+    l1c = l1c_frames(case, 2, 2, esn0_db=2.5)
+    for position in range(max(len(inav), len(l1c))):
+        if position < len(inav):
+            case.symbol(0, 0, inav[position], gap=12)
+        if position < len(l1c):
+            case.symbol(2, 0, l1c[position][0], gap=4, sec_idx=l1c[position][1])
+    case.send()
+    case.records()
+    case.counters(drops=0)
+    case.final()
+    case.check_decoded = True
+    return case
+
+
+def case_restart(seed=16):
+    """Four flush items in mid-frame on channel 0, which wrap its generation, then a format
+    commit in mid-frame on channel 1. Each flush abandons the partial frame."""
+    case = DecCase("dec_restart", seed)
+    case.setup()
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_format(0, inav_format(True))
+    case.set_format(1, inav_format(True))
+    case.stream(0, 0, 0, 8)
+    case.stream(1, 0, 16, 8)
+    fmt = case.formats[0]
+    for restart in range(4):
+        case.flush(0, gap=FLUSH_GAP)
+        frames = [block_frame(case, fmt, case.rng) for _ in range(3)]
+        values = case.values([bit for frame, _ in frames for bit in frame][60 + 20 * restart:])
+        for value in values[:250 + 120 + 37 * restart]:
+            case.symbol(0, 0, value, gap=16)
+    case.flush(0, gap=FLUSH_GAP)
+    frames = [block_frame(case, fmt, case.rng) for _ in range(3)]
+    for value in case.values([bit for frame, _ in frames for bit in frame]):
+        case.symbol(0, 0, value, gap=16)
+    case.send()
+    case.flush(1)
+    frames = [block_frame(case, fmt, case.rng) for _ in range(5)]
+    values = case.values([bit for frame, _ in frames for bit in frame])
+    for value in values[:250 + 140]:
+        case.symbol(1, 0, value, gap=16)
+    case.send()
+    case.script.wait(FLUSH_GAP)
+    case.write(stream_cfg_reg(1), 1 | 1 << 1)
+    for value in values[250 + 140:]:
+        case.symbol(1, 0, value, gap=16)
+    case.send()
+    case.records()
+    case.final()
+    return case
+
+
+def case_overrun(seed=17):
+    """A region overwritten before its frame is copied: stream 3's long LDPC job at its
+    iteration limit holds the queue while stream 0 runs past its region at a symbol a cycle."""
+    case = DecCase("dec_overrun", seed)
+    case.setup(four_quad=(3,))
+    l1c_codes(case)
+    case.codes[3].iter_limit = 31
+    case.set_code(3, case.codes[3])
+    case.set_format(5, l1c_format())
+    plain = Format(align=ALIGN_NONE, frame_len=256,
+                   sections=[Section(SECTION_UNCODED, length=256)])
+    case.set_format(2, plain)
+    case.stream(3, 5, 64, 40)
+    case.stream(0, 2, 0, 8)
+    case.flush(3)
+    case.flush(0)
+    noise = case.values(np.zeros(1800, dtype=int), esn0_db=-20.0)
+    for position in range(1800):
+        case.symbol(3, 0, noise[position], gap=2, sec_idx=position)
+    bits = list(case.rng.integers(0, 2, 3 * 512 + 1))
+    for position, value in enumerate(case.values(bits)):
+        case.symbol(0, 0, value, gap=0)
+    # frames 0 to 4 are overwritten at symbols 512, 768, 1024, 1280 and 1536, frame 5 is kept
+    for frame in range(5):
+        case.drops.add((0, 0, frame))
+    case.send()
+    case.script.poll(REG_IRQ_RAW, IRQ_DEC_DROP, IRQ_DEC_DROP, 0x100000)
+    case.records()
+    case.counters(drops=5, fails=2)
+    case.final()
+    return case
+
+
+def case_refused(seed=18):
+    """Refused commits, one of each code, with the words kept and DEC_ERROR latched."""
+    case = DecCase("dec_refused", seed)
+    case.setup(four_quad=(0,))
+    script = case.script
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_code(6, Code(CODE_GF64, columns=100, rows=50, iter_limit=4))
+    case.set_format(0, inav_format(True))
+    case.set_format(2, continuous_format(100, ALIGN_SECONDARY))
+    bad = Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=0, sections=[
+        Section(SECTION_UNCODED, length=10)])
+    case.set_format(3, bad)
+    gf64 = Format(align=ALIGN_NONE, frame_len=400, sections=[
+        Section(SECTION_INTERLEAVER, rows=10, columns=20, code0=6)])
+    case.set_format(4, gf64)
+    case.set_format(7, Format(align=3, frame_len=100, sections=[Section(length=10)]))
+
+    def refused(s, address, value, code, keep_cfg, keep_region):
+        case.write(address, value)
+        script.rd(dec_reg(DEC_ERROR), code | s << 8, 0x7F0F)
+        script.rd(REG_IRQ_RAW, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
+        script.wr(REG_IRQ_STATUS, IRQ_CFG_ERROR)
+        script.rd(stream_cfg_reg(s), keep_cfg)
+        script.rd(stream_region_reg(s), keep_region)
+
+    case.write(stream_region_reg(5), 0 | 0 << 16)
+    refused(5, stream_cfg_reg(5), 1, DEC_ERR_REGION, 0, 0)
+    case.write(stream_region_reg(5), 2040 | 12 << 16)
+    refused(5, stream_cfg_reg(5), 1, DEC_ERR_REGION, 0, 2040 | 12 << 16)
+    case.write(stream_region_reg(5), 0 | 6 << 16)
+    refused(5, stream_cfg_reg(5), 1, DEC_ERR_REGION, 0, 6 << 16)
+    case.write(stream_region_reg(5), 0 | 12 << 16)
+    case.write(stream_cfg_reg(5), 1)
+    refused(5, stream_region_reg(5), 0 | 6 << 16, DEC_ERR_REGION, 1, 12 << 16)
+    for number in (3, 4, 7):
+        refused(5, stream_cfg_reg(5), 1 | number << 1, DEC_ERR_FORMAT, 1, 12 << 16)
+    case.write(stream_region_reg(1), 32 | 8 << 16)
+    refused(1, stream_cfg_reg(1), 1 | 2 << 1, DEC_ERR_POLARITY, 0, 32 | 8 << 16)
+    case.write(stream_cfg_reg(0), 0)
+    case.write(stream_region_reg(0), 64 | 8 << 16)
+    case.write(stream_cfg_reg(0), 1 | 2 << 1)
+    script.rd(stream_cfg_reg(0), 1 | 2 << 1)
+    script.rd(dec_reg(DEC_ERROR), DEC_ERR_POLARITY | 1 << 8, 0x7F0F)
+    script.wr(0x06FFC, 0, 2)
+    case.final()
+    return case
+
+
+def case_burst(seed=19):
+    """The worst burst of the layout build: every stream of every channel ends a frame in one
+    update, each an LDPC codeword of noise that runs to its iteration limit, and the latency
+    from each frame's last symbol to its record is held to 200 ms."""
+    case = DecCase("dec_burst", seed)
+    case.setup()
+    case.set_code(3, ldpc_code(1040, 520, 303, base=0, iter_limit=31))
+    fmt = Format(align=ALIGN_NONE, frame_len=1092, sections=[
+        Section(SECTION_UNCODED, length=52),
+        Section(SECTION_INTERLEAVER, rows=26, columns=40, code0=3)])
+    case.set_format(6, fmt)
+    for s in range(STREAMS):
+        case.stream(s, 6, 21 * s, 21)
+    for ch in range(CHANNELS):
+        case.flush(ch, gap=1)
+    values = {s: case.values(np.zeros(fmt.frame_len, dtype=int), esn0_db=-20.0)
+              for s in range(STREAMS)}
+    for position in range(fmt.frame_len):
+        for ch in range(CHANNELS):
+            case.symbol(ch, 0, values[stream_of(ch, 0)][position], gap=1)
+            if ch >= L1_CHANNELS:
+                case.symbol(ch, 1, values[stream_of(ch, 1)][position], gap=0)
+    case.send()
+    case.records(timeout=0x8000000)
+    case.script.add("dec_latency", "%x" % int(0.2 * CORE_HZ))
+    case.counters(drops=0, fails=STREAMS)
+    case.final()
+    return case
+
+
+CASES = {"inav": case_inav, "e5": case_e5, "continuous": case_continuous, "l1c": case_l1c,
+         "low_snr": case_low_snr, "restart": case_restart, "overrun": case_overrun,
+         "refused": case_refused, "burst": case_burst}
+
+
+def check_decoded(case, records):
+    """Where the model's records say a part decoded, its bits must be the bits sent."""
+    if not getattr(case, "check_decoded", False):
+        return
+    sent = {}
+    for ch, frames in case.sent_bits.items():
+        for _, parts in frames:
+            for part in parts:
+                sent.setdefault(ch, []).append(part)
+    problems = 0
+    for record in records:
+        fields = record_fields(record)
+        data = record_data(record)
+        if fields["kind"] == 2 and not fields["syndrome_zero"]:
+            continue
+        if fields["kind"] == 0:
+            continue
+        if not any(data == list(part) for part in sent.get(fields["ch"], [])):
+            problems += 1
+    if problems:
+        raise SystemExit("%s: %d decoded parts differ from the bits sent" % (case.name, problems))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--out", default=None)
+    args = parser.parse_args(argv)
+    out = args.out or str(ROOT / "dv" / "tests" / "cases" / "dec" / args.case)
+    command = "dv/tests/top/gen_dec.py --case %s" % args.case
+    case = CASES[args.case]()
+    case.script.add("final", "%x" % 0x1000)
+    records = case.write_files(out, command)
+    check_decoded(case, records)
+    print("%s: %d link items, %d expected decoder records" % (args.case, len(case.items),
+                                                              len(records)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
