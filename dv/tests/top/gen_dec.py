@@ -220,7 +220,7 @@ class DecCase:
         self.sec_idx = {}
         self.gen = [0] * CHANNELS
         self.sent_bits = {}
-        self.drops = set()
+        self.held = False
 
     # host set-up
     def setup(self, four_quad=()):
@@ -383,26 +383,26 @@ def record_data(record):
 
 def model_records(case):
     """Replay the case's decoder writes and link items into the decoder model and return its
-    records, less those of frames that the case drops on purpose."""
+    records. A case that holds the queue decodes only where it says so."""
     try:
-        from dv.model.dec import DecoderModel
+        from dv.model.dec_stream import DecoderModel
     except ImportError as problem:
         raise SystemExit("%s: the decoder model is not available (%s)" % (case.name, problem))
-    model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS)
+    model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS,
+                         auto_decode=not case.held)
     for event in case.events:
         if event[0] == "wr":
-            model.write(event[1], event[2])
+            model.reg_write(event[1], event[2])
         elif event[0] == "four_quad":
             model.set_four_quad(event[1], event[2])
+        elif event[0] == "decode":
+            model.drain()
         else:
-            model.item(event[1])
-    records = []
-    for record in model.records():
-        fields = record_fields(record)
-        key = (fields["ch"], fields["flags"] & 1, fields["frame"])
-        if key not in case.drops:
-            records.append(record)
-    return records
+            model.link(event[1])
+    model.drain()
+    case.model = model
+    return [sum(beat << (128 * position) for position, beat in enumerate(beats))
+            for beats in model.records]
 
 
 # frame builders
@@ -695,9 +695,9 @@ def case_overrun(seed=17):
     bits = list(case.rng.integers(0, 2, 3 * 512 + 1))
     for position, value in enumerate(case.values(bits)):
         case.symbol(0, 0, value, gap=0)
-    # frames 0 to 4 are overwritten at symbols 512, 768, 1024, 1280 and 1536, frame 5 is kept
-    for frame in range(5):
-        case.drops.add((0, 0, frame))
+    # frames 0 to 4 are overwritten at symbols 512, 768, 1024, 1280 and 1536 while the queue
+    # is held, frame 5 is kept
+    case.held = True
     case.send()
     case.script.poll(REG_IRQ_RAW, IRQ_DEC_DROP, IRQ_DEC_DROP, 0x100000)
     case.records()
