@@ -742,6 +742,29 @@ def case_refused(seed=18):
     refused(5, stream_region_reg(5), 0 | 6 << 16, DEC_ERR_REGION, 1, 12 << 16)
     for number in (3, 4, 7):
         refused(5, stream_cfg_reg(5), 1 | number << 1, DEC_ERR_FORMAT, 1, 12 << 16)
+    case.set_code(7, Code(CODE_LDPC, columns=300, rows=300, iter_limit=4))
+    invalid = [
+        Format(frame_len=0, sections=[Section(length=10)]),
+        Format(frame_len=100),
+        Format(frame_len=100, sections=[Section(length=0)]),
+        Format(frame_len=100, sections=[Section(length=101)]),
+        Format(frame_len=500, sections=[Section(SECTION_CONTINUOUS, code0=0)]),
+        Format(frame_len=500, sections=[Section(SECTION_INTERLEAVER, rows=50, columns=50)]),
+        Format(frame_len=500, sections=[Section(SECTION_INTERLEAVER, rows=65, columns=4,
+                                                two=1, mask_split=1, code0=0, code1=0)]),
+        Format(frame_len=500, sections=[Section(SECTION_INTERLEAVER, rows=20, columns=15,
+                                                code0=7)]),
+        Format(frame_len=500, sections=[Section(SECTION_INTERLEAVER, rows=20, columns=15,
+                                                code0=5)]),
+        Format(align=ALIGN_PATTERN, continuous=1, frame_len=200, pattern_len=8,
+               sections=[Section(SECTION_CONTINUOUS, code0=0)]),
+        Format(continuous=1, frame_len=201, sections=[Section(SECTION_CONTINUOUS, code0=0)]),
+        Format(align=ALIGN_PATTERN, frame_len=100, pattern_len=25,
+               sections=[Section(length=100)]),
+    ]
+    for fmt in invalid:
+        case.set_format(7, fmt)
+        refused(5, stream_cfg_reg(5), 1 | 7 << 1, DEC_ERR_FORMAT, 1, 12 << 16)
     case.write(stream_region_reg(1), 32 | 8 << 16)
     refused(1, stream_cfg_reg(1), 1 | 2 << 1, DEC_ERR_POLARITY, 0, 32 | 8 << 16)
     case.write(stream_cfg_reg(0), 0)
