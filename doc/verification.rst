@@ -662,6 +662,72 @@ searches at ``W`` = 256 and ``K`` = 2,048: 186,347 cycles (455 us). The score
 stage alone is tested with its inputs changed after the start
 (``sync_search_score_settings``, ``sync_search_score_window``).
 
+Decoder at the top level
+------------------------
+
+A frame at real symbol rates would take far too long to reach the decoder
+through the tracking path, so the decoder's top-level tests drive the symbol
+link themselves. The link driver ``tb_sym_driver`` is forced onto the top's
+link instance in place of the synchronization unit, and its items come from
+the case folder. Formats, code slots, the code memory, the stream words and
+the fifth ring are programmed through the AXI4-Lite port, and every record
+is read back from the AXI4 memory. The cases of
+``dv/tests/top/gen_dec.py`` replay the same register writes and link items
+into the decoder model (``dv/model/dec_stream.py``), and every decoded-frame
+record is compared with the model's bit for bit, in order per channel. The
+testbench also checks that ``DEC_FRAMES`` equals the number of records
+flagged as a frame's last part.
+
+Link items go into ``dec_items.hex``, one per line, with the idle cycles
+ahead of the item in bits 127:96 and the packed ``sym_item_t`` below. The
+expected records go into ``dec_records.hex`` (1,024 bits, beats past the
+record's length zero), with the position of the link item of each frame's
+last symbol in ``dec_record_items.hex``. The latency of a record is counted
+from that item to the write response that makes the record's last beat
+visible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Streams and events
+   * - ``dec_inav``
+     - I/NAV-like pages (10-symbol pattern, 8 by 30 interleaver, K = 7
+       code of 114 bits) on two E1 channels, one with polarity known and one
+       with polarity unknown and every symbol inverted, both starting in
+       mid-page
+   * - ``dec_e5``
+     - F/NAV-like pages on lobe 0 and I/NAV-like pages on lobe 1 of one E5
+       channel, the items of an update in the order flush, stream 0, stream 1
+   * - ``dec_continuous``
+     - CNAV-like continuous streams aligned on ``sec_start``, one started on
+       the first symbol of a pair and one on the second, and a data-only
+       stream with no alignment started on the second symbol of a pair,
+       which must slip
+   * - ``dec_l1c``
+     - L1C-like frames of 1,800 symbols on code 0's secondary index: 52
+       uncoded decisions and (1200, 600) and (548, 274) LDPC codewords in a
+       38 by 46 interleaver, split by count
+   * - ``dec_low_snr``
+     - I/NAV-like pages at an Es/N0 of 1.5 dB and L1C-like frames at 2.5 dB.
+       The generator also checks that every convolutional part and every
+       LDPC part with a zero syndrome equals the bits sent
+   * - ``dec_restart``
+     - four flush items in mid-frame, which wrap the generation, and a
+       format commit in mid-frame
+   * - ``dec_overrun``
+     - a stream that runs past its region at one symbol a cycle while an
+       LDPC job at its iteration limit holds the queue: five frames dropped,
+       ``DEC_DROPS`` and ``IRQ_DEC_DROP``
+   * - ``dec_refused``
+     - refused commits of every code (region, each invalid-format rule,
+       secondary alignment on a Costas channel), with ``DEC_ERROR``,
+       ``IRQ_CFG_ERROR`` and the kept words checked
+   * - ``dec_burst``
+     - every stream of the layout build (12) ends an LDPC frame in the same
+       update, each codeword running to its iteration limit, and the worst
+       latency is held to 200 ms
+
 Secondary-code search figures
 -----------------------------
 
