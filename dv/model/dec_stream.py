@@ -521,7 +521,8 @@ class DecoderModel:
                 self.search(stream, fmt, item, t)
                 return
             stream.misses = 0
-            self.complete(index, stream, stream.candidate, stream.candidate + frame_len - 1)
+            self.complete(index, stream, stream.candidate, stream.candidate + frame_len - 1,
+                          stream.inverted)
             stream.state = "aligned"
             stream.frame_start = stream.candidate + frame_len
             stream.skip_check = True
