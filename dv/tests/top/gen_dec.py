@@ -597,7 +597,7 @@ def case_l1c(seed=14, name="dec_l1c", esn0_db=8.0):
     case.stream(0, 5, 0, 40)
     case.flush(0)
     for value, sec_idx in l1c_frames(case, 0, 2, esn0_db):
-        case.symbol(0, 0, value, gap=4, sec_idx=sec_idx)
+        case.symbol(0, 0, value, gap=8, sec_idx=sec_idx)
     case.send()
     case.records()
     case.counters(drops=0)
