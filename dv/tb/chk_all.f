@@ -2,6 +2,9 @@
 -F ../../rtl/chk/chk_lib.f
 -F ../../rtl/chk/code_chk.f
 -F ../../rtl/chk/comb_chk.f
+-F ../../rtl/chk/dec_job_chk.f
+-F ../../rtl/chk/dec_ldpc_chk.f
+-F ../../rtl/chk/dec_vit_chk.f
 -F ../../rtl/chk/host_chk.f
 -F ../../rtl/chk/intake_chk.f
 -F ../../rtl/chk/lane_chk.f

@@ -123,7 +123,7 @@ module tb_axi_mem (
           fail($sformatf("burst %0d at %h crosses 4 KB", bursts, awaddr));
         if (awcache != 4'b0011) fail($sformatf("burst %0d has AWCACHE %b", bursts, awcache));
         if (awprot != 3'b000) fail($sformatf("burst %0d has AWPROT %b", bursts, awprot));
-        if (awid > 4'd3) fail($sformatf("burst %0d has AWID %0d", bursts, awid));
+        if (awid > 4'd4) fail($sformatf("burst %0d has AWID %0d", bursts, awid));
         burst.id = awid;
         burst.addr = awaddr;
         burst.beats = 32'(awlen) + 1;

@@ -23,12 +23,14 @@ from gen_top import (PACKAGE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_IRQ_RAW,  # 
 
 L1_CHANNELS, E5_CHANNELS = 4, 4
 CHANNELS = L1_CHANNELS + E5_CHANNELS
+# the testbench's top keeps the full build's symbol memory and queue
+MEM_WORDS, JOBS = 2048, 128
 STREAMS = CHANNELS + E5_CHANNELS
 CORE_HZ = 409.2e6
 RING_DEC = 4
 IRQ_CFG_ERROR, IRQ_DEC_RING, IRQ_DEC_DROP = 1 << 8, 1 << 14, 1 << 15
 DEC_RING_BASE = 0x12_3460_0000
-RECORD_TIMEOUT = 0x2000000
+RECORD_TIMEOUT = 1_000_000
 # idle cycles ahead of a flush or commit, so that the stream's last job has finished its copy
 FLUSH_GAP = 0x4000
 
@@ -230,7 +232,7 @@ class DecCase:
         script.wr(REG_CTRL, 1)
         script.wr(REG_IRQ_ENABLE, IRQ_CFG_ERROR | IRQ_DEC_RING | IRQ_DEC_DROP)
         script.add("show", "%x" % dec_reg(DEC_INFO))
-        script.rd(dec_reg(DEC_INFO), STREAMS, 0xFF)
+        script.rd(dec_reg(DEC_INFO), STREAMS | MEM_WORDS << 8 | (JOBS & 0xFF) << 20)
         size_log2 = 16
         base = DEC_RING_BASE & ~((1 << size_log2) - 1)
         script.wr(reg_ring(RING_DEC, RING_BASE_LO), base & 0xFFFFF000)
@@ -388,8 +390,8 @@ def model_records(case):
         from dv.model.dec_stream import DecoderModel
     except ImportError as problem:
         raise SystemExit("%s: the decoder model is not available (%s)" % (case.name, problem))
-    model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS,
-                         auto_decode=not case.held)
+    model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS, mem_words=MEM_WORDS,
+                         jobs=JOBS, auto_decode=not case.held)
     for event in case.events:
         if event[0] == "wr":
             model.reg_write(event[1], event[2])
@@ -713,6 +715,7 @@ def case_refused(seed=18):
     script = case.script
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
     case.set_code(6, Code(CODE_GF64, columns=100, rows=50, iter_limit=4))
+    case.set_code(2, Code(CODE_CONV, columns=100, inv1=1))
     case.set_format(0, inav_format(True))
     case.set_format(2, continuous_format(100, ALIGN_SECONDARY))
     bad = Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=0, sections=[
@@ -800,7 +803,7 @@ def case_burst(seed=19):
             if ch >= L1_CHANNELS:
                 case.symbol(ch, 1, values[stream_of(ch, 1)][position], gap=0)
     case.send()
-    case.records(timeout=0x8000000)
+    case.records(timeout=6_000_000)
     case.script.add("dec_latency", "%x" % int(0.2 * CORE_HZ))
     case.counters(drops=0, fails=STREAMS)
     case.final()
