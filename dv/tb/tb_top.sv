@@ -1528,6 +1528,25 @@ module tb_top;
     return int'(record[21:18]);
   endfunction
 
+  // a record that fails its check is named after any pending one equal to it but for channel,
+  // lobe and sequence number, to tell a wrong header from wrong contents
+  function automatic void dec_near(input logic [1023:0] record);
+    logic [1023:0] masked = record;
+    masked[56] = 1'b0;
+    masked[37:22] = '0;
+    masked[14:8]  = '0;
+    foreach (dec_pending[channel])
+    foreach (dec_pending[channel][position]) begin
+      logic [1023:0] want = dec_expected[dec_pending[channel][position]];
+      want[56] = 1'b0;
+      want[37:22] = '0;
+      want[14:8]  = '0;
+      if (want === masked)
+        $display("  equal but for channel, lobe and seq to %s",
+                 record_key(dec_expected[dec_pending[channel][position]][37:8]));
+    end
+  endfunction
+
   task automatic check_dec(input logic [1023:0] record, input longint unsigned written);
     int unsigned channel;
     int unsigned index;
@@ -1537,6 +1556,9 @@ module tb_top;
     if (record[57]) dec_jobs++;
     if (!dec_pending.exists(channel) || dec_pending[channel].size() == 0) begin
       report($sformatf("unexpected decoder record %s", record_key(record[37:8])));
+      for (int beat = 0; beat < dec_beats(record); beat++)
+      $display("  beat %0d got %h", beat, record[128*beat+:128]);
+      dec_near(record);
       return;
     end
     index = dec_pending[channel].pop_front();
@@ -1547,6 +1569,7 @@ module tb_top;
     if (record !== want) begin
       dec_mismatches++;
       report($sformatf("decoder record %s differs from the model", record_key(record[37:8])));
+      dec_near(record);
       for (int beat = 0; beat < 8; beat++)
       if (record[128*beat+:128] !== want[128*beat+:128])
         $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
