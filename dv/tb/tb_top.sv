@@ -1535,8 +1535,7 @@ module tb_top;
     masked[56] = 1'b0;
     masked[37:22] = '0;
     masked[14:8]  = '0;
-    foreach (dec_pending[channel])
-    foreach (dec_pending[channel][position]) begin
+    foreach (dec_pending[channel, position]) begin
       logic [1023:0] want = dec_expected[dec_pending[channel][position]];
       want[56] = 1'b0;
       want[37:22] = '0;

@@ -607,6 +607,37 @@ def case_l1c(seed=14, name="dec_l1c", esn0_db=8.0):
     return case
 
 
+def case_link_rate(seed=20):
+    """Link items in consecutive cycles: an L1C-like frame on channel 0, then I/NAV-like pages
+    on both lobes of E5 channel 4, each update's two items back to back. No region is run
+    past, so every frame must decode."""
+    case = DecCase("dec_link_rate", seed)
+    case.setup(four_quad=(0,))
+    l1c_codes(case)
+    case.set_format(5, l1c_format())
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_format(0, inav_format(True))
+    case.stream(0, 5, 0, 40)
+    case.stream(stream_of(4, 0), 0, 48, 16)
+    case.stream(stream_of(4, 1), 0, 64, 16)
+    case.flush(0)
+    for value, sec_idx in l1c_frames(case, 0, 1, 20.0)[:300 + 1800 + 20]:
+        case.symbol(0, 0, value, gap=0, sec_idx=sec_idx)
+    case.flush(4)
+    lobes = []
+    for _ in range(2):
+        frames = [block_frame(case, case.formats[0], case.rng) for _ in range(3)]
+        lobes.append(case.values([bit for frame, _ in frames for bit in frame][30:]))
+    for position in range(len(lobes[0])):
+        case.symbol(4, 0, lobes[0][position], gap=0)
+        case.symbol(4, 1, lobes[1][position], gap=0)
+    case.send()
+    case.records()
+    case.counters(drops=0)
+    case.final()
+    return case
+
+
 def case_low_snr(seed=15):
     """I/NAV-like pages and L1C-like frames at low symbol SNR, where hard decisions err and the
     decoders correct them."""
@@ -677,7 +708,8 @@ def case_restart(seed=16):
 
 def case_overrun(seed=17):
     """A region overwritten before its frame is copied: stream 3's long LDPC job at its
-    iteration limit holds the queue while stream 0 runs past its region at a symbol a cycle."""
+    iteration limit holds the queue while stream 0 runs past its region at a symbol every four
+    cycles."""
     case = DecCase("dec_overrun", seed)
     case.setup(four_quad=(3,))
     l1c_codes(case)
@@ -693,10 +725,10 @@ def case_overrun(seed=17):
     case.flush(0)
     noise = case.values(np.zeros(1800, dtype=int), esn0_db=-20.0)
     for position in range(1800):
-        case.symbol(3, 0, noise[position], gap=2, sec_idx=position)
+        case.symbol(3, 0, noise[position], gap=3, sec_idx=position)
     bits = list(case.rng.integers(0, 2, 3 * 512 + 1))
     for position, value in enumerate(case.values(bits)):
-        case.symbol(0, 0, value, gap=0)
+        case.symbol(0, 0, value, gap=3)
     # frames 0 to 4 are overwritten at symbols 512, 768, 1024, 1280 and 1536 while the queue
     # is held, frame 5 is kept
     case.held = True
@@ -794,14 +826,14 @@ def case_burst(seed=19):
     for s in range(STREAMS):
         case.stream(s, 6, 21 * s, 21)
     for ch in range(CHANNELS):
-        case.flush(ch, gap=1)
+        case.flush(ch, gap=3)
     values = {s: case.values(np.zeros(fmt.frame_len, dtype=int), esn0_db=-20.0)
               for s in range(STREAMS)}
     for position in range(fmt.frame_len):
         for ch in range(CHANNELS):
-            case.symbol(ch, 0, values[stream_of(ch, 0)][position], gap=1)
+            case.symbol(ch, 0, values[stream_of(ch, 0)][position], gap=3)
             if ch >= L1_CHANNELS:
-                case.symbol(ch, 1, values[stream_of(ch, 1)][position], gap=0)
+                case.symbol(ch, 1, values[stream_of(ch, 1)][position], gap=3)
     case.send()
     case.records(timeout=6_000_000)
     case.script.add("dec_latency", "%x" % int(0.2 * CORE_HZ))
@@ -812,7 +844,7 @@ def case_burst(seed=19):
 
 CASES = {"inav": case_inav, "e5": case_e5, "continuous": case_continuous, "l1c": case_l1c,
          "low_snr": case_low_snr, "restart": case_restart, "overrun": case_overrun,
-         "refused": case_refused, "burst": case_burst}
+         "refused": case_refused, "burst": case_burst, "link_rate": case_link_rate}
 
 
 def check_decoded(case, records):
