@@ -1528,21 +1528,22 @@ module tb_top;
     return int'(record[21:18]);
   endfunction
 
-  // a record that fails its check is named after any pending one equal to it but for channel,
+  // a record that fails its check is named after any expected one equal to it but for channel,
   // lobe and sequence number, to tell a wrong header from wrong contents
   function automatic void dec_near(input logic [1023:0] record);
     logic [1023:0] masked = record;
+    logic [1023:0] want;
     masked[56] = 1'b0;
     masked[37:22] = '0;
-    masked[14:8]  = '0;
-    foreach (dec_pending[channel, position]) begin
-      logic [1023:0] want = dec_expected[dec_pending[channel][position]];
+    masked[14:8] = '0;
+    for (int unsigned index = 0; index < dec_expected_count; index++) begin
+      want = dec_expected[index];
       want[56] = 1'b0;
       want[37:22] = '0;
-      want[14:8]  = '0;
+      want[14:8] = '0;
       if (want === masked)
         $display("  equal but for channel, lobe and seq to %s",
-                 record_key(dec_expected[dec_pending[channel][position]][37:8]));
+                 record_key(dec_expected[index][37:8]));
     end
   endfunction
 
