@@ -681,10 +681,10 @@ flagged as a frame's last part.
 Link items go into ``dec_items.hex``, one per line, with the idle cycles
 ahead of the item in bits 127:96 and the packed ``sym_item_t`` below. The
 expected records go into ``dec_records.hex`` (1,024 bits, beats past the
-record's length zero), with the position of the link item of each frame's
-last symbol in ``dec_record_items.hex``. The latency of a record is counted
-from that item to the write response that makes the record's last beat
-visible.
+record's length zero). The burst's latency is counted from the link item
+that ends the first of its frames to the write response that makes the
+ring's last record visible, which bounds the latency of every frame of the
+burst.
 
 .. list-table::
    :header-rows: 1
@@ -716,7 +716,7 @@ visible.
      - four flush items in mid-frame, which wrap the generation, and a
        format commit in mid-frame
    * - ``dec_overrun``
-     - a stream that runs past its region at one symbol a cycle while an
+     - a stream that runs past its region at a symbol every four cycles while an
        LDPC job at its iteration limit holds the queue: five frames dropped,
        ``DEC_DROPS`` and ``IRQ_DEC_DROP``
    * - ``dec_refused``
@@ -727,6 +727,10 @@ visible.
      - every stream of the layout build (12) ends an LDPC frame in the same
        update, each codeword running to its iteration limit, and the worst
        latency is held to 200 ms
+   * - ``dec_link_rate``
+     - link items in consecutive cycles, an L1C-like frame and then
+       I/NAV-like pages on both lobes of an E5 channel, with no region run
+       past
 
 Secondary-code search figures
 -----------------------------

@@ -1467,8 +1467,7 @@ module tb_top;
   endtask
 
 
-  // decoder ring: expected records from dec_records.hex, each with the link item of its frame's
-  // last symbol for the latency figure
+  // decoder ring: expected records from dec_records.hex
   localparam int unsigned MaxDecRecords = 4096;
   localparam logic [19:0] RegDecWrIndex = 20'h0020C;
   localparam logic [19:0] RegDecRdIndex = 20'h00210;
@@ -1477,7 +1476,6 @@ module tb_top;
   localparam logic [19:0] RegDecFrames = 20'h06008;
   localparam logic [3:0] DecRingId = 4'd4;
   logic [1023:0] dec_expected[MaxDecRecords];
-  logic [31:0] dec_expected_item[MaxDecRecords];
   int unsigned dec_expected_count = 0;
   int unsigned dec_pending[int unsigned][$];
   logic [39:12] dec_base = '0;
@@ -1486,8 +1484,7 @@ module tb_top;
   int unsigned dec_received = 0;
   int unsigned dec_mismatches = 0;
   int unsigned dec_jobs = 0;
-  longint unsigned dec_latency[MaxDecRecords];
-  bit dec_seen[MaxDecRecords];
+  longint unsigned dec_last_written = 0;
 
   // cycle of the write response that made each beat of the decoder ring visible
   longint unsigned dec_written[logic [35:0]];
@@ -1518,7 +1515,6 @@ module tb_top;
     if (found != 1 || dec_expected_count > MaxDecRecords) $fatal(1, "unreadable dec_records.txt");
     if (dec_expected_count != 0) begin
       $readmemh({dir, "/dec_records.hex"}, dec_expected);
-      $readmemh({dir, "/dec_record_items.hex"}, dec_expected_item);
     end
     for (int unsigned index = 0; index < dec_expected_count; index++)
       dec_pending[record_channel(dec_expected[index][14:8])].push_back(index);
@@ -1547,7 +1543,7 @@ module tb_top;
     end
   endfunction
 
-  task automatic check_dec(input logic [1023:0] record, input longint unsigned written);
+  task automatic check_dec(input logic [1023:0] record);
     int unsigned channel;
     int unsigned index;
     logic [1023:0] want;
@@ -1563,9 +1559,6 @@ module tb_top;
     end
     index = dec_pending[channel].pop_front();
     want  = dec_expected[index];
-    dec_seen[index] = 1'b1;
-    if (link_driver.sent_cycle[dec_expected_item[index]] != 0)
-      dec_latency[index] = written - link_driver.sent_cycle[dec_expected_item[index]];
     if (record !== want) begin
       dec_mismatches++;
       report($sformatf("decoder record %s differs from the model", record_key(record[37:8])));
@@ -1600,7 +1593,8 @@ module tb_top;
         record[128*beat+:128] = memory.peek(address);
       end
       written = dec_written.exists(address) ? dec_written[address] : core_cycle;
-      check_dec(record, written);
+      if (written > dec_last_written) dec_last_written = written;
+      check_dec(record);
       dec_read = (dec_read + 16 * beats) % (1 << dec_size_log2);
       moved++;
     end
@@ -1636,20 +1630,21 @@ module tb_top;
              dec_mismatches);
   endtask
 
-  // latency from the link item of a frame's last symbol to the write response of its record
-  task automatic dec_latency_check(input longint unsigned limit, input int line_number);
-    longint unsigned worst = 0;
-    int unsigned measured = 0;
-    for (int unsigned index = 0; index < dec_expected_count; index++)
-    if (dec_seen[index]) begin
-      measured++;
-      if (dec_latency[index] > worst) worst = dec_latency[index];
+  // latency of a burst whose frames all end at once, from the link item of the first frame's
+  // last symbol to the write response of the last record of the ring
+  task automatic dec_latency_check(input longint unsigned limit, input int unsigned item,
+                                   input int line_number);
+    longint unsigned worst;
+    if (dec_last_written == 0 || link_driver.sent_cycle[item] == 0) begin
+      report($sformatf("line %0d: no decoder record or link item %0d for the latency", line_number,
+                       item));
+      return;
     end
-    $display("decoder latency: worst %0d core cycles (%0.3f ms) over %0d records", worst,
-             real'(worst) / 409.2e3, measured);
-    if (measured == 0 || worst > limit)
-      report($sformatf("line %0d: worst decoder latency %0d cycles over %0d records, limit %0d",
-                       line_number, worst, measured, limit));
+    worst = dec_last_written - link_driver.sent_cycle[item];
+    $display("decoder latency: %0d records, the last %0d core cycles (%0.3f ms) after link item %0d",
+             dec_received, worst, real'(worst) / 409.2e3, item);
+    if (worst > limit)
+      report($sformatf("line %0d: decoder latency %0d cycles, limit %0d", line_number, worst, limit));
   endtask
 
   // host script
@@ -2082,8 +2077,8 @@ module tb_top;
         "dec_drain": drain_dec();
         "dec_final": dec_final();
         "dec_latency": begin
-          fields = $sscanf(line, "%s %h", command, a);
-          dec_latency_check(64'(a), line_number);
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          dec_latency_check(64'(a), b, line_number);
         end
         "link": begin
           fields = $sscanf(line, "%s %h", command, a);

@@ -348,22 +348,12 @@ class DecCase:
             handle.write("// %s\n" % banner)
             for gap, item in self.items:
                 handle.write("%032x\n" % (gap << 96 | PACKAGE.pack("sym_item_t", item)))
-        last_item = {}
-        for position, (_, item) in enumerate(self.items):
-            if not item["flush"]:
-                last_item[(item["ch"], item["lobe"], item["index"])] = position
         with open(os.path.join(directory, "dec_records.txt"), "w") as handle:
             handle.write("%d\n" % len(records))
         with open(os.path.join(directory, "dec_records.hex"), "w") as handle:
             handle.write("// %s\n" % banner)
             for record in records:
                 handle.write("%0256x\n" % record)
-        with open(os.path.join(directory, "dec_record_items.hex"), "w") as handle:
-            handle.write("// %s\n" % banner)
-            for record in records:
-                ch, lobe = (record >> 8) & 0x7F, (record >> 56) & 1
-                last_index = (record >> 64) & ((1 << 42) - 1)
-                handle.write("%08x\n" % last_item.get((ch, lobe, last_index), 0))
         return records
 
 
@@ -834,9 +824,10 @@ def case_burst(seed=19):
             case.symbol(ch, 0, values[stream_of(ch, 0)][position], gap=3)
             if ch >= L1_CHANNELS:
                 case.symbol(ch, 1, values[stream_of(ch, 1)][position], gap=3)
+    first_last = len(case.items) - STREAMS
     case.send()
     case.records(timeout=6_000_000)
-    case.script.add("dec_latency", "%x" % int(0.2 * CORE_HZ))
+    case.script.add("dec_latency", "%x" % int(0.2 * CORE_HZ), "%x" % first_last)
     case.counters(drops=0, fails=STREAMS)
     case.final()
     return case
