@@ -14,7 +14,28 @@ Failing tests
 
 A failing test stays in the suite, marked as an expected failure in its
 ``tests.yaml`` entry, so that ``make test`` reports it without failing.
-None is listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``, ``dec_low_snr``,
+       ``dec_restart``, ``dec_burst``
+     - a decoded-frame record of any stream but stream 0 carries channel 0
+       and lobe 0, and one ``seq`` counts the records of every channel.
+       Besides, the frames of channel 1 in ``dec_inav`` (inverted, polarity
+       unknown), of channel 2 in ``dec_low_snr`` and of channel 1 in
+       ``dec_restart`` decode other data than the model's
+   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``
+     - the job handoff checker ``a_job_held`` fails: a job offered to the
+       job path changes before it is taken
+   * - ``dec_overrun``
+     - the LDPC frame of channel 3 gives no record, so the queue is never
+       held, no frame is dropped and ``IRQ_DEC_DROP`` stays low
+   * - ``dec_link_rate``
+     - link items in consecutive cycles give no frame at all, with
+       ``DEC_FRAMES`` and ``DEC_DROPS`` both 0
 
 Missed targets
 --------------
@@ -29,6 +50,12 @@ Weaknesses
 
    * - Item
      - Reason
+   * - decoded-frame records at a 4 KB boundary of the ring
+     - the host's writer drops a record that would cross a 4 KB boundary,
+       which records of one length (a power of two) never do. Decoded-frame
+       records are 3 to 8 beats long, so some will cross one in normal
+       operation. The decoder's top-level tests write less than 4 KB of
+       records each and do not reach this case
    * - band limit of the model's test signals
      - the signals are sampled from ideal chips with no front-end filter, so
        at four or eight samples a chip the correlation against code delay
