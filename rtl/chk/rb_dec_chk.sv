@@ -17,7 +17,7 @@ module rb_dec_chk
     input logic                        commit_valid,
     input logic     [DEC_STREAM_W-1:0] commit_stream,
     input logic                        job_made,
-    input logic                        job_full_drop,
+    input logic                        queue_empty,
     input logic                        job_valid,
     input logic                        job_ready,
     input dec_job_t                    job,
@@ -32,6 +32,7 @@ module rb_dec_chk
     input logic                        record_valid,
     input logic                        record_ready,
     input logic                        record_last,
+    input ring_id_t                    record_ring,
     input logic     [      BEAT_W-1:0] record_data,
     input logic                        ev_drop,
     input logic                        ev_flushed,
@@ -123,13 +124,14 @@ module rb_dec_chk
   a_engines_while_decoding :
   assert property (vit_running_q || ldpc_running_q |-> decoding_q != '0);
 
-  // every job made ends in exactly one of its records, a drop or a flush count
+  // every job made ends in exactly one of its records, a drop or a flush count; a frame
+  // that meets a full queue counts as made and ends in its drop
   logic [CountW-1:0] made_q;
   logic [CountW-1:0] ends_q;
   logic [$clog2(QuietCycles+1)-1:0] quiet_q;
   logic quiet;
 
-  assign quiet = !job_valid && !in_copy_q && decoding_q == '0 && !job_made && !ev_drop
+  assign quiet = queue_empty && !in_copy_q && decoding_q == '0 && !job_made && !ev_drop
       && !ev_flushed && !ev_frame;
 
   always_ff @(posedge clk) begin
@@ -138,7 +140,7 @@ module rb_dec_chk
       ends_q  <= '0;
       quiet_q <= '0;
     end else begin
-      made_q <= made_q + CountW'(job_made) + CountW'(job_full_drop);
+      made_q <= made_q + CountW'(job_made);
       ends_q <= ends_q + CountW'(ev_frame) + CountW'(ev_drop) + CountW'(ev_flushed);
       if (!quiet) quiet_q <= '0;
       else if (quiet_q != ($bits(quiet_q))'(QuietCycles)) quiet_q <= quiet_q + 1'b1;
@@ -222,6 +224,38 @@ module rb_dec_chk
 
   a_record_order :
   assert property (header_beat |-> in_order);
+
+  // record framing: whole records of the header's length, held while not taken
+  logic [3:0] beats_q;
+  logic [3:0] length_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_q  <= '0;
+      length_q <= '0;
+    end else if (record_valid && record_ready) begin
+      beats_q <= record_last ? '0 : beats_q + 1'b1;
+      if (!in_record_q) length_q <= header.length_beats;
+    end
+  end
+
+  a_record_ring :
+  assert property (record_valid |-> record_ring == RING_DEC);
+  a_record_header :
+  assert property (record_valid && !in_record_q |-> header.rec_type == REC_DEC
+                   && header.length_beats >= 4'd2 && header.length_beats <= 4'(MAX_RECORD_BEATS));
+  a_record_length :
+  assert property (record_valid && in_record_q |-> record_last == (beats_q + 1'b1 == length_q));
+  a_record_first_not_last :
+  assert property (record_valid && !in_record_q |-> !record_last);
+  a_record_held :
+  assert property (record_valid && !record_ready |=> record_valid && $stable(
+      record_data
+  ) && $stable(
+      record_last
+  ));
+  a_record_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !record_valid);
 
   // drop interrupt
   a_irq_drop :

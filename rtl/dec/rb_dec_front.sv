@@ -177,8 +177,11 @@ module rb_dec_front
   logic          [     StateAddrW-1:0]                   state_addr;
   front_state_t                                          state_wdata;
   logic                                                  p1_fresh;
+  logic                                                  p1_bypass_q;
   front_state_t                                          p1_state;
   front_status_t                                         p1_status;
+
+  logic          [               31:0]                   status_next;
 
   // stage 3 decision
   front_state_t                                          next_state;
@@ -215,6 +218,7 @@ module rb_dec_front
   dec_job_t                                              queue_job;
   logic                                                  ev_full;
   logic                                                  ev_overwrite;
+  logic                                                  queue_flushed;
 
   function automatic logic [4:0] msb_index(input logic [DEC_MEAN_W-1:0] value);
     logic [4:0] index = '0;
@@ -226,6 +230,10 @@ module rb_dec_front
 
   function automatic settings_t settings_of(input logic [DEC_STREAM_W-1:0] stream);
     return stream < DEC_STREAM_W'(STREAMS) ? settings_q[StreamIndexW'(stream)] : '0;
+  endfunction
+
+  function automatic front_status_t status_of(input logic [DEC_STREAM_W-1:0] stream);
+    return stream < DEC_STREAM_W'(STREAMS) ? status_q[StreamIndexW'(stream)] : '0;
   endfunction
 
   // a link flush or commit of the stage names the stream
@@ -347,32 +355,42 @@ module rb_dec_front
     end
   end
 
-  assign p1_fresh = fresh_q[StreamIndexW'(p1_q.op.stream)] || flushes(
-      p1_q.op.stream,
-      p2_q.valid,
-      p2_q.op.item_valid && p2_q.op.flush,
-      p2_q.op.stream,
-      p2_q.op.pair_ok,
-      p2_q.op.pair_stream,
-      p2_q.op.commit_valid,
-      p2_q.op.commit_stream
-  ) || flushes(
-      p1_q.op.stream,
-      p3_q.valid,
-      p3_q.op.item_valid && p3_q.op.flush,
-      p3_q.op.stream,
-      p3_q.op.pair_ok,
-      p3_q.op.pair_stream,
-      p3_q.op.commit_valid,
-      p3_q.op.commit_stream
-  );
+  // a flush two or three stages ahead of the item has not reached the flushed bits yet, so
+  // the item compares with it when it is issued
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      p1_bypass_q <= flushes(
+          head.stream,
+          p1_q.valid,
+          p1_q.op.item_valid && p1_q.op.flush,
+          p1_q.op.stream,
+          p1_q.op.pair_ok,
+          p1_q.op.pair_stream,
+          p1_q.op.commit_valid,
+          p1_q.op.commit_stream
+      ) || flushes(
+          head.stream,
+          p2_q.valid,
+          p2_q.op.item_valid && p2_q.op.flush,
+          p2_q.op.stream,
+          p2_q.op.pair_ok,
+          p2_q.op.pair_stream,
+          p2_q.op.commit_valid,
+          p2_q.op.commit_stream
+      );
+    end
+  end
+
+  assign p1_fresh = p1_q.op.stream >= DEC_STREAM_W'(STREAMS) ||
+      fresh_q[StreamIndexW'(p1_q.op.stream)] || p1_bypass_q;
 
   always_comb begin
-    p1_state  = p1_fresh ? '0 : front_state_t'(state_rdata);
-    p1_status = status_q[StreamIndexW'(p1_q.op.stream)];
+    p1_state = p1_fresh ? '0 : front_state_t'(state_rdata);
     if (p1_fresh) begin
       p1_status = '0;
       p1_status.mode = p1_q.info.align == ALIGN_NONE ? MODE_ALIGNED : MODE_SEARCH;
+    end else begin
+      p1_status = status_of(p1_q.op.stream);
     end
   end
 
@@ -633,9 +651,10 @@ module rb_dec_front
 
   always_ff @(posedge clk) begin
     if (p3_q.active && make_job) begin
-      p4_job_q   <= new_job;
+      p4_job_q <= new_job;
+      p4_job_q.stream <= p3_q.op.stream;
       p4_start_q <= new_job_start;
-      p4_base_q  <= p3_q.settings.base;
+      p4_base_q <= p3_q.settings.base;
       p4_stale_q <= p3_q.op.commit_valid && p3_q.op.commit_stream == p3_q.op.stream;
     end
   end
@@ -667,7 +686,6 @@ module rb_dec_front
       .write_stream(p3_q.op.stream),
       .write_addr  (p3_calc_q.abs_addr),
       .hold        (hold),
-      .block_take  (p3_q.active),
       .job_valid   (queue_valid),
       .job_ready   (job_ready),
       .job         (queue_job),
@@ -675,7 +693,7 @@ module rb_dec_front
       .job_copied  (job_copied),
       .ev_full     (ev_full),
       .ev_overwrite(ev_overwrite),
-      .ev_flushed  (ev_flushed)
+      .ev_flushed  (queue_flushed)
   );
 
   // the job's settings are the stream's own, since any change since the job was made
@@ -696,23 +714,37 @@ module rb_dec_front
   end
 
   assign job_valid = queue_valid;
-  assign ev_drop   = ev_full || ev_overwrite;
-  assign ev_lost   = p3_q.active && lost;
 
-  // status lookup
+  // events leave registered, since the overwrite compare spans every job slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status_word <= '0;
-    end else if (status_stream >= DEC_STREAM_W'(STREAMS) || fresh_q[StreamIndexW'(status_stream)]) begin
-      status_word <= '0;
+      ev_drop    <= 1'b0;
+      ev_flushed <= 1'b0;
+      ev_lost    <= 1'b0;
     end else begin
-      status_word <= '0;
-      status_word[0] <= status_q[StreamIndexW'(status_stream)].mode == MODE_ALIGNED;
-      status_word[1] <= status_q[StreamIndexW'(status_stream)].inverted;
-      status_word[2] <= status_q[StreamIndexW'(status_stream)].mode == MODE_CONFIRM;
-      status_word[7:4] <= status_q[StreamIndexW'(status_stream)].miss;
-      status_word[31:16] <= status_q[StreamIndexW'(status_stream)].frame;
+      ev_drop    <= ev_full || ev_overwrite;
+      ev_flushed <= queue_flushed;
+      ev_lost    <= p3_q.active && lost;
     end
+  end
+
+  // status lookup
+  always_comb begin
+    front_status_t looked_up;
+    looked_up   = status_of(status_stream);
+    status_next = '0;
+    if (status_stream < DEC_STREAM_W'(STREAMS) && !fresh_q[StreamIndexW'(status_stream)]) begin
+      status_next[0] = looked_up.mode == MODE_ALIGNED;
+      status_next[1] = looked_up.inverted;
+      status_next[2] = looked_up.mode == MODE_CONFIRM;
+      status_next[7:4] = looked_up.miss;
+      status_next[31:16] = looked_up.frame;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_word <= '0;
+    else status_word <= status_next;
   end
 
 endmodule

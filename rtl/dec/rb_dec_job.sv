@@ -107,6 +107,9 @@ module rb_dec_job
   logic [DEC_BUF_ADDR_W-4:0] feed_waddr;
   logic [31:0] feed_wdata;
   logic [Parts-1:0][DEC_BUF_ADDR_W-1:0] part_base;
+  logic [(1<<PartW)-1:0][DEC_BUF_ADDR_W-1:0] part_base_padded;
+
+  assign part_base_padded = $bits(part_base_padded)'(part_base);
   logic copy_abort;
 
   assign copy_abort = state_q == JOB_COPY && job_abort;
@@ -149,7 +152,8 @@ module rb_dec_job
 
   assign next_codeword = section_q_cfg.kind == SECTION_INTERLEAVER && section_q_cfg.two &&
       !codeword_q;
-  assign last_part = continuous_q || (section_q == format.ctrl.sections - 2'd1 && !next_codeword);
+  assign last_part = continuous_q || !next_codeword && (section_q == format.ctrl.sections - 2'd1 ||
+      section_q == 2'(DEC_SECTIONS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,11 +175,16 @@ module rb_dec_job
     end
   end
 
+  dec_section_t [3:0] sections;
+  dec_section_ctrl_t section_ctrl;
+
+  assign sections = {$bits(dec_section_t)'(0), format.sections};
+  assign section_ctrl = sections[section_q].ctrl;
+
   always_ff @(posedge clk) begin
     if (state_q == JOB_SELECT) begin
-      section_q_cfg <= format.sections[section_q].ctrl;
-      code_q <= codes[codeword_q ? format.sections[section_q].ctrl.code1 :
-          format.sections[section_q].ctrl.code0];
+      section_q_cfg <= section_ctrl;
+      code_q <= codes[codeword_q?section_ctrl.code1 : section_ctrl.code0];
       continuous_q <= format.ctrl.continuous;
     end
   end
@@ -207,7 +216,7 @@ module rb_dec_job
 
   always_ff @(posedge clk) begin
     if (state_q == JOB_PART) begin
-      base_q <= part_base[part_q];
+      base_q <= part_base_padded[part_q];
       if (continuous_q) begin
         bits_q  <= window_bits;
         steps_q <= VIT_STEP_W'(window_bits) + VIT_STEP_W'(VIT_DEPTH);
@@ -242,7 +251,7 @@ module rb_dec_job
       .rst_n       (rst_n),
       .load        (state_q == JOB_PART && continuous_q),
       .stream      (job_q.stream),
-      .first_window(job_q.frame == '0),
+      .frame       (job_q.frame),
       .phase       (window_phase),
       .zero        (window_zero),
       .slipped     (window_slipped),
@@ -398,7 +407,9 @@ module rb_dec_job
     end
   end
 
-  assign ev_fail = state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid &&
+  logic fail;
+
+  assign fail = state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid &&
       !ldpc_done_syndrome_zero;
 
   // record
@@ -452,7 +463,16 @@ module rb_dec_job
       .record     (record)
   );
 
-  assign ev_frame = state_q == JOB_RECORD && record_sent && last_part_q;
+  // event pulses, a cycle late
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev_frame <= 1'b0;
+      ev_fail  <= 1'b0;
+    end else begin
+      ev_frame <= state_q == JOB_RECORD && record_sent && last_part_q;
+      ev_fail  <= fail;
+    end
+  end
 
   // sequence
   always_comb begin

@@ -23,7 +23,6 @@ module rb_dec_queue
     input logic [DEC_SYM_ADDR_W-1:0] write_addr,
 
     input logic hold,
-    input logic block_take,
 
     output logic     job_valid,
     input  logic     job_ready,
@@ -66,6 +65,8 @@ module rb_dec_queue
   // verilator lint_off UNUSEDSIGNAL
   slot_data_t                      offer_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic       [  DEC_STREAM_W-1:0] offer_stream_q;
+  logic       [DEC_SYM_ADDR_W-1:0] offer_start_q;
 
   logic                            copy_valid_q;
   logic       [  DEC_STREAM_W-1:0] copy_stream_q;
@@ -92,10 +93,12 @@ module rb_dec_queue
   slot_data_t                      ram_wdata;
   logic       [         DataW-1:0] ram_rdata;
 
-  function automatic logic stream_flushed(input logic [DEC_STREAM_W-1:0] stream);
+  function automatic logic stream_flushed(input logic [FLUSH_PORTS-1:0] valid,
+                                          input logic [FLUSH_PORTS-1:0][DEC_STREAM_W-1:0] streams,
+                                          input logic [DEC_STREAM_W-1:0] stream);
     logic found = 1'b0;
     for (int port = 0; port < FLUSH_PORTS; port++) begin
-      found |= flush_valid[port] && flush_stream[port] == stream;
+      found |= valid[port] && streams[port] == stream;
     end
     return found;
   endfunction
@@ -104,12 +107,12 @@ module rb_dec_queue
   assign full = count_q == CountW'(JOBS);
   assign accept = enq_valid && !full;
   assign ev_full = enq_valid && full;
-  assign enq_flushed = enq_stale || stream_flushed(enq_job.stream);
+  assign enq_flushed = enq_stale || stream_flushed(flush_valid, flush_stream, enq_job.stream);
 
   // overwrite and flush compares
   always_comb begin
     for (int slot = 0; slot < JOBS; slot++) begin
-      flushed[slot] = stream_flushed(stream_q[slot]);
+      flushed[slot] = stream_flushed(flush_valid, flush_stream, stream_q[slot]);
       hit[slot] = write_valid && used_q[slot] && !dead_q[slot] && !stale_q[slot] &&
           stream_q[slot] == write_stream && start_q[slot] == write_addr;
     end
@@ -117,7 +120,9 @@ module rb_dec_queue
 
   assign copy_hit = write_valid && copy_valid_q && !job_copied &&
       copy_stream_q == write_stream && copy_start_q == write_addr;
-  assign copy_flushed = copy_valid_q && !job_copied && !copy_hit && stream_flushed(copy_stream_q);
+  assign copy_flushed = copy_valid_q && !job_copied && !copy_hit && stream_flushed(
+      flush_valid, flush_stream, copy_stream_q
+  );
   assign job_abort = copy_hit || copy_flushed;
   assign ev_overwrite = (|hit) || copy_hit;
 
@@ -128,8 +133,9 @@ module rb_dec_queue
   assign head_free = head_used && !read_pending_q;
   assign drop_dead = head_free && head_dead;
   assign drop_stale = head_free && !head_dead && head_stale && !hold;
+  // no job is offered in the cycle of a symbol write, which may overwrite it
   assign job_valid = head_used && loaded_q && !head_dead && !head_stale && !hold &&
-      !copy_valid_q && !block_take;
+      !copy_valid_q && !write_valid;
   assign take = job_valid && job_ready;
   assign pop = take || drop_dead || drop_stale;
   assign ev_flushed = drop_stale || copy_flushed;
@@ -140,8 +146,8 @@ module rb_dec_queue
 
   always_comb begin
     job = '0;
-    job.stream = stream_q[head_q];
-    job.start = start_q[head_q];
+    job.stream = offer_stream_q;
+    job.start = offer_start_q;
     job.gen = offer_q.gen;
     job.frame = offer_q.frame;
     job.last_index = offer_q.last_index;
@@ -219,8 +225,13 @@ module rb_dec_queue
     end
   end
 
+  // the slot's fields are copied with its RAM word, so the offer comes from registers
   always_ff @(posedge clk) begin
-    if (read_pending_q) offer_q <= slot_data_t'(ram_rdata);
+    if (read_pending_q) begin
+      offer_q        <= slot_data_t'(ram_rdata);
+      offer_stream_q <= stream_q[head_q];
+      offer_start_q  <= start_q[head_q];
+    end
   end
 
   // job in copy
@@ -236,8 +247,8 @@ module rb_dec_queue
 
   always_ff @(posedge clk) begin
     if (take) begin
-      copy_stream_q <= stream_q[head_q];
-      copy_start_q  <= start_q[head_q];
+      copy_stream_q <= offer_stream_q;
+      copy_start_q  <= offer_start_q;
     end
   end
 

@@ -9,7 +9,13 @@ metrics are the simple functions below, shared with tb_dec_job.sv.
 
 import argparse
 import random
+import sys
 from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT))
+
+from dv.model.dec_stream import codeword_shares, record_beats  # noqa: E402
 
 L1_CHANNELS = 4
 E5_CHANNELS = 4
@@ -52,17 +58,6 @@ def ldpc_model(buffer, base, columns, rows):
 
 def saved_metric0(cost):
     return (cost * 3) & 0x7F
-
-
-# interleaver read order, as the specification states it
-def read_order(rows, columns, by_columns):
-    if not by_columns:
-        return [row * columns + column for column in range(columns) for row in range(rows)]
-    return [column * rows + row for row in range(rows) for column in range(columns)]
-
-
-def row_of(position, rows, columns, by_columns):
-    return position % rows if by_columns else position // columns
 
 
 def section_length(section):
@@ -197,6 +192,42 @@ def l1c_settings():
     return formats, codes
 
 
+def limit_settings(rng):
+    """Frames of exactly 2,048 symbols, the longest parts and the widest window."""
+    codes = [None] * CODES
+    mask = sum(1 << row for row in rng.sample(range(32), 18))
+    codes[0] = {"type": CODE_LDPC, "n": 14 * 64, "m": 200}
+    codes[1] = {"type": CODE_LDPC, "n": 18 * 64, "m": 384}
+    codes[2] = {"type": CODE_CONV, "k": 506}
+    codes[3] = {"type": CODE_CONV, "k": 506}
+    codes[4] = {"type": CODE_LDPC, "n": 1200, "m": 432}
+    codes[5] = {"type": CODE_CONV, "k": 1}
+    formats = [
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_INTERLEAVER, "rows": 32, "columns": 64, "by_columns": 1,
+                       "two": 1, "mask_split": 1, "split": mask, "code0": 0, "code1": 1}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_UNCODED, "length": 768},
+                      {"kind": KIND_UNCODED, "length": 768},
+                      {"kind": KIND_UNCODED, "length": 512}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_INTERLEAVER, "rows": 64, "columns": 32, "by_columns": 0,
+                       "two": 1, "split": 1024, "code0": 2, "code1": 3}]},
+        {"align": ALIGN_PATTERN, "continuous": 0, "frame_len": 2048,
+         "sections": [{"kind": KIND_UNCODED, "length": 1},
+                      {"kind": KIND_INTERLEAVER, "rows": 1, "columns": 1200, "by_columns": 0,
+                       "code0": 4},
+                      {"kind": KIND_INTERLEAVER, "rows": 14, "columns": 1, "by_columns": 1,
+                       "code0": 5}]},
+        {"align": ALIGN_NONE, "continuous": 1, "frame_len": 896, "slip_cost": 236,
+         "slip_windows": 1, "sections": [{"kind": KIND_CONTINUOUS, "code0": 2}]},
+        {"align": ALIGN_NONE, "continuous": 1, "frame_len": 2, "slip_cost": 0,
+         "slip_windows": 15, "sections": [{"kind": KIND_CONTINUOUS, "code0": 2}]},
+    ]
+    formats += [formats[1]] * (FORMATS - len(formats))
+    return formats, codes
+
+
 # the copy and the parts of one job
 def copy_symbols(fmt, memory, job):
     region_symbols = job["size"] * WORD_SYMBOLS
@@ -221,38 +252,18 @@ def copy_symbols(fmt, memory, job):
             bases.append(len(buffer))
             buffer += [frame_symbol(section_first + index) for index in range(section["length"])]
         else:
-            rows, columns, by_columns = section["rows"], section["columns"], section["by_columns"]
-            order = read_order(rows, columns, by_columns)
-            if section.get("two") and section.get("mask_split"):
-                mask = section["split"]
-                first = [a for a in order if not mask >> row_of(a, rows, columns, by_columns) & 1]
-                second = [a for a in order if mask >> row_of(a, rows, columns, by_columns) & 1]
-                bases += [len(buffer), len(buffer) + len(first)]
-                order = first + second
-            elif section.get("two"):
-                bases += [len(buffer), len(buffer) + (section["split"] & 0xFFF)]
-            else:
+            shape = {name: section.get(name, 0) for name in ("rows", "columns", "by_columns",
+                                                             "two", "mask_split", "split")}
+            for share in codeword_shares(shape):
                 bases.append(len(buffer))
-            buffer += [frame_symbol(section_first + a) for a in order]
+                buffer += [frame_symbol(section_first + a) for a in share]
         section_first += section_length(section)
     return buffer, bases
 
 
 def pack_record(job, fmt_index, seq, flags, part, kind, fields, bits):
-    data_beats = (len(bits) + 127) // 128
-    length = 2 + data_beats
-    header = (5 | job["ch"] << 8 | job["gen"] << 16 | length << 18 | seq << 22 | flags << 56)
-    timing = job["last_index"] | part << 42 | kind << 46 | job["frame"] << 48
-    beats = [header | timing << 64]
-    beats.append(len(bits) | fields.get("codeword", 0) << 12 | fmt_index << 13 |
-                 fields.get("section", 0) << 16 | fields.get("syndrome_zero", 0) << 32 |
-                 fields.get("iterations", 0) << 33 | fields.get("cost", 0) << 48)
-    for beat in range(data_beats):
-        word = 0
-        for index, value in enumerate(bits[128 * beat:128 * beat + 128]):
-            word |= value << index
-        beats.append(word)
-    return beats
+    return record_beats(job["ch"], job["gen"], seq, flags, job["last_index"], part, kind,
+                        job["frame"], bits, format_index=fmt_index, **fields)
 
 
 def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
@@ -261,9 +272,9 @@ def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
     if fmt["continuous"]:
         state = window_state.setdefault(job["stream"], {"phase": 0, "poor": 0, "slip": 0,
                                                         "metric0": 0, "saved": False})
-        if job["frame"] == 0:
-            state.update(phase=0, poor=0, slip=0)
-        zero = job["frame"] == 0 or state["slip"] or not state["saved"]
+        if job["fresh"]:
+            state.update(phase=0, poor=0, slip=0, saved=False)
+        zero = state["slip"] or not state["saved"]
         width = fmt["frame_len"] // 2
         bits, cost = viterbi_model(buffer, bases[0] + state["phase"], width + DEPTH, width,
                                    state["metric0"], zero, True)
@@ -324,8 +335,11 @@ def random_jobs(rng, formats, count, resets):
         words = -(-(fmt["frame_len"] + 192) // WORD_SYMBOLS) + rng.randint(0, 8)
         words = min(words, MEM_WORDS)
         regions.append((rng.randint(0, MEM_WORDS - words), words))
-    frame_number = [0] * STREAMS
+    # a continuous stream may be met just ahead of its frame number's wrap
+    frame_number = [rng.choice([0, 0, 0xFFFE, 0xFFFF]) if formats[stream_format[stream]]
+                    ["continuous"] else 0 for stream in range(STREAMS)]
     window_first = [None] * STREAMS
+    fresh = [1] * STREAMS
     jobs = []
     reset_jobs = set(rng.sample(range(2, count), resets)) if resets else set()
     for index in range(count):
@@ -333,13 +347,15 @@ def random_jobs(rng, formats, count, resets):
         if reset:
             frame_number = [0] * STREAMS
             window_first = [None] * STREAMS
+            fresh = [1] * STREAMS
             jobs[-1]["abort"] = 0
         stream = rng.randrange(STREAMS)
         fmt = formats[stream_format[stream]]
         base, size = regions[stream]
         region_symbols = size * WORD_SYMBOLS
-        if rng.random() < 0.05:
+        if rng.random() < 0.05 and frame_number[stream] != 0:
             frame_number[stream] = 0
+            fresh[stream] = 1
         if fmt["continuous"]:
             if frame_number[stream] == 0 or window_first[stream] is None:
                 window_first[stream] = rng.randrange(region_symbols)
@@ -351,7 +367,11 @@ def random_jobs(rng, formats, count, resets):
         copy_length = fmt["frame_len"] + 2 * DEPTH + 1 if fmt["continuous"] else \
             sum(section_length(section) for section in fmt["sections"])
         abort = 0
-        if copy_length >= 64 and rng.random() < 0.08:
+        # A dropped window 0 would leave the next window to find the stream's state from
+        # before its flush, and a dropped wrapped window 0 would make a later flush look like
+        # a wrap, neither of which the job descriptor can tell.
+        window_zero = fmt["continuous"] and (fresh[stream] or frame_number[stream] == 0)
+        if copy_length >= 64 and rng.random() < 0.08 and not window_zero:
             abort = rng.randint(1, 24)
         jobs.append({"stream": stream, "ch": ch, "lobe": lobe, "gen": rng.randrange(4),
                      "format": stream_format[stream], "base": base, "size": size,
@@ -360,14 +380,15 @@ def random_jobs(rng, formats, count, resets):
                      "inverted": 0 if fmt["continuous"] else rng.randint(0, 1),
                      "polarity": rng.randint(0, 1),
                      "pattern_missed": 0 if fmt["continuous"] else rng.randint(0, 1),
-                     "abort": abort, "reset": reset})
+                     "abort": abort, "reset": reset, "fresh": fresh[stream]})
+        fresh[stream] = 0
         frame_number[stream] = (frame_number[stream] + 1) & 0xFFFF
     return jobs
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--mode", choices=["random", "l1c"], default="random")
+    parser.add_argument("--mode", choices=["random", "l1c", "limits"], default="random")
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--resets", type=int, default=0, help="core resets between jobs")
@@ -377,6 +398,8 @@ def main():
 
     if args.mode == "l1c":
         formats, codes = l1c_settings()
+    elif args.mode == "limits":
+        formats, codes = limit_settings(rng)
     else:
         formats, codes = random_settings(rng)
     memory = [rng.choice([v for v in range(-7, 8) if v != 0])
@@ -384,7 +407,8 @@ def main():
     if args.mode == "l1c":
         jobs = [{"stream": 1, "ch": 1, "lobe": 0, "gen": 2, "format": 0, "base": 10,
                  "size": 40, "start": 10 * 64 + 1000, "frame": 7, "last_index": 123456789,
-                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0, "reset": 0}]
+                 "inverted": 1, "polarity": 1, "pattern_missed": 0, "abort": 0, "reset": 0,
+                 "fresh": 1}]
     else:
         jobs = random_jobs(rng, formats, args.count, args.resets)
 
@@ -392,6 +416,7 @@ def main():
     window_state = {}
     buffers = []
     records = []
+    slips = 0
     for number, job in enumerate(jobs):
         if job["reset"]:
             seq = [0] * CHANNELS
@@ -402,9 +427,10 @@ def main():
             buffers.append(None)
             continue
         buffers.append(buffer)
-        job_recs, _ = job_records(job["format"], fmt, codes, job, buffer, bases, seq,
+        job_recs, slipped = job_records(job["format"], fmt, codes, job, buffer, bases, seq,
                                   window_state)
         records += [(number, beats) for beats in job_recs]
+        slips += slipped
 
     out = args.out
     out.mkdir(parents=True, exist_ok=True)
@@ -430,7 +456,9 @@ def main():
             handle.write(f" {len(symbols)} " + "".join(f"{value & 0xF:x}" for value in symbols)
                          + ("\n" if symbols else "-\n"))
     with open(out / "records.txt", "w") as handle:
-        handle.write(f"{len(records)}\n")
+        fails = sum(1 for _, beats in records if (beats[0] >> 110) & 3 == 2 and
+                    not (beats[1] >> 32) & 1)
+        handle.write(f"{len(records)} {fails} {slips}\n")
         for number, beats in records:
             handle.write(f"{number} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
 
