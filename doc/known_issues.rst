@@ -20,19 +20,10 @@ A failing test stays in the suite, marked as an expected failure in its
 
    * - Test
      - Reason
-   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``, ``dec_low_snr``,
-       ``dec_restart``, ``dec_burst``
-     - a decoded-frame record of any stream but stream 0 carries channel 0
-       and lobe 0, and one ``seq`` counts the records of every channel.
-       Besides, the frames of channel 1 in ``dec_inav`` (inverted, polarity
-       unknown), of channel 2 in ``dec_low_snr`` and of channel 1 in
-       ``dec_restart`` decode other data than the model's
-   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``
-     - the job handoff checker ``a_job_held`` fails: a job offered to the
-       job path changes before it is taken
-   * - ``dec_overrun``
-     - the LDPC frame of channel 3 gives no record, so the queue is never
-       held, no frame is dropped and ``IRQ_DEC_DROP`` stays low
+   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``, ``dec_overrun``
+     - every record equals the model's, but the job handoff checker
+       ``a_job_held`` fails: a job offered to the job path changes before it
+       is taken
    * - ``dec_link_rate``
      - link items in consecutive cycles give no frame at all, with
        ``DEC_FRAMES`` and ``DEC_DROPS`` both 0

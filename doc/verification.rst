@@ -732,6 +732,11 @@ burst.
        I/NAV-like pages on both lobes of an E5 channel, with no region run
        past
 
+In ``dec_burst`` the twelve frames end within 48 cycles, and the ring's last
+record is written 3,419,215 core cycles (8.36 ms) after the first frame's
+last link item, against the limit of 200 ms. Each (1040, 520) codeword at
+its limit of 31 iterations takes about 285,000 cycles.
+
 Secondary-code search figures
 -----------------------------
 
