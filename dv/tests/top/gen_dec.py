@@ -44,7 +44,7 @@ ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
 SECTION_UNCODED, SECTION_INTERLEAVER, SECTION_CONTINUOUS = 0, 1, 2
 CODE_NONE, CODE_CONV, CODE_LDPC, CODE_GF64 = 0, 1, 2, 3
 G0, G1 = 0x79, 0x5B
-TAIL, DEPTH = 6, 64
+TAIL = 6
 
 
 def dec_reg(word):
@@ -256,7 +256,7 @@ class DecCase:
             self.top.commit(ch, cfg, default_loop_cfg(pll_type=1))
             self.events.append(("four_quad", ch, 1))
 
-    def write(self, address, value, note=None):
+    def write(self, address, value):
         self.script.wr(address, value)
         if DEC_UNIT <= address < DEC_UNIT + 0x1000:
             self.events.append(("wr", (address - DEC_UNIT) >> 2, value & MASK32))
@@ -398,7 +398,7 @@ def model_records(case):
 
 
 # frame builders
-def inav_format(invertible):
+def inav_format():
     """I/NAV-like page part: a 10-symbol pattern, then one codeword of 114 bits in an 8 by 30
     block interleaver."""
     return Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=10,
@@ -461,7 +461,7 @@ def case_inav(seed=11):
     case.setup()
     conv = Code(CODE_CONV, columns=114, inv1=1)
     case.set_code(0, conv)
-    fmt = inav_format(True)
+    fmt = inav_format()
     case.set_format(0, fmt)
     for ch in (0, 1):
         case.stream(ch, 0, 16 * ch, 8)
@@ -490,7 +490,7 @@ def case_e5(seed=12):
     case.setup()
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
     case.set_code(1, Code(CODE_CONV, columns=238, inv1=1))
-    case.set_format(0, inav_format(True))
+    case.set_format(0, inav_format())
     case.set_format(1, fnav_format())
     ch = 4
     case.stream(stream_of(ch, 0), 1, 0, 12)
@@ -606,7 +606,7 @@ def case_link_rate(seed=20):
     l1c_codes(case)
     case.set_format(5, l1c_format())
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
-    case.set_format(0, inav_format(True))
+    case.set_format(0, inav_format())
     case.stream(0, 5, 0, 40)
     case.stream(stream_of(4, 0), 0, 48, 16)
     case.stream(stream_of(4, 1), 0, 64, 16)
@@ -634,7 +634,7 @@ def case_low_snr(seed=15):
     case = DecCase("dec_low_snr", seed)
     case.setup(four_quad=(2,))
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
-    case.set_format(0, inav_format(True))
+    case.set_format(0, inav_format())
     l1c_codes(case)
     case.set_format(5, l1c_format())
     case.stream(0, 0, 0, 8)
@@ -664,8 +664,8 @@ def case_restart(seed=16):
     case = DecCase("dec_restart", seed)
     case.setup()
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
-    case.set_format(0, inav_format(True))
-    case.set_format(1, inav_format(True))
+    case.set_format(0, inav_format())
+    case.set_format(1, inav_format())
     case.stream(0, 0, 0, 8)
     case.stream(1, 0, 16, 8)
     fmt = case.formats[0]
@@ -738,7 +738,7 @@ def case_refused(seed=18):
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
     case.set_code(6, Code(CODE_GF64, columns=100, rows=50, iter_limit=4))
     case.set_code(2, Code(CODE_CONV, columns=100, inv1=1))
-    case.set_format(0, inav_format(True))
+    case.set_format(0, inav_format())
     case.set_format(2, continuous_format(100, ALIGN_SECONDARY))
     bad = Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=0, sections=[
         Section(SECTION_UNCODED, length=10)])
