@@ -41,12 +41,6 @@ Weaknesses
 
    * - Item
      - Reason
-   * - decoded-frame records at a 4 KB boundary of the ring
-     - the host's writer drops a record that would cross a 4 KB boundary,
-       which records of one length (a power of two) never do. Decoded-frame
-       records are 3 to 8 beats long, so some will cross one in normal
-       operation. The decoder's top-level tests write less than 4 KB of
-       records each and do not reach this case
    * - band limit of the model's test signals
      - the signals are sampled from ideal chips with no front-end filter, so
        at four or eight samples a chip the correlation against code delay
