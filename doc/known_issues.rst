@@ -14,7 +14,19 @@ Failing tests
 
 A failing test stays in the suite, marked as an expected failure in its
 ``tests.yaml`` entry, so that ``make test`` reports it without failing.
-None is listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``, ``dec_overrun``
+     - every record equals the model's, but the job handoff checker
+       ``a_job_held`` fails: a job offered to the job path changes before it
+       is taken
+   * - ``dec_link_rate``
+     - link items in consecutive cycles give no frame at all, with
+       ``DEC_FRAMES`` and ``DEC_DROPS`` both 0
 
 Missed targets
 --------------

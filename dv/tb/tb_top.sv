@@ -239,6 +239,16 @@ module tb_top;
       .bready(m_axi_bready)
   );
 
+  // symbol link driver, forced onto the link in place of synchronization
+  logic link_valid;
+  rb_pkg::sym_item_t link_item;
+
+  tb_sym_driver link_driver (
+      .clk  (core_clk),
+      .valid(link_valid),
+      .item (link_item)
+  );
+
 `ifdef RB_TB_LOAD
   tb_load_monitor #(
       .Lanes(Lanes)
@@ -1456,6 +1466,187 @@ module tb_top;
              real'(tb_snap_pkg::sum_q) / real'(32 * words));
   endtask
 
+
+  // decoder ring: expected records from dec_records.hex
+  localparam int unsigned MaxDecRecords = 4096;
+  localparam logic [19:0] RegDecWrIndex = 20'h0020C;
+  localparam logic [19:0] RegDecRdIndex = 20'h00210;
+  localparam logic [19:0] RegDecDropCount = 20'h0021C;
+  localparam logic [19:0] RegDecRecordCount = 20'h00220;
+  localparam logic [19:0] RegDecFrames = 20'h06008;
+  localparam logic [3:0] DecRingId = 4'd4;
+  logic [1023:0] dec_expected[MaxDecRecords];
+  int unsigned dec_expected_count = 0;
+  int unsigned dec_pending[int unsigned][$];
+  logic [39:12] dec_base = '0;
+  int unsigned dec_size_log2 = 12;
+  int unsigned dec_read = 0;
+  int unsigned dec_received = 0;
+  int unsigned dec_mismatches = 0;
+  int unsigned dec_jobs = 0;
+  longint unsigned dec_last_written = 0;
+
+  // cycle of the write response that made each beat of the decoder ring visible
+  longint unsigned dec_written[logic [35:0]];
+  logic [39:4] dec_burst_address[$];
+  int unsigned dec_burst_beats[$];
+
+  always @(posedge core_clk) begin
+    if (m_axi_awvalid && m_axi_awready && m_axi_awid == DecRingId) begin
+      dec_burst_address.push_back(m_axi_awaddr[39:4]);
+      dec_burst_beats.push_back(int'(m_axi_awlen) + 1);
+    end
+    if (m_axi_bvalid && m_axi_bready && m_axi_bid == DecRingId && dec_burst_address.size() != 0)
+    begin
+      for (int beat = 0; beat < dec_burst_beats[0]; beat++)
+      dec_written[dec_burst_address[0]+36'(beat)] = core_cycle;
+      void'(dec_burst_address.pop_front());
+      void'(dec_burst_beats.pop_front());
+    end
+  end
+
+  task automatic load_dec_expected(input string dir);
+    int handle;
+    int found;
+    handle = $fopen({dir, "/dec_records.txt"}, "r");
+    if (handle == 0) return;
+    found = $fscanf(handle, "%d", dec_expected_count);
+    $fclose(handle);
+    if (found != 1 || dec_expected_count > MaxDecRecords) $fatal(1, "unreadable dec_records.txt");
+    if (dec_expected_count != 0) begin
+      $readmemh({dir, "/dec_records.hex"}, dec_expected);
+    end
+    for (int unsigned index = 0; index < dec_expected_count; index++)
+      dec_pending[record_channel(dec_expected[index][14:8])].push_back(index);
+  endtask
+
+  function automatic int unsigned dec_beats(input logic [1023:0] record);
+    return int'(record[21:18]);
+  endfunction
+
+  // a record that fails its check is named after any expected one equal to it but for channel,
+  // lobe and sequence number, to tell a wrong header from wrong contents
+  function automatic void dec_near(input logic [1023:0] record);
+    logic [1023:0] masked = record;
+    logic [1023:0] want;
+    masked[56] = 1'b0;
+    masked[37:22] = '0;
+    masked[14:8] = '0;
+    for (int unsigned index = 0; index < dec_expected_count; index++) begin
+      want = dec_expected[index];
+      want[56] = 1'b0;
+      want[37:22] = '0;
+      want[14:8] = '0;
+      if (want === masked)
+        $display("  equal but for channel, lobe and seq to %s",
+                 record_key(dec_expected[index][37:8]));
+    end
+  endfunction
+
+  task automatic check_dec(input logic [1023:0] record);
+    int unsigned channel;
+    int unsigned index;
+    logic [1023:0] want;
+    channel = record_channel(record[14:8]);
+    dec_received++;
+    if (record[57]) dec_jobs++;
+    if (!dec_pending.exists(channel) || dec_pending[channel].size() == 0) begin
+      report($sformatf("unexpected decoder record %s", record_key(record[37:8])));
+      for (int beat = 0; beat < dec_beats(record); beat++)
+      $display("  beat %0d got %h", beat, record[128*beat+:128]);
+      dec_near(record);
+      return;
+    end
+    index = dec_pending[channel].pop_front();
+    want  = dec_expected[index];
+    if (record !== want) begin
+      dec_mismatches++;
+      report($sformatf("decoder record %s differs from the model", record_key(record[37:8])));
+      dec_near(record);
+      for (int beat = 0; beat < 8; beat++)
+      if (record[128*beat+:128] !== want[128*beat+:128])
+        $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
+                 want[128*beat+:128]);
+    end
+  endtask
+
+  // records are read beat by beat as the header's length gives them; beats past it stay zero
+  task automatic drain_dec();
+    logic [31:0] write_index;
+    logic [1023:0] record;
+    logic [39:4] address;
+    int unsigned beats;
+    int unsigned moved = 0;
+    longint unsigned written;
+    checked_read(RegDecWrIndex, write_index);
+    while (dec_read != write_index) begin
+      record = '0;
+      address = {dec_base, 8'h00} | 36'(dec_read >> 4);
+      record[127:0] = memory.peek(address);
+      beats = dec_beats(record);
+      if (beats < 2 || beats > 8) begin
+        report($sformatf("decoder record at ring offset %h has %0d beats", dec_read, beats));
+        beats = 8;
+      end
+      for (int beat = 1; beat < beats; beat++) begin
+        address = {dec_base, 8'h00} | 36'(((dec_read + 16 * beat) % (1 << dec_size_log2)) >> 4);
+        record[128*beat+:128] = memory.peek(address);
+      end
+      written = dec_written.exists(address) ? dec_written[address] : core_cycle;
+      if (written > dec_last_written) dec_last_written = written;
+      check_dec(record);
+      dec_read = (dec_read + 16 * beats) % (1 << dec_size_log2);
+      moved++;
+    end
+    if (moved != 0) host_write_checked(RegDecRdIndex, dec_read);
+  endtask
+
+  function automatic int unsigned dec_left(input int unsigned limit);
+    int unsigned count = 0;
+    foreach (dec_pending[channel])
+    for (int position = 0; position < dec_pending[channel].size(); position++)
+    if (dec_pending[channel][position] < limit) count++;
+    return count;
+  endfunction
+
+  // every record arrived and the ring counted them all
+  task automatic dec_final();
+    logic [31:0] value;
+    drain_dec();
+    foreach (dec_pending[channel])
+      for (int position = 0; position < dec_pending[channel].size(); position++)
+        report($sformatf("decoder record %s never arrived",
+                         record_key(dec_expected[dec_pending[channel][position]][37:8])));
+    checked_read(RegDecRecordCount, value);
+    if (value != dec_received)
+      report($sformatf("decoder RECORD_COUNT %0d, %0d records seen", value, dec_received));
+    checked_read(RegDecDropCount, value);
+    if (value != 0) report($sformatf("decoder ring DROP_COUNT %0d", value));
+    checked_read(RegDecFrames, value);
+    if (value != dec_jobs)
+      report($sformatf("DEC_FRAMES %0d, %0d records flagged as a frame's last part", value,
+                       dec_jobs));
+    $display("decoder scoreboard: %0d records checked, %0d mismatches", dec_received,
+             dec_mismatches);
+  endtask
+
+  // latency of a burst whose frames all end at once, from the link item of the first frame's
+  // last symbol to the write response of the last record of the ring
+  task automatic dec_latency_check(input longint unsigned limit, input int unsigned item,
+                                   input int line_number);
+    longint unsigned worst;
+    if (dec_last_written == 0 || link_driver.sent_cycle[item] == 0) begin
+      report($sformatf("line %0d: no decoder record or link item %0d for the latency", line_number,
+                       item));
+      return;
+    end
+    worst = dec_last_written - link_driver.sent_cycle[item];
+    $display("decoder latency: %0d records, the last %0d core cycles (%0.3f ms) after link item %0d",
+             dec_received, worst, real'(worst) / 409.2e3, item);
+    if (worst > limit)
+      report($sformatf("line %0d: decoder latency %0d cycles, limit %0d", line_number, worst, limit));
+  endtask
+
   // host script
   task automatic run_script(input string dir);
     int handle;
@@ -1857,6 +2048,42 @@ module tb_top;
           fields = $sscanf(line, "%s %h", command, a);
           final_check(a);
         end
+        "link_take": begin
+          $assertoff(0, dut.u_sync.u_sym_link_chk);
+          force dut.sym_link.valid = link_valid;
+          force dut.sym_link.item = link_item;
+        end
+        "link_release": begin
+          release dut.sym_link.valid;
+          release dut.sym_link.item;
+        end
+        "dec_ring": begin
+          fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
+          dec_base = {b[7:0], a[31:12]};
+          dec_size_log2 = c < 12 ? 12 : int'(c);
+          dec_read = 0;
+        end
+        "dec_records": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          limit  = core_cycle + 64'(a);
+          while (dec_left(b) != 0 && core_cycle < limit) begin
+            drain_dec();
+            if (dec_left(b) != 0) repeat (2000) @(posedge core_clk);
+          end
+          if (dec_left(b) != 0)
+            report($sformatf("line %0d: %0d decoder records missing after %0d cycles",
+                             line_number, dec_left(b), a));
+        end
+        "dec_drain": drain_dec();
+        "dec_final": dec_final();
+        "dec_latency": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          dec_latency_check(64'(a), b, line_number);
+        end
+        "link": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          link_driver.send(a);
+        end
         "end": break;
         default: report($sformatf("line %0d: unknown command %s", line_number, command));
       endcase
@@ -1875,6 +2102,8 @@ module tb_top;
     load_items(dir);
     load_acq_expected(dir);
     load_meas_expected(dir);
+    link_driver.load(dir);
+    load_dec_expected(dir);
 
     // the design state is undefined until each reset has been held for four cycles, so the
     // bound checkers are held off until then
