@@ -94,6 +94,11 @@ either, and wider products are split over stages.
 .. include:: arch/comb.rst
 .. include:: arch/loop.rst
 .. include:: arch/sync.rst
+.. include:: arch/dec.rst
+.. include:: arch/dec_front.rst
+.. include:: arch/dec_job.rst
+.. include:: arch/dec_vit.rst
+.. include:: arch/dec_ldpc.rst
 .. include:: arch/acq.rst
 .. include:: arch/meas.rst
 .. include:: arch/host.rst

@@ -1,5 +1,5 @@
-Viterbi engine
-~~~~~~~~~~~~~~
+Viterbi engine microarchitecture
+--------------------------------
 
 ``rb_dec_vit`` decodes one convolutional job at a time, a block codeword or
 a continuous window, from the job buffer. It runs a forward pass of one
@@ -11,7 +11,7 @@ to ``done_valid``. A new job is taken only while the engine is idle and out of
 reset, in the cycle of ``done_valid`` at the earliest.
 
 Forward pass
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 The stages below advance together. Only the symbol queue can hold a step
 back, and in practice it does so only at the start of a job.
@@ -47,7 +47,7 @@ metrics otherwise. Metrics are never normalized, because the specification
 defines the cost and the saved metrics on the plain sums.
 
 Minimum search
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 A six-level tree of comparators (``rb_dec_vit_min``), one level a cycle,
 gives the smallest of the 64 metrics and its state, the lower state on a
@@ -59,7 +59,7 @@ apart, so they never meet in the tree. A block job skips the search, takes
 ``M(0)`` as its cost and traces back from state 0.
 
 Traceback
-^^^^^^^^^
+~~~~~~~~~
 
 Rows are read from step ``s - 1`` down to step 0, one a cycle, and each is
 registered before use. The state register then moves to
@@ -70,7 +70,7 @@ order, and ``done_valid`` pulses in the cycle after the bit of step 0.
 and a block job reports zero saved metrics.
 
 Checks
-^^^^^^
+~~~~~~
 
 ``rb_dec_vit_chk`` is bound to the engine.
 
@@ -107,7 +107,7 @@ Checks
      - every saved metric at most 84, so that seven bits hold it
 
 Verification
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 The unit testbench (``dv/unit/dec_vit``) drives the engine through a job
 buffer model whose read data is random whenever no read was made the cycle

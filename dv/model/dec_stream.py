@@ -18,6 +18,7 @@ FRAME_MASK = 0xFFFF
 CODE_ENTRIES = 8192
 CODE_MEM_BASE = 0x8000
 BEAT_BITS = 128
+RECORD_BEATS = 8
 WORD_SYMBOLS = 64
 REGION_SLACK = 192
 MISS_MAX = 15
@@ -195,7 +196,7 @@ def codeword_shares(section):
 
 def record_beats(ch, gen, seq, flags, last_index, part, kind, frame, bits, codeword=0,
                  format_index=0, section=0, syndrome_zero=0, iterations=0, cost=0):
-    length = 2 + -(-len(bits) // BEAT_BITS)
+    length = RECORD_BEATS
     header = REC_TYPE_DEC | ch << 8 | gen << 16 | length << 18 | (seq & 0xFFFF) << 22 \
         | flags << 56
     beats = [header | (last_index & INDEX_MASK) << 64 | part << 106 | kind << 110
@@ -204,7 +205,7 @@ def record_beats(ch, gen, seq, flags, last_index, part, kind, frame, bits, codew
              | syndrome_zero << 32 | iterations << 33 | min(cost, 0xFFFF) << 48]
     for start in range(0, len(bits), BEAT_BITS):
         beats.append(sum(bit << index for index, bit in enumerate(bits[start:start + BEAT_BITS])))
-    return beats
+    return beats + [0] * (length - len(beats))
 
 
 def parse_record(beats):

@@ -1538,8 +1538,9 @@ module tb_top;
       want[37:22] = '0;
       want[14:8] = '0;
       if (want === masked)
-        $display("  equal but for channel, lobe and seq to %s",
-                 record_key(dec_expected[index][37:8]));
+        $display(
+            "  equal but for channel, lobe and seq to %s", record_key(dec_expected[index][37:8])
+        );
     end
   endfunction
 
@@ -1565,8 +1566,9 @@ module tb_top;
       dec_near(record);
       for (int beat = 0; beat < 8; beat++)
       if (record[128*beat+:128] !== want[128*beat+:128])
-        $display("  beat %0d got %h\n         want %h", beat, record[128*beat+:128],
-                 want[128*beat+:128]);
+        $display(
+            "  beat %0d got %h\n         want %h", beat, record[128*beat+:128], want[128*beat+:128]
+        );
     end
   endtask
 
@@ -1615,8 +1617,12 @@ module tb_top;
     drain_dec();
     foreach (dec_pending[channel])
       for (int position = 0; position < dec_pending[channel].size(); position++)
-        report($sformatf("decoder record %s never arrived",
-                         record_key(dec_expected[dec_pending[channel][position]][37:8])));
+        report($sformatf(
+               "decoder record %s never arrived",
+               record_key(
+                   dec_expected[dec_pending[channel][position]][37:8]
+               )
+               ));
     checked_read(RegDecRecordCount, value);
     if (value != dec_received)
       report($sformatf("decoder RECORD_COUNT %0d, %0d records seen", value, dec_received));
@@ -1624,8 +1630,8 @@ module tb_top;
     if (value != 0) report($sformatf("decoder ring DROP_COUNT %0d", value));
     checked_read(RegDecFrames, value);
     if (value != dec_jobs)
-      report($sformatf("DEC_FRAMES %0d, %0d records flagged as a frame's last part", value,
-                       dec_jobs));
+      report($sformatf("DEC_FRAMES %0d, %0d records flagged as a frame's last part", value, dec_jobs
+             ));
     $display("decoder scoreboard: %0d records checked, %0d mismatches", dec_received,
              dec_mismatches);
   endtask
@@ -1636,15 +1642,17 @@ module tb_top;
                                    input int line_number);
     longint unsigned worst;
     if (dec_last_written == 0 || link_driver.sent_cycle[item] == 0) begin
-      report($sformatf("line %0d: no decoder record or link item %0d for the latency", line_number,
-                       item));
+      report($sformatf(
+             "line %0d: no decoder record or link item %0d for the latency", line_number, item));
       return;
     end
     worst = dec_last_written - link_driver.sent_cycle[item];
-    $display("decoder latency: %0d records, the last %0d core cycles (%0.3f ms) after link item %0d",
-             dec_received, worst, real'(worst) / 409.2e3, item);
+    $display(
+        "decoder latency: %0d records, the last %0d core cycles (%0.3f ms) after link item %0d",
+        dec_received, worst, real'(worst) / 409.2e3, item);
     if (worst > limit)
-      report($sformatf("line %0d: decoder latency %0d cycles, limit %0d", line_number, worst, limit));
+      report($sformatf("line %0d: decoder latency %0d cycles, limit %0d", line_number, worst, limit
+             ));
   endtask
 
   // host script
@@ -2066,13 +2074,21 @@ module tb_top;
         "dec_records": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           limit  = core_cycle + 64'(a);
-          while (dec_left(b) != 0 && core_cycle < limit) begin
+          while (dec_left(
+              b
+          ) != 0 && core_cycle < limit) begin
             drain_dec();
             if (dec_left(b) != 0) repeat (2000) @(posedge core_clk);
           end
           if (dec_left(b) != 0)
-            report($sformatf("line %0d: %0d decoder records missing after %0d cycles",
-                             line_number, dec_left(b), a));
+            report($sformatf(
+                   "line %0d: %0d decoder records missing after %0d cycles",
+                   line_number,
+                   dec_left(
+                       b
+                   ),
+                   a
+                   ));
         end
         "dec_drain": drain_dec();
         "dec_final": dec_final();

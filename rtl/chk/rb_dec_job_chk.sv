@@ -45,9 +45,10 @@ module rb_dec_job_chk
 
   default disable iff (!rst_n);
 
-  // job handoff
+  // job handoff; the front may withdraw an offer (a symbol write may overwrite the job), but
+  // an offer that stays is the same job
   a_job_held :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(job));
+  assert property (job_valid && !job_ready ##1 job_valid |-> $stable(job));
   a_job_known :
   assert property (!$isunknown({job_valid, job_ready, job_abort, job_copied}));
 
@@ -147,7 +148,7 @@ module rb_dec_job_chk
   logic [$clog2(StreamSlots)-1:0] slot;
   logic header_beat;
 
-  assign slot = {header.ch, header.flags[0]};
+  assign slot = ($bits(slot))'({header.ch, header.flags[0]});
   assign header_beat = record_valid && record_ready && !in_record_q;
 
   always_ff @(posedge clk) begin

@@ -86,10 +86,7 @@ module rb_dec_job
   logic last_part_q;
 
   // job in hand
-  // verilator lint_off UNUSEDSIGNAL
-  // the epoch stays with the front
   dec_job_t job_q;
-  // verilator lint_on UNUSEDSIGNAL
   dec_format_t format;
   logic accept;
 
@@ -251,7 +248,7 @@ module rb_dec_job
       .rst_n       (rst_n),
       .load        (state_q == JOB_PART && continuous_q),
       .stream      (job_q.stream),
-      .frame       (job_q.frame),
+      .first       (job_q.first),
       .phase       (window_phase),
       .zero        (window_zero),
       .slipped     (window_slipped),

@@ -38,6 +38,7 @@ module rb_dec_queue
   localparam int unsigned SlotW = $clog2(JOBS);
   localparam int unsigned CountW = SlotW + 1;
   localparam int unsigned DataW = 64;
+  localparam int unsigned StreamSlots = 1 << DEC_STREAM_W;
 
   // one spare bit pads the slot to the macro width
   typedef struct packed {
@@ -67,6 +68,9 @@ module rb_dec_queue
   // verilator lint_on UNUSEDSIGNAL
   logic       [  DEC_STREAM_W-1:0] offer_stream_q;
   logic       [DEC_SYM_ADDR_W-1:0] offer_start_q;
+
+  // set by a flush, cleared when a job of the stream ends its copy
+  logic       [   StreamSlots-1:0] fresh_q;
 
   logic                            copy_valid_q;
   logic       [  DEC_STREAM_W-1:0] copy_stream_q;
@@ -156,6 +160,7 @@ module rb_dec_queue
     job.inverted = offer_q.inverted;
     job.polarity = offer_q.polarity;
     job.pattern_missed = offer_q.pattern_missed;
+    job.first = fresh_q[offer_stream_q];
   end
 
   // job fields beside the compared ones
@@ -233,6 +238,18 @@ module rb_dec_queue
       offer_q        <= slot_data_t'(ram_rdata);
       offer_stream_q <= stream_q[head_q];
       offer_start_q  <= start_q[head_q];
+    end
+  end
+
+  // first job copied since the stream's flush; a job dropped before its copy ends leaves the mark
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q <= '1;
+    end else begin
+      if (job_copied) fresh_q[copy_stream_q] <= 1'b0;
+      for (int port = 0; port < FLUSH_PORTS; port++) begin
+        if (flush_valid[port]) fresh_q[flush_stream[port]] <= 1'b1;
+      end
     end
   end
 

@@ -48,11 +48,11 @@ module rb_dec_record
   logic active_q;
   logic loading_q;
   logic [BeatW-1:0] beat_q;
-  logic [BeatW-1:0] last_beat_q;
   logic record_done;
-  logic [DEC_PART_BITS_W-8:0] data_beats;
 
-  assign data_beats = part_fields.bits[DEC_PART_BITS_W-1:7] + (DEC_PART_BITS_W - 7)'(part_fields.bits[6:0] != '0);
+  // every record of a ring has one length, so a part of few bits is padded with zero beats
+  localparam logic [BeatW-1:0] LastBeat = BeatW'(MAX_RECORD_BEATS - 1);
+
   assign record_done = record.valid && record.ready && record.last;
 
   always_ff @(posedge clk) begin
@@ -60,14 +60,10 @@ module rb_dec_record
       active_q <= 1'b0;
       loading_q <= 1'b0;
       beat_q <= '0;
-      last_beat_q <= '0;
       ch_q <= '0;
     end else begin
       loading_q <= send;
-      if (send) begin
-        ch_q <= ch;
-        last_beat_q <= BeatW'(HeadBeats - 1) + BeatW'(data_beats);
-      end
+      if (send) ch_q <= ch;
       if (loading_q) begin
         active_q <= 1'b1;
         beat_q   <= '0;
@@ -104,7 +100,7 @@ module rb_dec_record
     header.rec_type = REC_DEC;
     header.ch = ch;
     header.gen = gen;
-    header.length_beats = 4'(last_beat_q) + 4'd1;
+    header.length_beats = 4'(MAX_RECORD_BEATS);
     header.seq = seq_now_q;
     header.flags = flags;
   end
@@ -113,7 +109,7 @@ module rb_dec_record
   assign part_beat = BEAT_W'(part_fields);
 
   assign record.valid = rst_n && active_q;
-  assign record.last = beat_q == last_beat_q;
+  assign record.last = beat_q == LastBeat;
   assign record.ring = RING_DEC;
   assign record.data = beat_q == '0 ? head_beat : beat_q == BeatW'(1) ? part_beat :
       bits_padded[beat_q-BeatW'(HeadBeats)];

@@ -450,7 +450,10 @@ module rb_dec_regs
   dec_section_dims_t [DEC_SECTIONS-1:0] fmt_dims_q;
   logic four_quad_q;
   logic [DEC_WORD_ADDR_W+1:0] region_end_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // a small build reads the low bits only
   logic [CH_W-1:0] check_ch;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [(1<<ChannelIndexW)-1:0] four_quad_view;
 

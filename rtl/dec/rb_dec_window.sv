@@ -8,7 +8,7 @@ module rb_dec_window
     input  logic                             rst_n,
     input  logic                             load,
     input  logic [         DEC_STREAM_W-1:0] stream,
-    input  logic [      DEC_FRAME_NUM_W-1:0] frame,
+    input  logic                             first,
     output logic                             phase,
     output logic                             zero,
     output logic                             slipped,
@@ -25,13 +25,17 @@ module rb_dec_window
   localparam int unsigned MetricsW = VIT_STATES * VIT_SAVE_W;
   localparam int unsigned Depth = 1 << DEC_STREAM_W;
   localparam int unsigned PoorW = 4;
+  // saved rows padded to two 256-bit macro columns, 64 rows deep in a build of up to 64 streams
+  localparam int unsigned RamDepth = STREAMS <= 64 ? 64 : Depth;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned RamW = 512;
 
-  // per-stream pair phase, poor count, slip mark and saved row
-  logic [STREAMS-1:0] phase_q;
-  logic [STREAMS-1:0] slip_q;
-  logic [STREAMS-1:0] saved_q;
-  logic [STREAMS-1:0] wrap_q;
-  logic [STREAMS-1:0][PoorW-1:0] poor_q;
+  // per-stream pair phase, poor count, slip mark and saved row, padded to the stream index
+  // range so that an index past the last stream reads zero
+  logic [Depth-1:0] phase_q;
+  logic [Depth-1:0] slip_q;
+  logic [Depth-1:0] saved_q;
+  logic [Depth-1:0][PoorW-1:0] poor_q;
 
   // window in progress
   logic [DEC_STREAM_W-1:0] stream_q;
@@ -39,26 +43,12 @@ module rb_dec_window
   logic zero_now_q;
   logic slipped_now_q;
   logic [PoorW-1:0] poor_now_q;
-  logic wrap_now_q;
 
-  // flags padded to the stream index range, so an index past the last stream reads zero
-  logic [Depth-1:0] phase_padded;
-  logic [Depth-1:0] slip_padded;
-  logic [Depth-1:0] saved_padded;
-  logic [Depth-1:0] wrap_padded;
-  logic [Depth-1:0][PoorW-1:0] poor_padded;
-
-  assign phase_padded = Depth'(phase_q);
-  assign slip_padded  = Depth'(slip_q);
-  assign saved_padded = Depth'(saved_q);
-  assign wrap_padded  = Depth'(wrap_q);
-  assign poor_padded  = (Depth * PoorW)'(poor_q);
-
-  // Window 0 follows a flush, unless the stream's last decoded window was 65,535, when the
-  // frame number has wrapped and the stream runs on.
+  // the first window copied since the stream's flush starts afresh, also when earlier
+  // windows of the run were dropped
   logic first_window;
 
-  assign first_window = frame == '0 && !wrap_padded[stream];
+  assign first_window = first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,14 +57,12 @@ module rb_dec_window
       zero_now_q <= 1'b0;
       slipped_now_q <= 1'b0;
       poor_now_q <= '0;
-      wrap_now_q <= 1'b0;
     end else if (load) begin
-      wrap_now_q <= frame == '1;
       stream_q <= stream;
-      phase_now_q <= !first_window && phase_padded[stream];
-      zero_now_q <= first_window || slip_padded[stream] || !saved_padded[stream];
-      slipped_now_q <= !first_window && slip_padded[stream];
-      poor_now_q <= first_window ? '0 : poor_padded[stream];
+      phase_now_q <= !first_window && phase_q[stream];
+      zero_now_q <= first_window || slip_q[stream] || !saved_q[stream];
+      slipped_now_q <= !first_window && slip_q[stream];
+      poor_now_q <= first_window ? '0 : poor_q[stream];
     end
   end
 
@@ -96,10 +84,8 @@ module rb_dec_window
       phase_q <= '0;
       slip_q  <= '0;
       saved_q <= '0;
-      wrap_q  <= '0;
       poor_q  <= '0;
     end else if (finish) begin
-      wrap_q[stream_q]  <= wrap_now_q;
       phase_q[stream_q] <= phase_now_q ^ slip;
       slip_q[stream_q]  <= slip;
       saved_q[stream_q] <= !slip;
@@ -120,16 +106,23 @@ module rb_dec_window
   assign ram_en = load || (finish && !slip);
   assign ram_we = !load;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the padding above the saved row is never read
+  logic [RamW-1:0] ram_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+
   rb_ram_sp #(
-      .DEPTH(Depth),
-      .WIDTH(MetricsW)
+      .DEPTH(RamDepth),
+      .WIDTH(RamW)
   ) u_metrics (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
-      .addr (load ? stream : stream_q),
-      .wdata(done_metrics),
-      .rdata(metrics)
+      .addr (RamAddrW'(load ? stream : stream_q)),
+      .wdata(RamW'(done_metrics)),
+      .rdata(ram_rdata)
   );
+
+  assign metrics = ram_rdata[MetricsW-1:0];
 
 endmodule

@@ -367,11 +367,7 @@ def random_jobs(rng, formats, count, resets):
         copy_length = fmt["frame_len"] + 2 * DEPTH + 1 if fmt["continuous"] else \
             sum(section_length(section) for section in fmt["sections"])
         abort = 0
-        # A dropped window 0 would leave the next window to find the stream's state from
-        # before its flush, and a dropped wrapped window 0 would make a later flush look like
-        # a wrap, neither of which the job descriptor can tell.
-        window_zero = fmt["continuous"] and (fresh[stream] or frame_number[stream] == 0)
-        if copy_length >= 64 and rng.random() < 0.08 and not window_zero:
+        if copy_length >= 64 and rng.random() < 0.08:
             abort = rng.randint(1, 24)
         jobs.append({"stream": stream, "ch": ch, "lobe": lobe, "gen": rng.randrange(4),
                      "format": stream_format[stream], "base": base, "size": size,
@@ -381,7 +377,9 @@ def random_jobs(rng, formats, count, resets):
                      "polarity": rng.randint(0, 1),
                      "pattern_missed": 0 if fmt["continuous"] else rng.randint(0, 1),
                      "abort": abort, "reset": reset, "fresh": fresh[stream]})
-        fresh[stream] = 0
+        # an abandoned copy leaves the stream's next job the first since its flush
+        if not abort:
+            fresh[stream] = 0
         frame_number[stream] = (frame_number[stream] + 1) & 0xFFFF
     return jobs
 
@@ -450,7 +448,7 @@ def main():
         for job, buffer in zip(jobs, buffers):
             fields = [job[name] for name in ("stream", "ch", "lobe", "gen", "format", "base",
                                              "size", "start", "frame", "inverted", "polarity",
-                                             "pattern_missed", "abort", "reset")]
+                                             "pattern_missed", "abort", "reset", "fresh")]
             handle.write(" ".join(str(value) for value in fields) + f" {job['last_index']:x}")
             symbols = buffer or []
             handle.write(f" {len(symbols)} " + "".join(f"{value & 0xF:x}" for value in symbols)

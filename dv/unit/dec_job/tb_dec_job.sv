@@ -161,7 +161,7 @@ module tb_dec_job;
     int fd;
     string case_dir;
     logic [31:0] words[16];
-    int fields[14];
+    int fields[15];
     logic [SCOUNT_W-1:0] last_index;
     int symbols;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no +CASE_DIR");
@@ -204,7 +204,7 @@ module tb_dec_job;
     if (fd == 0) $fatal(1, "cannot open jobs");
     if ($fscanf(fd, "%d", job_count) != 1 || job_count > MaxJobs) $fatal(1, "bad job count");
     for (int index = 0; index < job_count; index++) begin
-      for (int field = 0; field < 14; field++) begin
+      for (int field = 0; field < 15; field++) begin
         if ($fscanf(fd, "%d", fields[field]) != 1) $fatal(1, "bad job %0d", index);
       end
       if ($fscanf(fd, "%h %d %s", last_index, symbols, case_buffer[index]) != 3) begin
@@ -226,6 +226,7 @@ module tb_dec_job;
       case_job[index].last_index = last_index;
       case_abort[index] = fields[12];
       case_reset[index] = fields[13];
+      case_job[index].first = fields[14][0];
       if (symbols != 0 && case_buffer[index].len() != symbols) $fatal(1, "bad buffer %0d", index);
     end
     $fclose(fd);

@@ -11,7 +11,7 @@ module tb_dec_unit;
   localparam int FrameLen = 64;
   localparam int Frames = 12;
   localparam int FlushAfter = 5;
-  localparam int RecordBeats = 3;
+  localparam int RecordBeats = MAX_RECORD_BEATS;
   localparam int AnswerLimit = 200;
   localparam int DrainLimit = 20000;
 
@@ -102,7 +102,7 @@ module tb_dec_unit;
   logic [FrameLen-1:0] expected[$];
   int frames_sent = 0;
 
-  // records: three beats each, one frame per record
+  // records: one frame per record, padded to the ring's record length
   int records = 0;
   int beat = 0;
   int next_frame = 0;
@@ -142,7 +142,7 @@ module tb_dec_unit;
             $error("record %0d: unexpected part word 0x%016h", records, record.data[63:0]);
           end
         end
-        default: begin
+        2: begin
           record_bits = record.data[FrameLen-1:0];
           if (expected.size() == 0) begin
             errors++;
@@ -152,6 +152,12 @@ module tb_dec_unit;
             $error("record %0d: bits 0x%016h, expected 0x%016h", records, record_bits, expected[0]);
           end
           if (expected.size() != 0) void'(expected.pop_front());
+        end
+        default: begin
+          if (record.data != '0) begin
+            errors++;
+            $error("record %0d: padding beat %0d not zero", records, beat);
+          end
         end
       endcase
       if (record.last != (beat == RecordBeats - 1)) begin
