@@ -2,6 +2,8 @@
 -F ../../rtl/chk/chk_lib.f
 -F ../../rtl/chk/code_chk.f
 -F ../../rtl/chk/comb_chk.f
+-F ../../rtl/chk/dec_chk.f
+-F ../../rtl/chk/dec_front_chk.f
 -F ../../rtl/chk/dec_job_chk.f
 -F ../../rtl/chk/dec_ldpc_chk.f
 -F ../../rtl/chk/dec_vit_chk.f

@@ -8,4 +8,5 @@ rb_cover_host_ring.sv
 rb_cover_host_regs.sv
 rb_cover_sync.sv
 rb_cover_sync_search.sv
+rb_cover_dec.sv
 rb_cover_bind.sv

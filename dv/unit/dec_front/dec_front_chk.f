@@ -1,3 +1,0 @@
-../../../rtl/chk/rb_dec_front_chk.sv
-../../../rtl/chk/rb_dec_queue_chk.sv
-../../../rtl/chk/rb_dec_front_bind.sv

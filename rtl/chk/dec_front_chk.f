@@ -1,0 +1,3 @@
+rb_dec_front_chk.sv
+rb_dec_queue_chk.sv
+rb_dec_front_bind.sv
