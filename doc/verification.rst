@@ -1255,10 +1255,8 @@ required as soon as it is written.
      - ``rb_dec``
      - a continuous window leaves its record
 
-The decoder's cover module and its bind (``rtl/chk/rb_cover_dec.sv`` and
-``rtl/chk/rb_cover_dec_bind.sv``) are listed with the decoder's checkers in
-``dv/unit/dec_regs/dec_chk.f``, which the decoder's tests add to their builds,
-because the decoder is not yet in a shipped build.
+The decoder's cover module ``rtl/chk/rb_cover_dec.sv`` is listed in
+``rtl/chk/cover.f`` and bound in ``rtl/chk/rb_cover_bind.sv`` with the others.
 
 Mutants
 -------

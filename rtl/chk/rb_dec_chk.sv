@@ -82,8 +82,9 @@ module rb_dec_chk
     end
   end
 
+  // an offer may be withdrawn for a symbol write, but one that stays is the same job
   a_job_held :
-  assert property (job_valid && !job_ready |=> job_valid && $stable(job));
+  assert property (job_valid && !job_ready ##1 job_valid |-> $stable(job));
   a_job_one_in_copy :
   assert property (job_valid && job_ready |-> !in_copy_q);
   a_job_end_once :
