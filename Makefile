@@ -74,7 +74,7 @@ synth:
 # placed and routed by the flow from syn/config.mk and syn/layout.sdc, checked
 # against its reports, and proved equal to its RTL. rb_lane stands for both
 # lanes, which differ in no logic.
-PNR_UNITS := acq lane code sched intake comb host meas ring loop sync
+PNR_UNITS := acq lane code sched intake comb host meas ring loop sync dec
 PNR_THREADS ?= 2
 PNR_JOBS ?= 2
 
@@ -89,6 +89,7 @@ PNR_TOP_sync   := rb_sync
 PNR_TOP_acq    := rb_acq
 PNR_TOP_meas   := rb_meas
 PNR_TOP_host   := rb_host
+PNR_TOP_dec    := rb_dec
 
 PNR_PARAMETERS_ring  := LANES=2
 PNR_PARAMETERS_sched := LANES=2 L1_CHANNELS=4 E5_CHANNELS=4
@@ -97,6 +98,7 @@ PNR_PARAMETERS_comb  := LANES=2 L1_CHANNELS=4
 PNR_PARAMETERS_meas  := LANES=2 CHANNELS=8
 PNR_PARAMETERS_host  := L1_CHANNELS=4 E5_CHANNELS=4 LANES=2 RECORD_INPUTS=5
 PNR_PARAMETERS_sync  := CHANNELS=8
+PNR_PARAMETERS_dec   := L1_CHANNELS=4 E5_CHANNELS=4 MEM_WORDS=256 JOBS=16
 
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
