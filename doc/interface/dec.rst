@@ -249,7 +249,7 @@ Continuous streams
 
 A format with ``continuous`` 1 has one ``SECTION_CONTINUOUS`` section whose
 ``code0`` is a convolutional code, ``align`` none or secondary, and an even
-``frame_len = 2W`` (``W`` at most 448 bits). ``D = 64`` is the traceback
+``frame_len = 2W`` (``W`` from 65 to 448 bits). ``D = 64`` is the traceback
 depth. ``S0`` is 0 for ``ALIGN_NONE``, and the first symbol whose
 ``sec_idx`` equals ``sec_start`` for ``ALIGN_SECONDARY``, which fixes the
 pair phase (the first symbol of a bit). Window ``k`` starts at symbol
@@ -565,7 +565,7 @@ or:
   not below ``columns``, ``columns - rows`` above 768, or ``iter_limit`` 0;
 * with ``continuous`` 1: ``align`` is pattern, ``sections`` is not 1,
   section 0 is not continuous, its ``code0`` slot is not convolutional, or
-  ``frame_len`` is odd or above 896;
+  ``frame_len`` is odd, below 130 or above 896;
 * with ``align`` pattern: ``pattern_len`` is 0, above 24 or above
   ``frame_len``.
 

@@ -145,7 +145,8 @@ def format_valid(fmt, codes):
         return (fmt["align"] != ALIGN_PATTERN and fmt["sections"] == 1
                 and sections[0]["kind"] == SECTION_CONTINUOUS
                 and codes[sections[0]["code0"]]["code_type"] == CODE_CONV
-                and fmt["frame_len"] % 2 == 0 and fmt["frame_len"] <= 2 * dec.VIT_WINDOW_MAX)
+                and fmt["frame_len"] % 2 == 0
+                and 2 * dec.VIT_WINDOW_MIN <= fmt["frame_len"] <= 2 * dec.VIT_WINDOW_MAX)
 
     if not sections:
         return False

@@ -51,6 +51,7 @@ package rb_dec_pkg;
   localparam int unsigned VIT_STEP_W = 10;
   localparam int unsigned VIT_BLOCK_BITS_MAX = 506;
   localparam int unsigned VIT_WINDOW_MAX = 448;
+  localparam int unsigned VIT_WINDOW_MIN = VIT_DEPTH + 1;
   localparam int unsigned VIT_COST_W = 16;
 
   // binary LDPC

@@ -70,6 +70,7 @@ module rb_dec_regs
   localparam int unsigned RegionMargin = 192;
   localparam int unsigned UncodedMax = 768;
   localparam int unsigned ContinuousFrameMax = 2 * VIT_WINDOW_MAX;
+  localparam int unsigned ContinuousFrameMin = 2 * VIT_WINDOW_MIN;
   localparam int unsigned MaskRowsMax = DEC_ROW_MASK_W;
   localparam int unsigned CheckLast = 5;
 
@@ -501,7 +502,8 @@ module rb_dec_regs
         || fmt_q.align == 2'd3;
     continuous_bad_q <= fmt_q.continuous && (fmt_q.align == ALIGN_PATTERN
         || fmt_q.sections != 2'd1 || fmt_section_q[0].kind != SECTION_CONTINUOUS
-        || !code0_conv || fmt_q.frame_len[0] || fmt_q.frame_len > DEC_FRAME_W'(ContinuousFrameMax));
+        || !code0_conv || fmt_q.frame_len[0] || fmt_q.frame_len > DEC_FRAME_W'(ContinuousFrameMax)
+        || fmt_q.frame_len < DEC_FRAME_W'(ContinuousFrameMin));
     pattern_bad_q <= fmt_q.align == ALIGN_PATTERN && (fmt_q.pattern_len == '0
         || fmt_q.pattern_len > DEC_PATTERN_LEN_W'(DEC_PATTERN_MAX)
         || DEC_FRAME_W'(fmt_q.pattern_len) > fmt_q.frame_len);

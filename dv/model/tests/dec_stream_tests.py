@@ -250,7 +250,7 @@ class Frames(unittest.TestCase):
                              (number // 2, number % 2, number % 2))
             self.assertEqual(record["kind"], number % 2)
             self.assertEqual(record["last"], number % 2)
-            self.assertEqual((record["format"], record["length"], record["reserved"]), (4, 3, 0))
+            self.assertEqual((record["format"], record["length"], record["reserved"]), (4, 8, 0))
             self.assertEqual(record["bits"], 114 if number % 2 else 10)
         self.assertEqual(decoder.reg_read(0x002), (6, True))
         self.assertEqual(decoder.reg_read(0x102 + 20), (1 | 6 << 16, True))

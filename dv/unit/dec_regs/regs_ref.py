@@ -81,7 +81,8 @@ def good_format(rng):
 
 
 def random_format(rng):
-    frame_len = pick(rng, [0, 1, 24, 64, 263, 264, 896, 898, 2048, 2049, rng.randrange(4096)])
+    frame_len = pick(rng, [0, 1, 24, 64, 128, 130, 263, 264, 896, 898, 2048, 2049,
+                                rng.randrange(4096)])
     align = pick(rng, [0, 1, 1, 2, 3])
     continuous = pick(rng, [0, 0, 1])
     pattern_len = pick(rng, [0, 1, 8, 24, 25, rng.randrange(32)])
