@@ -317,7 +317,9 @@ Jobs
 ~~~~
 
 The queue holds ``JOBS`` jobs. A frame that completes while it is full is
-dropped, counted in ``DEC_DROPS``, and ``irq_drop`` pulses. Jobs are taken
+dropped, counted in ``DEC_DROPS``, and ``irq_drop`` pulses, and its frame
+number is used up. A job dropped by an overwrite or a flush keeps its entry
+until it reaches the head, so it counts toward a full queue. Jobs are taken
 one at a time in queue order. A job first copies its frame's symbols into
 the job buffer through the deinterleaving address generator, reading the
 stream's region from the frame's first address. The copy of a job is
@@ -592,6 +594,10 @@ Where requests meet
        abandoned, counted in ``DEC_FLUSHED``
    * - flush of a stream whose job has finished its copy
      - the job is decoded and its records written
+   * - flush item arriving within the front's pipeline latency of the end
+       of a copy of the same stream
+     - the job is either decoded or dropped and counted; a test spaces the
+       two by at least 64 cycles
    * - symbol written on the first address of a frame in its copy
      - the copy is abandoned and the frame dropped, counted in
        ``DEC_DROPS``

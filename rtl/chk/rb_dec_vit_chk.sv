@@ -166,4 +166,23 @@ module rb_dec_vit_chk
   c_last_buffer_word :
   cover property (accept && start_base[2:0] == 3'd7);
 
+  // a job reads exactly the buffer words that hold its symbols
+  int words_expected_q;
+  int words_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      words_expected_q <= 0;
+      words_read_q <= 0;
+    end else if (start_valid && start_ready) begin
+      words_expected_q <= (2 * int'(start_steps) + int'(start_base % 8) + 7) / 8;
+      words_read_q <= 0;
+    end else if (buf_rd_en) begin
+      words_read_q <= words_read_q + 1;
+    end
+  end
+
+  a_words_read :
+  assert property (done_valid |-> words_read_q == words_expected_q);
+
 endmodule
