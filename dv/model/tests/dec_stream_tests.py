@@ -291,6 +291,23 @@ class Frames(unittest.TestCase):
         last = [record for record in records if record["frame"] == 5]
         self.assertEqual(last[1]["data"], parts[6][1])
 
+    def test_pattern_fills_frame(self):
+        # with pattern_len equal to frame_len the confirming symbol also ends the next frame
+        pattern = signals.random_pattern(12, np.random.default_rng(22))
+        layout = signals.Layout("bare", {"align": model.ALIGN_PATTERN, "frame_len": 12,
+                                         "pattern_len": 12, "pattern": pattern,
+                                         "sections": [{"kind": 0, "length": 12}]})
+        decoder = new_decoder(layout)
+        bits = [pattern >> j & 1 for j in range(12)]
+        rng = np.random.default_rng(23)
+        items = signals.link_items(0, signals.link_values([0, 1, 1] + bits * 4, None, rng))
+        self.assertEqual(run(decoder, items[:3 + 12]), [])
+        self.assertEqual(decoder.reg_read(0x102)[0] & 7, 4)
+        records = run(decoder, items)
+        self.assertEqual([(record["frame"], record["last_index"] // STEP) for record in records],
+                         [(0, 14), (1, 26), (2, 38), (3, 50)])
+        self.assertTrue(all(record["data"] == bits for record in records))
+
     def test_fnav_noisy(self):
         rng = np.random.default_rng(13)
         layout = signals.fnav_like(rng)
