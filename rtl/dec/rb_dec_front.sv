@@ -415,6 +415,7 @@ module rb_dec_front
 
   always_comb begin
     logic [DEC_MEAN_W-1:0] used;
+    logic [DEC_PATTERN_MAX-1:0] hist_older;
 
     calc_a = '0;
     calc_a.state = p1_state;
@@ -426,11 +427,12 @@ module rb_dec_front
     calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, ram_state.mean});
 
     // newest decision at bit pattern_len - 1
+    hist_older = p1_state.hist >> 1;
     for (int bit_index = 0; bit_index < DEC_PATTERN_MAX; bit_index++) begin
       if (bit_index + 1 == int'(p1_q.info.pattern_len)) begin
         calc_a.hist[bit_index] = p1_q.op.negative;
       end else if (bit_index + 1 < int'(p1_q.info.pattern_len)) begin
-        calc_a.hist[bit_index] = p1_state.hist[bit_index+1];
+        calc_a.hist[bit_index] = hist_older[bit_index];
       end
     end
 
