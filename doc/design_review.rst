@@ -408,7 +408,11 @@ same way before its design work began.
      - The link and every job carry code 0's secondary index, and frames
        and symbol pairs align on it (``ALIGN_SECONDARY`` with
        ``sec_start``).
-     - TESTS_DR16
+     - ``dec_l1c`` (L1C-like frames aligned on an 1,800-chip code 0's
+       index, the decisions and both LDPC codewords checked bit for bit
+       against the model), ``dec_continuous`` (CNAV-like streams whose pair
+       phase comes from ``sec_start``), ``dec_front_none`` and the model's
+       stream tests
    * - DR17
      - After the Q5 lock the first I5 symbol that reaches the decoder is
        the second output of a bit half of the time, and with path metrics
@@ -419,7 +423,11 @@ same way before its design work began.
        the signal fixes it, and otherwise slip one symbol after a
        programmable number of windows whose path cost exceeds a threshold.
        The record reports the phase.
-     - TESTS_DR17
+     - ``dec_continuous`` (CNAV-like streams started on either symbol
+       of a pair with the phase from the index, and a data-only stream
+       started on the second symbol that slips), ``dec_job_random`` (slips
+       and saved metrics over many windows) and ``dec_vit_window``; cover
+       points ``c_dec_slip`` and ``c_dec_continuous_window``
    * - DR18
      - An L1C frame needs at least 1,032 bits of header, time, decisions
        and information bits, more than an 8-beat record.
@@ -427,7 +435,9 @@ same way before its design work began.
      - A frame is written as one record per section or codeword, each
        with the stream's frame number and its part index, the last part
        flagged.
-     - TESTS_DR18
+     - ``dec_l1c`` and ``dec_low_snr`` (every part record of an
+       L1C-like frame compared whole, frame number and part index in order),
+       ``dec_job_l1c``, and the record-order assertions of ``rb_dec_chk``
    * - DR20
      - An L1C channel 1,700 symbols into a frame is stopped and restarted
        twice. The generation wraps to its old value before the decoder
@@ -438,14 +448,20 @@ same way before its design work began.
        settings change, and a flush at every commit of the stream's
        decoder registers, drop the alignment, the partial frame and the
        jobs not yet copied.
-     - TESTS_DR20
+     - ``dec_restart`` (four flush items in mid-frame, which wrap
+       the generation, and a format commit in mid-frame, every record
+       checked), ``dec_front_hold`` (copies abandoned by a flush) and
+       ``dec_unit_core_reset``; cover point ``c_dec_flush_in_copy``
    * - DR21
      - A sync-pattern frame is confirmed only when the next frame's
        pattern arrives, so a region sized for one frame loses symbols.
      - minor
      - The region holds the next frame's pattern as well, and a commit is
        refused whose region is smaller than the frame and 192 symbols.
-     - TESTS_DR21
+     - ``dec_regs_commits`` and ``dec_refused`` (a region below
+       the frame and 192 symbols refused), and ``dec_burst`` (every stream
+       of the layout build ending a frame in one update, with regions of
+       that size, no frame dropped)
    * - DR23
      - A Costas-tracked L1C or B1C pilot has no pattern to fix polarity,
        and an inverted frame is generally no codeword, so every frame of
@@ -454,4 +470,6 @@ same way before its design work began.
      - A stream commit is refused (``DEC_ERR_POLARITY``) when its format
        aligns on the secondary index and the channel's code 0 is not
        tracked by a four-quadrant PLL.
-     - TESTS_DR23
+     - ``dec_refused`` (a secondary-aligned format on a channel
+       committed with a Costas PLL refused with ``DEC_ERR_POLARITY``),
+       ``dec_regs_commits`` and ``host_four_quad``

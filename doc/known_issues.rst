@@ -7,7 +7,16 @@ weakness, with its reason. A release has none of the first two kinds.
 Features not yet built
 ----------------------
 
-None listed.
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - State
+   * - GF(64) LDPC decoding (BeiDou B-CNAV1 and B-CNAV2)
+     - the decoder has no GF(64) engine yet. A code slot may be written with
+       ``code_type`` 3 and the code memory holds a coefficient per entry,
+       but a stream commit whose format names such a slot is refused with
+       ``DEC_ERR_FORMAT``
 
 Failing tests
 -------------
@@ -20,13 +29,13 @@ A failing test stays in the suite, marked as an expected failure in its
 
    * - Test
      - Reason
-   * - ``dec_inav``, ``dec_e5``, ``dec_continuous``, ``dec_overrun``
-     - every record equals the model's, but the job handoff checker
-       ``a_job_held`` fails: a job offered to the job path changes before it
-       is taken
-   * - ``dec_link_rate``
-     - link items in consecutive cycles give no frame at all, with
-       ``DEC_FRAMES`` and ``DEC_DROPS`` both 0
+   * - ``dec_link_rate``, ``dec_unit_link_rate``
+     - a symbol link that brings an item in every cycle overflows the
+       decoder front's four-item link buffer (its checker fires and items
+       are lost), because the front stores a symbol by a read and a write of
+       its 256-bit word. The synchronization unit sends at most three items
+       in consecutive cycles and one update in 20 cycles, which the front
+       takes, so the failure needs a faster sender than the block has
 
 Missed targets
 --------------
@@ -41,6 +50,43 @@ Weaknesses
 
    * - Item
      - Reason
+   * - decoder top-level tests drive the symbol link
+     - a frame at real symbol rates (250 symbols of 4 ms for an I/NAV-like
+       page, 1,800 of 10 ms for an L1C-like frame) is far beyond simulation
+       time through the tracking path, so the ``dec_*`` top-level tests force
+       rb_top's symbol link from the testbench and run everything else
+       through the ports. The tracked cases with a four-quadrant or a Costas
+       PLL are represented by the link's polarity bit and inverted symbols.
+       The synchronization tests cover the link items from tracking
+   * - decoder model without timing
+     - the model decodes each job as soon as it is made, so the top-level
+       cases space link items (8 to 24 idle cycles, and 0x4000 cycles before
+       a flush or a commit in mid-frame) so that no copy is overtaken. The
+       order of a flush and the end of a copy within the front's latency is
+       left open by the specification and not tested
+   * - decoder burst latency
+     - ``dec_burst`` (layout build, 12 streams) bounds every frame's latency
+       by the time from the first frame's last item to the ring's last
+       record (8.36 ms against 200 ms); its items are spaced 4 cycles
+       apart. No full-build burst (48 L1C-like frames) was run
+   * - decoder cases not reached at the top level
+     - a full job queue and a row-mask split are reached only in the unit
+       testbenches (``dec_front_stalled``, ``dec_job_random``), and a record
+       dropped at a full ring only for the rings in general (the host's ring
+       tests and ``top_ring_full``)
+   * - decoder ordering proof
+     - ``make formal`` proves the job queue alone (order, nothing lost or
+       duplicated beyond the counted drops, depth 24 with four entries).
+       Record order per stream and the end of every job in exactly one set
+       of records or one count are checked by assertions in simulation
+       (``rb_dec_chk``, ``rb_dec_job_chk``), not proved
+   * - decoder region protection
+     - the overwrite check compares a symbol write with the first address
+       of every undecoded frame of the stream, which the simulation tests
+       check; it is not proved
+   * - decoder coverage list
+     - the decoder's tests were added to ``dv/coverage_tests.yaml`` without
+       a ranking run
    * - band limit of the model's test signals
      - the signals are sampled from ideal chips with no front-end filter, so
        at four or eight samples a chip the correlation against code delay
