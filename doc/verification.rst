@@ -662,6 +662,76 @@ searches at ``W`` = 256 and ``K`` = 2,048: 186,347 cycles (455 us). The score
 stage alone is tested with its inputs changed after the start
 (``sync_search_score_settings``, ``sync_search_score_window``).
 
+Decoder
+-------
+
+The decoder's model is written from the specification alone:
+``dv/model/dec.py`` holds the convolutional encoder, the fixed-point block
+and window Viterbi decoders, team-made random binary parity-check matrices
+of the standard sizes with a dual-diagonal parity part (so that a codeword
+is encoded by back substitution, the information bits in columns 0 to
+``k - 1``), the encoder and the fixed-point layered min-sum decoder, with
+batch versions in NumPy that are checked bit for bit against the plain ones.
+``dv/model/dec_stream.py`` holds ``DecoderModel``: the registers and commit
+checks, link items, scaling, regions and overwrites, the three alignments,
+continuous windows with pair phase and slips, the job queue, the sections,
+the deinterleaving and the records. It has no clock and decodes a job as
+soon as it is made, unless a test takes the jobs one by one
+(``decode_next``) to fill the queue or to overwrite a queued frame.
+``dv/model/dec_signals.py`` builds the team-made frame layouts (I/NAV-like,
+F/NAV-like, L1C-like, CNAV-like) and noisy 24-bit link values. No code table
+of a real signal is in the repository. ``model_dec_engines`` and
+``model_dec_stream`` test the model against cases worked by hand from the
+specification and against frames built apart from it.
+
+Each sub-unit of ``rb_dec`` has a testbench of its own, with expected values
+from the model or from a reference written from the specification beside
+the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Tests
+     - Stimulus and checks
+   * - ``dv/unit/dec_vit``
+     - ``dec_vit_block``, ``dec_vit_window``, ``dec_vit_reset``
+     - 202 block codewords of random ``k`` up to 506 (and 114 and 238) with
+       random polynomials, inversions and noise, 200 continuous windows over
+       40 streams with the saved metrics carried, odd buffer offsets, resets
+       in mid-job; bits, cost and saved metrics against the model
+   * - ``dv/unit/dec_ldpc``
+     - ``dec_ldpc_*`` (8)
+     - team-made (1200, 600) and (548, 274) codes and small and dense random
+       codes loaded through the host port, rows of degree 1 to 32 in
+       shuffled order, noise up to codewords that fail at the limit, the
+       host port held busy, resets during the load and mid-iteration; bits,
+       syndrome flag and iterations against the model
+   * - ``dv/unit/dec_front``
+     - ``dec_front_*`` (7)
+     - link items and commits with every alignment, continuous windows,
+       bursts of three items, held queues with overwrites, full-queue drops
+       and flushed jobs, resets in mid-traffic; jobs, soft values, counts
+       and status words against ``front_ref.py`` and the model
+   * - ``dv/unit/dec_job``
+     - ``dec_job_*`` (5)
+     - jobs of random interleaver shapes (by rows and columns, count and
+       row-mask splits), inverted frames, aborts, slips, stalls on every
+       port, 2,048-symbol frames and 768-bit parts, the L1C-like frame, with
+       behavioural engines; job buffer and every record beat against
+       ``job_ref.py`` with the model's deinterleaver and record packing
+   * - ``dv/unit/dec_regs``
+     - ``dec_regs_*`` (8)
+     - every register, counter and refusal code at its boundaries, the code
+       memory window, resets in an access, and random accesses against the
+       model, in both build sizes
+   * - ``dv/unit/dec_unit``
+     - ``dec_unit_uncoded``, ``dec_unit_core_reset``,
+       ``dec_unit_link_rate``
+     - the whole unit with every checker bound: uncoded frames, a commit
+       that restarts the frame numbers, a core reset in mid-frame, and a
+       link at one item a cycle (an expected failure, see the known issues)
+
 Decoder at the top level
 ------------------------
 
@@ -1718,6 +1788,21 @@ sample FIFO).
      - the last channel wins
      - smtbmc, bitwuzla
      - 12
+     - 3 s
+   * - ``dec_queue:bmc``
+     - ``rb_dec_queue``, 4 entries, one tracked job of any arrival
+     - jobs leave in their order of arrival, none lost or duplicated beyond
+       the counted full-queue drops and the drops of overwritten and flushed
+       jobs, and an abort only for the job in its copy
+     - smtbmc, bitwuzla
+     - 24
+     - 412 s
+   * - ``dec_queue:cover``
+     - the same
+     - the tracked job is taken behind a full queue, dropped at the head as
+       flushed and as overwritten, and in its copy when the queue is full
+     - smtbmc, bitwuzla
+     - 24
      - 3 s
    * - ``dma:bmc``
      - ``rb_host_dma``, ring of 4 beats, 2 bursts outstanding
