@@ -539,19 +539,19 @@ module tb_dec_job;
     end
   end
 
-  task automatic watchdog(input longint limit);
-    fork
-      begin
-        wait (cycle > limit);
-        $fatal(1, "watchdog after %0d cycles", limit);
-      end
-    join_none
-  endtask
+  // cycle watchdog, armed once the cases are loaded
+  longint watchdog_limit = 0;
+
+  always @(posedge clk) begin
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $fatal(1, "watchdog after %0d cycles", watchdog_limit);
+    end
+  end
 
   initial begin
     longint finish_cycle;
     load_cases();
-    watchdog(longint'(job_count) * 40000 + 10000);
+    watchdog_limit = longint'(job_count) * 40000 + 10000;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
