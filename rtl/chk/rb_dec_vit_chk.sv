@@ -175,7 +175,7 @@ module rb_dec_vit_chk
       words_expected_q <= 0;
       words_read_q <= 0;
     end else if (start_valid && start_ready) begin
-      words_expected_q <= (2 * int'(start_steps) + int'(start_base % 8) + 7) / 8;
+      words_expected_q <= (2 * int'(start_steps) + int'(start_base) % 8 + 7) / 8;
       words_read_q <= 0;
     end else if (buf_rd_en) begin
       words_read_q <= words_read_q + 1;
