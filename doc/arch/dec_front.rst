@@ -25,8 +25,9 @@ stage 4.
      - issue, state RAM read, the stream's settings, its format's constants
        and its flushed bit looked up
    * - 1
-     - state word (or the state after a flush), mean used and the position of
-       its highest bit, mean difference, new hard-decision history, symbol
+     - state word (or the state after a flush), mean used, the position of
+       its highest bit and the bit below it, three times the magnitude, mean
+       difference, new hard-decision history, symbol
        address, write address less the distance back to a frame start,
        secondary index compare
    * - 2

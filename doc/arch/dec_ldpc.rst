@@ -3,7 +3,8 @@ LDPC engine microarchitecture
 
 ``rb_dec_ldpc`` decodes one codeword at a time. A start latches the code
 slot and the buffer offset of column 0. The engine then loads the ``n``
-soft values from the job buffer into the posterior memory, one a cycle, and
+soft values from the job buffer into the posterior memory, one a cycle and
+each shifted left by two bits, and
 runs iterations. An iteration is a row pass over rows 0 to ``m - 1`` and a
 syndrome pass over the whole list. After the last iteration the engine gives
 bits 0 to ``k - 1`` on the bit port, one a cycle in column order, and pulses

@@ -100,15 +100,21 @@ symbol the mean used is ``m``, and afterwards
 
 with the difference taken signed and the shift arithmetic (rounding toward
 minus infinity). With ``k`` the position of the highest set bit of the mean
-used (``k = 0`` for a mean of 0 or 1) and ``sh = k - 1``, the magnitude is
-``a = |v| >> sh`` for ``sh >= 0`` and ``a = |v| << 1`` for ``sh = -1``, and
-the soft value is
+used (``k = 0`` for a mean of 0 or 1), the weight ``w`` is 3 when bit
+``k - 1`` of the mean used is 1 and 4 otherwise (4 for ``k = 0``). The
+magnitude is rounded to
+
+``a = (2w|v| + 2^k) >> (k + 1)``
+
+and the soft value is
 
 ``q = min(7, max(1, a))``, negated when ``v < 0``.
 
 A soft value is never 0, and its sign is the hard decision of the symbol:
 ``h = 1`` when ``v < 0``. Positive soft values stand for bit 0 in every
-decoder. The mean of ``|v|`` maps to a magnitude of 2 or 3.
+decoder. A magnitude equal to the mean used maps to 4 to 6 before rounding.
+The weight follows the bit below the top bit so that this range spans a
+factor of 1.5 instead of 2.
 
 Symbol memory and regions
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,7 +296,9 @@ share's order, and the information bits are columns 0 to ``k - 1`` with
 
 The decoder keeps a posterior ``P(j)`` per column, 8 bits signed and
 saturated to -127 to 127, and a message ``E(e)`` per entry, 6 bits signed.
-It starts with ``P(j) = q(j)`` and every ``E(e) = 0``. An iteration takes
+It starts with ``P(j) = 4q(j)`` and every ``E(e) = 0``. The factor of 4
+gives the normalization in step 3 a resolution finer than one soft-value
+step, which it would not have for magnitudes below 4. An iteration takes
 rows 0 to ``m - 1`` in order, and for row ``r`` with entries ``e`` on columns
 ``j(e)``:
 

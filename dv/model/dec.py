@@ -8,6 +8,7 @@ import numpy as np
 MASK24 = (1 << 24) - 1
 SOFT_MAX = 7
 MEAN_SHIFT = 4
+SCALE_WEIGHT = 4
 
 VIT_STATES = 64
 VIT_TAIL = 6
@@ -23,6 +24,7 @@ G1_133 = 0x5B
 LDPC_P_MAX = 127
 LDPC_MAG_MAX = 31
 LDPC_DEGREE_MAX = 32
+LDPC_LOAD_SHIFT = 2
 
 
 def parity(value):
@@ -46,8 +48,9 @@ def scale_step(value, mean):
         mean = (mean + ((magnitude - mean) >> MEAN_SHIFT)) & MASK24
 
     top = used.bit_length() - 1 if used > 1 else 0
-    shift = top - 1
-    scaled = magnitude >> shift if shift >= 0 else magnitude << 1
+    below = (used >> (top - 1)) & 1 if top else 0
+    weight = SCALE_WEIGHT - below
+    scaled = (2 * weight * magnitude + (1 << top)) >> (top + 1)
     soft = min(SOFT_MAX, max(1, scaled))
     return (-soft if signed24(value) < 0 else soft), mean
 
@@ -72,9 +75,9 @@ def scale_batch(values):
         if column:
             mean = mean + ((magnitude[:, column] - mean) >> MEAN_SHIFT)
         top = np.where(used > 1, np.frexp(used.astype(np.float64))[1] - 1, 0)
-        shift = top - 1
-        scaled = np.where(shift >= 0, magnitude[:, column] >> np.maximum(shift, 0),
-                          magnitude[:, column] << 1)
+        below = np.where(top > 0, (used >> np.maximum(top - 1, 0)) & 1, 0)
+        weight = SCALE_WEIGHT - below
+        scaled = (2 * weight * magnitude[:, column] + (1 << top)) >> (top + 1)
         column_soft = np.clip(scaled, 1, SOFT_MAX)
         soft[:, column] = np.where(values[:, column] < 0, -column_soft, column_soft)
     return soft
@@ -325,7 +328,7 @@ def ldpc_decode(q, rows, n, m, iter_limit):
     if len(q) != n:
         raise ValueError(f"a codeword of n = {n} has {n} soft values")
     k = n - m
-    posterior = [saturate(int(value)) for value in q]
+    posterior = [saturate(int(value) << LDPC_LOAD_SHIFT) for value in q]
     messages = [[0] * len(row) for row in rows]
     iterations = 0
     syndrome_zero = False
@@ -383,7 +386,8 @@ def ldpc_decode_batch(q, rows, n, m, iter_limit, fixed=True, factor=0.75):
     dtype = np.int16 if fixed else np.float64
     pad = LDPC_MAG_MAX + 1 if fixed else np.inf
     if fixed:
-        posterior = np.clip(q, -LDPC_P_MAX, LDPC_P_MAX).astype(dtype)
+        posterior = np.clip(q.astype(np.int64) << LDPC_LOAD_SHIFT, -LDPC_P_MAX,
+                            LDPC_P_MAX).astype(dtype)
     else:
         posterior = q.astype(dtype)
 

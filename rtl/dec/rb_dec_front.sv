@@ -113,6 +113,8 @@ module rb_dec_front
   typedef struct packed {
     logic                       first;
     logic [4:0]                 msb;
+    logic                       below_msb;
+    logic [DEC_MEAN_W+1:0]      triple;
     logic [DEC_MEAN_W:0]        diff;
     logic [DEC_PATTERN_MAX-1:0] hist;
     logic [SymW:0]              back_raw;
@@ -235,6 +237,14 @@ module rb_dec_front
       if (value[bit_index]) index = 5'(bit_index);
     end
     return index;
+  endfunction
+
+  function automatic logic next_to_msb(input logic [DEC_MEAN_W-1:0] value);
+    logic next = 1'b0;
+    for (int bit_index = 1; bit_index < DEC_MEAN_W; bit_index++) begin
+      if (value[bit_index]) next = value[bit_index-1];
+    end
+    return next;
   endfunction
 
   function automatic settings_t settings_of(input logic [DEC_STREAM_W-1:0] stream);
@@ -422,6 +432,9 @@ module rb_dec_front
     calc_a.first = p1_state.lead == '0;
     used = calc_a.first ? p1_q.op.magnitude : p1_state.mean;
     calc_a.msb = msb_index(used);
+    calc_a.below_msb = next_to_msb(used);
+    calc_a.triple = (DEC_MEAN_W + 2)'({p1_q.op.magnitude, 1'b0}) +
+        (DEC_MEAN_W + 2)'(p1_q.op.magnitude);
     // the difference is used only after the first symbol, so it skips the flush select
     calc_a.diff = $signed({1'b0, p1_q.op.magnitude}) - $signed({1'b0, ram_state.mean});
 
@@ -464,7 +477,8 @@ module rb_dec_front
   end
 
   always_comb begin
-    logic [DEC_MEAN_W:0] scaled;
+    logic [DEC_SCALED_W-1:0] weighted;
+    logic [DEC_SCALED_W-1:0] halves;
     logic [DEC_SOFT_W-1:0] level;
     logic [PosW-1:0] pos;
     logic [SymW-1:0] write_addr;
@@ -478,15 +492,12 @@ module rb_dec_front
     calc_b.lead_ok = p2_calc_q.lead_ok;
     calc_b.sec_match = p2_calc_q.sec_match;
 
-    // soft value
-    if (p2_calc_q.msb == '0) begin
-      scaled = {p2_q.op.magnitude, 1'b0};
-    end else begin
-      scaled = (DEC_MEAN_W + 1)'(p2_q.op.magnitude >> (p2_calc_q.msb - 5'd1));
-    end
-    if (scaled >= (DEC_MEAN_W + 1)'(DEC_SOFT_MAX)) level = DEC_SOFT_W'(DEC_SOFT_MAX);
-    else if (scaled == '0) level = DEC_SOFT_W'(1);
-    else level = DEC_SOFT_W'(scaled);
+    // soft value in half steps, rounded
+    weighted = p2_calc_q.below_msb ? {p2_calc_q.triple, 1'b0} : {p2_q.op.magnitude, 3'b000};
+    halves = weighted >> p2_calc_q.msb;
+    if (halves >= DEC_SCALED_W'(2 * DEC_SOFT_MAX - 1)) level = DEC_SOFT_W'(DEC_SOFT_MAX);
+    else if (halves < DEC_SCALED_W'(3)) level = DEC_SOFT_W'(1);
+    else level = DEC_SOFT_W'((halves + DEC_SCALED_W'(1)) >> 1);
     calc_b.soft_value = p2_q.op.negative ? -level : level;
 
     // running mean

@@ -409,7 +409,7 @@ module rb_dec_ldpc
     p_wdata = w_posterior;
     if (load_valid_q) begin
       p_addr  = RamAddrWidth'(load_write_column_q);
-      p_wdata = LDPC_L_W'($signed(load_soft));
+      p_wdata = LDPC_L_W'($signed(load_soft)) <<< LDPC_LOAD_SHIFT;
     end else if (w_valid_q) begin
       p_addr = RamAddrWidth'(w_column);
     end

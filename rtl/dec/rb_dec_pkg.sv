@@ -7,6 +7,7 @@ package rb_dec_pkg;
   localparam int unsigned DEC_SOFT_MAX = 7;
   localparam int unsigned DEC_MEAN_W = SYM_SUM_W;
   localparam int unsigned DEC_MEAN_SHIFT = 4;
+  localparam int unsigned DEC_SCALED_W = DEC_MEAN_W + 3;
 
   // symbol memory, 64 symbols a word
   localparam int unsigned DEC_WORD_SYMBOLS = 64;
@@ -61,6 +62,7 @@ package rb_dec_pkg;
   localparam int unsigned LDPC_ROW_W = 10;
   localparam int unsigned LDPC_DEGREE_MAX = 32;
   localparam int unsigned LDPC_L_W = 8;
+  localparam int unsigned LDPC_LOAD_SHIFT = 2;
   localparam int unsigned LDPC_R_W = 6;
   localparam int unsigned LDPC_ITER_W = 5;
   localparam int unsigned DEC_CODE_ENTRIES = 8192;

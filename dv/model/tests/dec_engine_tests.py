@@ -38,18 +38,28 @@ def stream_reference(q, W, D, windows):
 class Scaling(unittest.TestCase):
     def test_worked_sequence(self):
         values = [1000, -1000 & dec.MASK24, 500, 0]
-        self.assertEqual(dec.scale_symbols(values), [3, -3, 1, 1])
+        self.assertEqual(dec.scale_symbols(values), [6, -6, 3, 1])
         soft, mean = dec.scale_step(0, 968)
         self.assertEqual((soft, mean), (1, 907))
-        self.assertEqual(dec.scale_step(500, 1000), (1, 968))
+        self.assertEqual(dec.scale_step(500, 1000), (3, 968))
+
+    def test_rounding_edges(self):
+        self.assertEqual(dec.scale_step(383, 1024), (1, 983))
+        self.assertEqual(dec.scale_step(384, 1024), (2, 984))
+        self.assertEqual(dec.scale_step(1663, 1024), (6, 1063))
+        self.assertEqual(dec.scale_step(1664, 1024), (7, 1064))
+        self.assertEqual(dec.scale_step(511, 1536), (1, 1471))
+        self.assertEqual(dec.scale_step(512, 1536), (2, 1472))
+        self.assertEqual(dec.scale_step(853, 1536), (2, 1493))
+        self.assertEqual(dec.scale_step(854, 1536), (3, 1493))
 
     def test_small_and_extreme_means(self):
-        self.assertEqual(dec.scale_symbols([1, 1]), [2, 2])
-        self.assertEqual(dec.scale_symbols([-2 & dec.MASK24]), [-2])
+        self.assertEqual(dec.scale_symbols([1, 1]), [4, 4])
+        self.assertEqual(dec.scale_symbols([-2 & dec.MASK24]), [-4])
         self.assertEqual(dec.scale_symbols([0]), [1])
-        self.assertEqual(dec.scale_symbols([1 << 23]), [-2])
-        self.assertEqual(dec.scale_symbols([(1 << 23) - 1]), [3])
-        self.assertEqual(dec.scale_symbols([4, 100]), [2, 7])
+        self.assertEqual(dec.scale_symbols([1 << 23]), [-4])
+        self.assertEqual(dec.scale_symbols([(1 << 23) - 1]), [6])
+        self.assertEqual(dec.scale_symbols([4, 100]), [4, 7])
 
     def test_batch_matches(self):
         rng = np.random.default_rng(5)

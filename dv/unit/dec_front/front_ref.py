@@ -103,9 +103,8 @@ class Front:
             used = stream.mean
             stream.mean = stream.mean + ((magnitude - stream.mean) >> 4)
         k = used.bit_length() - 1 if used > 1 else 0
-        shift = k - 1
-        scaled = magnitude >> shift if shift >= 0 else magnitude << 1
-        level = min(7, max(1, scaled))
+        weight = 3 if k and used >> (k - 1) & 1 else 4
+        level = min(7, max(1, (2 * weight * magnitude + (1 << k)) >> (k + 1)))
         return -level if value < 0 else level
 
     def region_address(self, stream, t):
