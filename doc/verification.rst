@@ -1384,7 +1384,11 @@ reason.
 The host row M028 (``else ring_rearm_q[ring_sel] <= 1'b1;``, in
 ``rb_host_global.sv``) left with its line when the fifth ring made the ring
 registers select their ring by comparison, and M108 was drawn from the
-host's new lines in its place.
+host's new lines in its place. The decoder row M119 (``scaled =
+{p2_q.op.magnitude, 1'b0};``, in ``rb_dec_front.sv``) left with its line
+when the scaling was changed to round with a weight from the mean's second
+bit, and M127 was drawn from the front end's new lines in its place. It is
+killed by ``dec_front_none``.
 
 Every row is killed by its test except four survivors. Two are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
