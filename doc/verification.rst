@@ -737,6 +737,90 @@ record is written 3,419,215 core cycles (8.36 ms) after the first frame's
 last link item, against the limit of 200 ms. Each (1040, 520) codeword at
 its limit of 31 iterations takes about 285,000 cycles.
 
+Decoding figures
+----------------
+
+The fixed-point decoders are measured against double-precision decoders of
+the same algorithms on BPSK in white Gaussian noise. The fixed-point path is
+the model's, which the decoder RTL matches bit for bit in the unit and
+top-level tests: the scaling of 24-bit link values to 4-bit soft values and
+then the Viterbi or LDPC engine, as the decoder specification gives them
+(Scaling, Convolutional code and Binary LDPC). The double-precision path
+takes the exact LLR ``2y / sigma^2`` of each received sample. Its Viterbi
+decoder uses the same branch costs and decisions in doubles, and its LDPC
+decoder runs the same layered min-sum with the messages multiplied by 0.75,
+without saturation or magnitude cap. The gap between the two must be at most
+0.5 dB, at a bit error rate of 10^-4 for the convolutional code and a frame
+error rate of 10^-2 for the LDPC codes::
+
+    make dec-figures
+
+A symbol is sent as +65,536 for bit 0 and -65,536 for bit 1, Gaussian noise
+is added, and the sum is rounded and clipped to a 24-bit link value. Every
+codeword is scaled as a stream from a flush, led by 64 random symbols that
+settle the running mean and are not decoded. Both decoders decode the same
+received samples. Eb/N0 is per information bit, so the six tail bits of the
+convolutional code count as overhead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Code
+     - Trial
+     - Error counted
+   * - Convolutional
+     - K = 7, rate 1/2, polynomials 171 and 133, 500 information bits and
+       6 tail bits
+     - 1,000 blocks
+     - bit
+   * - LDPC (1200, 600)
+     - team-made random code, iteration limit 20
+     - 2,000 codewords
+     - codeword with any information bit wrong
+   * - LDPC (548, 274)
+     - team-made random code, iteration limit 20
+     - 2,000 codewords
+     - codeword with any information bit wrong
+
+Points are taken every 0.25 dB from 2.5 dB (convolutional) and 1.0 dB
+(LDPC). A point runs trials until every decoder still measured has 500 bit
+errors (convolutional) or 100 codeword errors (LDPC), or until 10^7 bits or
+20,000 codewords have been sent. A decoder is measured up to its first point
+below the target. The crossing is interpolated linearly in the logarithm of
+the error rate between the two points around the target, and each of them
+must hold at least 10 errors, or the case fails as not measured. The seed is
+2026, and every case has its own generator, so a case run alone
+(``--only``) gives the same figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+     - Fixed point
+     - Double precision
+     - Gap
+   * - Convolutional, BER
+     - 10^-4
+     - 3.65 dB
+     - 3.46 dB
+     - 0.19 dB
+   * - LDPC (1200, 600), FER
+     - 10^-2
+     - 2.20 dB
+     - 2.01 dB
+     - 0.19 dB
+   * - LDPC (548, 274), FER
+     - 10^-2
+     - 2.56 dB
+     - 2.34 dB
+     - 0.23 dB
+
+The points took 12.5 minutes on the shared machine. The double-precision
+(1200, 600) crossing rests on 24 errors at 2.25 dB, the fewest of any point
+around a target.
+
 Secondary-code search figures
 -----------------------------
 
