@@ -96,13 +96,13 @@ Results
 
 Every figure below was measured on the present RTL, each row by the unit's
 own ``make layout-UNIT`` target, which ``make pnr`` calls, and the
-equivalence by ``make equivalence-UNIT``. The rows of ``rb_lane``,
-``rb_code``, ``rb_comb``, ``rb_loop``, ``rb_sync`` and ``rb_host``, whose
-RTL or port types changed with the reworked symbol synchronization, come
-from one run of ``make pnr-UNIT`` each on the present RTL, and ``rb_code``,
-whose widths were only named, came out with the same netlist and figures as
-before. The other five rows come from the earlier ``make pnr`` run, and
-their RTL and the package types they use have not changed since. Parameters are those given to
+equivalence by ``make equivalence-UNIT``. The rows of ``rb_dec`` (new),
+``rb_host`` (five rings, the decoder's register ranges) and ``rb_loop`` come
+from one run of ``make pnr-UNIT`` each on the present RTL. The rows of
+``rb_lane``, ``rb_code``, ``rb_comb`` and ``rb_sync`` come from one run of
+``make pnr-UNIT`` each after the reworked symbol synchronization, and the
+other five rows from the earlier ``make pnr`` run. The RTL of those nine
+units and the package types they use have not changed since. Parameters are those given to
 the unit's top, and a unit with none is the same in both builds. Cells count
 the standard cells of the routed unit, with taps, clock tree and repair
 buffers, and without fill. Area and utilization include the macros.
@@ -120,7 +120,8 @@ rb_loop    none                                                    20,654   3   
 rb_sync    CHANNELS=8                                              54,365   0       7,901       49%          ``make layout-sync``
 rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
 rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
-rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=4  38,777   17      11,686      49%          ``make layout-host``
+rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=5  45,596   21      13,904      49%          ``make layout-host``
+rb_dec     L1_CHANNELS=4, E5_CHANNELS=4, MEM_WORDS=256, JOBS=16    115,965  12      36,381      47%          ``make layout-dec``
 =========  ======================================================  =======  ======  ==========  ===========  ======================
 
 The worst setup slack is given at the slow corner and the worst hold slack
@@ -141,7 +142,8 @@ rb_loop    +320.1               +27.5               0    20,556 of 20,556    pro
 rb_sync    +237.3               +15.5               0    53,299 of 53,299    proved       ``make equivalence-sync``
 rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
 rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
-rb_host    +508.2               +26.0               0    38,125 of 38,125    proved       ``make equivalence-host``
+rb_host    +437.3               +28.2               0    45,763 of 45,763    proved       ``make equivalence-host``
+rb_dec     +750.2               +14.6               0    108,083 of 108,083  proved       ``make equivalence-dec``
 =========  ===================  ==================  ===  ==================  ===========  ===========================
 
 Every unit routes every net with no DRC violation, meets setup and hold at

@@ -152,9 +152,9 @@ module rb_loop_calc
   end
 
   // aiding monitor
-  logic signed [RATE_W:0] aid_rise_q;
-  logic signed [RATE_W:0] aid_fall_q;
+  logic signed [RATE_W:0] aid_step_q;
   logic signed [RATE_W:0] aid_limit;
+  logic signed [RATE_W:0] aid_limit_low;
   logic aid_switch_on;
   logic aid_switch_off;
   logic jump_now;
@@ -164,7 +164,8 @@ module rb_loop_calc
   assign aid_switch_on = aid_valid && !state.aid_on;
   assign aid_switch_off = !aid_valid && state.aid_on;
   assign aid_limit = $signed({1'b0, limits.aid_limit});
-  assign jump_now = aid_valid && state.aid_on && (aid_rise_q > aid_limit || aid_fall_q > aid_limit);
+  assign aid_limit_low = -aid_limit;
+  assign jump_now = aid_valid && state.aid_on && (aid_step_q > aid_limit || aid_step_q < aid_limit_low);
 
   logic signed [RATE_W-1:0] aid_high_q;
   logic signed [RATE_W-1:0] aid_low_q;
@@ -195,8 +196,7 @@ module rb_loop_calc
         coast_entry_q <= run_mode == MODE_COAST && state.mode != MODE_COAST;
         lost_q <= lost_now;
         count_in_q <= run_mode == state.mode ? state.count : '0;
-        aid_rise_q <= (RATE_W + 1)'(aid_rate) - (RATE_W + 1)'(state.aid_prev);
-        aid_fall_q <= (RATE_W + 1)'(state.aid_prev) - (RATE_W + 1)'(aid_rate);
+        aid_step_q <= (RATE_W + 1)'(aid_rate) - (RATE_W + 1)'(state.aid_prev);
         if (aid_switch_on) shift_q <= -(Wide'(aid_rate) <<< 16);
         else if (aid_switch_off) shift_q <= Wide'(state.aid_prev) <<< 16;
         else shift_q <= '0;
