@@ -93,7 +93,7 @@ build. The unit rows and the full-build row of this table come from earlier
 runs (the full build then met the clock with 150 ps held back by 1 ps), and
 the layout-build row from a run before the layout build gained the
 acquisition engine. On the present RTL, ``make synth`` meets the core clock
-on the full build with 150 ps held back and 0 ps to spare (see the end of
+on the full build with 150 ps held back and 5 ps to spare (see the end of
 the layout section), ``make gate-synth`` meets it on the layout build with
 150 ps held back and 20 ps to spare (612,199 cells, 142,830 registers), and
 the synthesis estimate of each unit alone is given beside its routed slack
@@ -278,6 +278,8 @@ Path                                                        Slack (ps)   Change
 ``setup_job`` to ``u_setup.result.cycles_end``              -2           carrier cycle count formed in two 16-bit
                                                                          halves over two steps
 ``u_acq.u_regs.cfg_q`` to ``u_acq.u_spectrum.im_4_q``       under +30    rounding bias decoded a cycle ahead
+``u_loop.aid_rate_q`` to ``u_loop.u_calc.aid_fall_q``       -6           one aiding step difference compared against
+                                                                         both limits instead of two differences
 ==========================================================  ===========  ==============================================
 
 The AXI4 and AXI4-Lite valid outputs are therefore low from the first cycle
@@ -289,7 +291,7 @@ uncertainty (see below).
 Memories
 --------
 
-The full build holds 85 macros, 27 of them in the acquisition engine. The
+The full build holds 120 macros, 27 of them in the acquisition engine and 25 in the decoder. The
 scheduler keeps the channel contexts in three 256x256 macros and the
 loop-owned word (NCO rates, subcarrier-delay offset and loop mode) in a
 128 x 192 RAM of its own, which is three 128x64 macros.
@@ -308,7 +310,14 @@ Instance                                           Macro                Count
 ``u_loop.u_regs.u_aid_rate``                       fakeram7_256x32      1
 ``u_sync.u_state``                                 fakeram7_128x64      5
 ``u_host.u_regs.u_shadow``                         fakeram7_256x256     2
-``u_host.u_dma.g_ring[0..3].g_used.u_ring``        fakeram7_128x64      16
+``u_host.u_dma.g_ring[0..4].g_used.u_ring``        fakeram7_128x64      20
+``u_dec.u_front.u_symbols``                        fakeram7_256x256     8
+``u_dec.u_front.u_state``                          fakeram7_128x64      3
+``u_dec.u_front.u_queue.u_slots``                  fakeram7_128x64      1
+``u_dec.u_job.u_buffer``                           fakeram7_256x32      1
+``u_dec.u_job.u_window.u_metrics``                 fakeram7_64x256      4
+``u_dec.u_vit.u_survivors``                        fakeram7_256x32      4
+``u_dec.u_ldpc`` code, messages, posteriors        fakeram7_2048x39     4
 ``u_acq.u_snap.u_samples``                         fakeram7_256x256     8
 ``u_acq.u_spectrum`` (signal, sum, power)          fakeram7_256x256     10
 ``u_acq.u_fft.g_stage[*].u_stage.u_delay``         fakeram7_256x256     3
@@ -320,10 +329,14 @@ Instance                                           Macro                Count
 Remaining margins
 -----------------
 
-On the present RTL the full build meets the core clock with 150 ps of setup
-uncertainty held back and 0 ps to spare (``make synth``), so every
+On the present RTL, with the decoder, the full build meets the core clock
+with 150 ps of setup uncertainty held back and 5 ps to spare
+(``make synth``, 1,218,421 cells, 302,597 of them registers), so every
 core-clock path has at least 150 ps to spare by the estimate. The latest
-path then runs through the epoch register of the measurement unit. The run
+path then runs in the synchronization unit's histogram step. The run before
+the change of the loop's aiding step missed by 6 ps at that step. A run
+before the decoder met the clock with 0 ps to spare, with its latest path
+through the epoch register of the measurement unit. The run
 before the present search engine missed by 0 ps, within the estimate's
 spread, at the engine's result lookup, which then ran as a chain over every
 channel and is now a mux tree. An earlier run, in which the full build met the clock by 1 ps with 150 ps held

@@ -1456,64 +1456,69 @@ generator were named.
      - Control rows
    * - intake
      - 155
-     - 5.2
+     - 4.0
      - 6
      - 3
    * - ring
      - 61
-     - 2.0
+     - 1.6
      - 4
      - 2
    * - sched
      - 228
-     - 7.6
+     - 5.9
      - 9
      - 5
    * - lane
      - 276
-     - 9.2
+     - 7.2
      - 11
      - 6
    * - code
      - 212
-     - 7.1
+     - 5.5
      - 8
      - 4
    * - comb
      - 210
-     - 7.0
+     - 5.5
      - 11
      - 6
    * - loop
-     - 173
-     - 5.8
+     - 172
+     - 4.5
      - 9
      - 5
    * - host
-     - 325
-     - 10.9
+     - 332
+     - 8.6
      - 13
      - 7
    * - acq
      - 326
-     - 10.9
+     - 8.5
      - 12
      - 6
    * - meas
      - 214
-     - 7.1
+     - 5.6
      - 8
      - 4
    * - sync
      - 216
-     - 7.2
+     - 5.6
      - 8
      - 4
+   * - dec
+     - 675
+     - 17.5
+     - 18
+     - 9
    * - total
-     - 2,396
+     - 3,077
      - 80
-     - 99
-     - 52
+     - 117
+     - 61
 
 The candidate lines are counted in the present RTL. Every unit holds at
 least its share. The ring, combiner and loop hold more, because rows are
@@ -1544,7 +1549,13 @@ when the scaling was changed to round with a weight from the mean's second
 bit, and M127 was drawn from the front end's new lines in its place. It is
 killed by ``dec_front_none``.
 
-Every row is killed by its test except four survivors. Two are proved
+The decoder's share, 18 rows, was drawn from all of its candidate lines
+(M109 to M126, nine control rows), and each row names the unit testbench of
+the sub-unit that holds its line. Its row M119, in the scaling, left with
+its line when the scaling was changed to round, and M127 was drawn from the
+new scaling lines in its place.
+
+Every row is killed by its test except five survivors. Three are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
 ``tools/mutant_equiv.sh ROW`` proves a row by comparing the synthesized
 mutant with the reference of its unchanged module, and ``mutants.py run
@@ -1569,6 +1580,11 @@ each with its reason. The run reports proved and waived rows apart.
      - proved
      - The cast carry bit keeps its value, and the sum takes its width from
        ``s6_idx_q``.
+   * - M121
+     - ``rb_dec_ldpc_row.sv``, magnitude cap, ``>`` made ``>=``
+     - proved
+     - A magnitude equal to the cap is replaced by the cap, which is the
+       same value.
    * - M086
      - ``rb_sched_ctx.sv``, ``read_valid_q`` reset to 1
      - waived

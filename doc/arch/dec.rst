@@ -33,10 +33,13 @@ buffer.
      - 128 x 512 (four 64 x 256 macros)
      - 64 x 512 (two 64 x 256 macros)
    * - Viterbi survivors
-     - 512 x 64 (four 128 x 64 macros)
+     - 512 x 64 (four 256 x 32 macros)
      - the same
-   * - LDPC code memory and messages
-     - 4,096 x 39 each (two 2,048 x 39 macros each)
+   * - LDPC code memory
+     - 4,096 x 39 (two 2,048 x 39 macros)
+     - the same
+   * - LDPC messages and posteriors
+     - one 2,048 x 39 macro each
      - the same
 
 The front and the job path meet at the job handoff. The front offers the
