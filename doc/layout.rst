@@ -116,7 +116,7 @@ rb_sched   LANES=2, L1_CHANNELS=4, E5_CHANNELS=4                   55,431   3   
 rb_lane    none                                                    95,472   0       12,378      52%          ``make layout-lane``
 rb_code    LANES=2, CHANNELS=8                                     82,110   18      57,028      46%          ``make layout-code``
 rb_comb    LANES=2, L1_CHANNELS=4                                  133,403  5       20,464      49%          ``make layout-comb``
-rb_loop    none                                                    20,654   3       6,037       48%          ``make layout-loop``
+rb_loop    none                                                    19,950   3       6,021       48%          ``make layout-loop``
 rb_sync    CHANNELS=8                                              54,365   0       7,901       49%          ``make layout-sync``
 rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
 rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
@@ -138,7 +138,7 @@ rb_sched   +228.1               +24.9               0    57,240 of 57,240    pro
 rb_lane    +363.5               +28.4               0    98,268 of 98,268    proved       ``make equivalence-lane``
 rb_code    +566.7               +14.6               0    77,818 of 77,818    proved       ``make equivalence-code``
 rb_comb    +214.3               +14.1               0    141,492 of 141,492  proved       ``make equivalence-comb``
-rb_loop    +320.1               +27.5               0    20,556 of 20,556    proved       ``make equivalence-loop``
+rb_loop    +380.5               +27.6               0    20,486 of 20,486    proved       ``make equivalence-loop``
 rb_sync    +237.3               +15.5               0    53,299 of 53,299    proved       ``make equivalence-sync``
 rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
 rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
@@ -165,9 +165,9 @@ Gate level
 
 ``make gate-synth`` synthesizes the whole layout build against
 ``syn/rb_top.sdc``, with its 150 ps of setup uncertainty. On the present
-RTL the netlist holds 612,199 cells, 142,830 of them registers, in 228,957
-square microns, and meets the core clock with 20 ps to spare by the
-estimate of the layout. The run took 269 s.
+RTL, with the decoder, the netlist holds 719,613 cells, 168,100 of them
+registers, in 266,889 square microns, and meets the core clock with 62 ps to
+spare by the estimate of the layout.
 
 ``make gate-xreset`` runs ``dv/gate/tb_gate_xreset.sv`` against that
 netlist with the ASAP7 cell models, every register starting unknown. Both
