@@ -1,3 +1,4 @@
++define+RB_TB_NETLIST
 -F ../../rtl/pkg/pkg.f
 -F ../../rtl/models/models.f
 rb_top.sv

@@ -2056,8 +2056,12 @@ module tb_top;
           fields = $sscanf(line, "%s %h", command, a);
           final_check(a);
         end
+`ifdef RB_TB_NETLIST
+"link_take", "link_release": begin
+          report($sformatf("line %0d: the netlist has no symbol link to drive", line_number));
+        end
+`else
         "link_take": begin
-          $assertoff(0, dut.u_sync.u_sym_link_chk);
           force dut.sym_link.valid = link_valid;
           force dut.sym_link.item = link_item;
         end
@@ -2065,6 +2069,7 @@ module tb_top;
           release dut.sym_link.valid;
           release dut.sym_link.item;
         end
+`endif
         "dec_ring": begin
           fields = $sscanf(line, "%s %h %h %h", command, a, b, c);
           dec_base = {b[7:0], a[31:12]};

@@ -166,21 +166,26 @@ module rb_sync_out
 
   assign symbol_item = item_slot[Slots-1] ? out.symbol[1] : out.symbol[0];
 
+  sym_item_t link_item;
+  logic link_valid;
+
   always_comb begin
-    symbols.item = '0;
-    symbols.item.ch = out.ch;
-    symbols.item.gen = out.gen;
+    link_item = '0;
+    link_item.ch = out.ch;
+    link_item.gen = out.gen;
     if (!item_slot[0]) begin
-      symbols.item.lobe = item_slot[Slots-1];
-      symbols.item.polarity = symbol_item.polarity;
-      symbols.item.sec_idx = symbol_item.sec_idx;
-      symbols.item.index = symbol_item.index;
-      symbols.item.value = symbol_item.value;
+      link_item.lobe = item_slot[Slots-1];
+      link_item.polarity = symbol_item.polarity;
+      link_item.sec_idx = symbol_item.sec_idx;
+      link_item.index = symbol_item.index;
+      link_item.value = symbol_item.value;
     end else begin
-      symbols.item.flush = 1'b1;
+      link_item.flush = 1'b1;
     end
   end
 
-  assign symbols.valid = rst_n && items_left != '0;
+  assign link_valid = rst_n && items_left != '0;
+  assign symbols.valid = link_valid;
+  assign symbols.item = link_item;
 
 endmodule
