@@ -86,7 +86,14 @@ Weaknesses
        check; it is not proved
    * - decoder coverage list
      - the decoder's tests were added to ``dv/coverage_tests.yaml`` without
-       a ranking run
+       a ranking run. Three testbenches run in the simulator but not in the
+       coverage build, so they are left out of the coverage count with
+       their reasons: ``dec_e5`` (in the coverage build the force that
+       drives the symbol link loses one of two items sent in consecutive
+       cycles), the job path's ``dec_job_*`` (its behavioural engines use
+       threads forked and disabled in always blocks) and the register
+       file's ``dec_regs_*`` (its coverage build did not finish compiling
+       in 40 minutes). ``dec_burst`` is left out for its run time
    * - band limit of the model's test signals
      - the signals are sampled from ideal chips with no front-end filter, so
        at four or eight samples a chip the correlation against code delay

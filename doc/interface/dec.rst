@@ -12,7 +12,11 @@ hard decisions, codewords by the Viterbi engine (convolutional code, K = 7,
 rate 1/2) or the LDPC engine (binary codes, layered min-sum). Each section or
 codeword leaves as one record on the fifth host ring. A continuous stream
 (no frame) is decoded by the Viterbi engine in windows, with its path metrics
-kept from one window to the next. The decoder never stalls the link.
+kept from one window to the next. The decoder never stalls the link. It
+buffers four link items, enough for the three items of one update in
+consecutive cycles (the synchronization unit sends one update in 20 cycles
+at most), and stores a symbol by a read and a write of its memory word, so a
+link that brings an item in every cycle for long overflows the buffer.
 
 Ports
 ~~~~~
