@@ -206,14 +206,16 @@ on the netlist of the RTL before the synchronization rework, when
 ====================  ===================================  ======  ========
 Target                Run                                  Result  Time
 ====================  ===================================  ======  ========
-``make gate-synth``   layout build, 612,199 cells          met     269 s
-``make gate-xreset``  2,000 core cycles after reset        passed  9 s
-``make gate-test``    ``gate_two_lane``, 8 dump records    passed  239 s
+``make gate-synth``   layout build, 719,613 cells          met     not timed
+``make gate-xreset``  2,000 core cycles after reset        passed  not timed
+``make gate-test``    ``gate_two_lane``, 8 dump records    passed  not timed
 ``make gate-test``    ``top_two_lane``, 57 dump records    passed  1,299 s
 ====================  ===================================  ======  ========
 
-The first three rows are of the present RTL. The ``top_two_lane`` row is of
-the netlist before the synchronization rework. The times are wall times on a
+The first three rows are of the present RTL with the decoder, except that
+``rb_sync_out`` has since named its link item for the link checker, a change
+with no logic, and their wall times were not recorded. The ``top_two_lane`` row is of
+the netlist before the synchronization rework. The times given are wall times on a
 machine shared with other jobs.
 
 Run time
