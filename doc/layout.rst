@@ -97,11 +97,11 @@ Results
 Every figure below was measured on the present RTL, each row by the unit's
 own ``make layout-UNIT`` target, which ``make pnr`` calls, and the
 equivalence by ``make equivalence-UNIT``. The rows of ``rb_dec`` (new),
-``rb_host`` (five rings, the decoder's register ranges) and ``rb_loop`` come
-from one run of ``make pnr-UNIT`` each on the present RTL. The rows of
-``rb_lane``, ``rb_code``, ``rb_comb`` and ``rb_sync`` come from one run of
+``rb_host`` (five rings, the decoder's register ranges), ``rb_loop`` and
+``rb_sync`` come from one run of ``make pnr-UNIT`` each on the present RTL.
+The rows of ``rb_lane``, ``rb_code`` and ``rb_comb`` come from one run of
 ``make pnr-UNIT`` each after the reworked symbol synchronization, and the
-other five rows from the earlier ``make pnr`` run. The RTL of those nine
+other five rows from the earlier ``make pnr`` run. The RTL of those eight
 units and the package types they use have not changed since. Parameters are those given to
 the unit's top, and a unit with none is the same in both builds. Cells count
 the standard cells of the routed unit, with taps, clock tree and repair
@@ -117,7 +117,7 @@ rb_lane    none                                                    95,472   0   
 rb_code    LANES=2, CHANNELS=8                                     82,110   18      57,028      46%          ``make layout-code``
 rb_comb    LANES=2, L1_CHANNELS=4                                  133,403  5       20,464      49%          ``make layout-comb``
 rb_loop    none                                                    19,950   3       6,021       48%          ``make layout-loop``
-rb_sync    CHANNELS=8                                              54,365   0       7,901       49%          ``make layout-sync``
+rb_sync    CHANNELS=8                                              54,852   0       7,948       49%          ``make layout-sync``
 rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
 rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
 rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=5  45,596   21      13,904      49%          ``make layout-host``
@@ -139,7 +139,7 @@ rb_lane    +363.5               +28.4               0    98,268 of 98,268    pro
 rb_code    +566.7               +14.6               0    77,818 of 77,818    proved       ``make equivalence-code``
 rb_comb    +214.3               +14.1               0    141,492 of 141,492  proved       ``make equivalence-comb``
 rb_loop    +380.5               +27.6               0    20,486 of 20,486    proved       ``make equivalence-loop``
-rb_sync    +237.3               +15.5               0    53,299 of 53,299    proved       ``make equivalence-sync``
+rb_sync    +242.7               +25.1               0    53,786 of 53,786    proved       ``make equivalence-sync``
 rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
 rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
 rb_host    +437.3               +28.2               0    45,763 of 45,763    proved       ``make equivalence-host``
