@@ -84,6 +84,11 @@ Weaknesses
      - the overwrite check compares a symbol write with the first address
        of every undecoded frame of the stream, which the simulation tests
        check; it is not proved
+   * - layouts after the fifth ring
+     - ``rb_acq``, ``rb_comb`` and ``rb_meas`` were not laid out again after
+       the ring number of their record ports grew to three bits (a constant
+       output bit); their layout rows are of the RTL before it, and
+       ``make pnr`` was not run as one command
    * - decoder coverage list
      - the decoder's tests were added to ``dv/coverage_tests.yaml`` without
        a ranking run. Three testbenches run in the simulator but not in the

@@ -102,7 +102,10 @@ equivalence by ``make equivalence-UNIT``. The rows of ``rb_dec`` (new),
 The rows of ``rb_lane``, ``rb_code`` and ``rb_comb`` come from one run of
 ``make pnr-UNIT`` each after the reworked symbol synchronization, and the
 other five rows from the earlier ``make pnr`` run. The RTL of those eight
-units and the package types they use have not changed since. Parameters are those given to
+units has not changed since. The record port of ``rb_acq``, ``rb_comb`` and
+``rb_meas`` has since carried a ring number of three bits instead of two
+(for the fifth ring), one more constant output bit, and these three units
+were not laid out again. Parameters are those given to
 the unit's top, and a unit with none is the same in both builds. Cells count
 the standard cells of the routed unit, with taps, clock tree and repair
 buffers, and without fill. Area and utilization include the macros.
