@@ -68,7 +68,8 @@ class Coverage:
         count = int(count)
         kind = fields["t"]
         if kind == "user":
-            module = fields["page"].split("/", 1)[-1]
+            # a module built with parameters carries them after a double underscore
+            module = fields["page"].split("/", 1)[-1].split("__", 1)[0]
             self.covers[(module, fields["o"])] += count
             return
         if kind not in ("line", "branch"):

@@ -833,9 +833,87 @@ def case_burst(seed=19):
     return case
 
 
+def mask_frame(case, fmt, rng):
+    """A pattern, then two convolutional codewords in a block interleaver written by rows, the
+    rows whose bit of the mask is set holding codeword 1."""
+    section = fmt.sections[1]
+    code = case.codes[section.code0]
+    infos = [list(rng.integers(0, 2, code.columns)) for _ in range(2)]
+    words = [conv_encode(info, code) for info in infos]
+    taken = [0, 0]
+    written = [0] * (section.rows * section.columns)
+    for column in range(section.columns):
+        for row in range(section.rows):
+            word = section.split >> row & 1
+            written[row * section.columns + column] = words[word][taken[word]]
+            taken[word] += 1
+    return pattern_bits(fmt) + written, [pattern_bits(fmt)] + infos
+
+
+def case_events(seed=22):
+    """A flush while a frame is in its copy, an alignment lost after missed patterns and found
+    again, and two codewords split by a row mask."""
+    case = DecCase("dec_events", seed)
+    case.setup()
+    case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
+    case.set_code(1, Code(CODE_CONV, columns=54, inv1=1))
+    fmt = inav_format()
+    fmt.miss_limit = 2
+    case.set_format(0, fmt)
+    mask_fmt = Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=10, pattern=fmt.pattern,
+                      miss_limit=3,
+                      sections=[Section(SECTION_UNCODED, length=10),
+                                Section(SECTION_INTERLEAVER, rows=8, columns=30, two=1,
+                                        mask_split=1, code0=1, code1=1, split=0xA5)])
+    case.set_format(1, mask_fmt)
+    case.stream(0, 0, 0, 16)
+    case.stream(1, 0, 16, 16)
+    case.stream(2, 1, 32, 16)
+    # the model decodes only where the case says, so that the flush below meets a queued frame
+    # as the decoder meets a frame in its copy
+    case.held = True
+
+    # a flush 60 cycles after the pattern that confirms the first page, during its copy
+    case.flush(1)
+    frames = [block_frame(case, fmt, case.rng) for _ in range(2)]
+    symbols = [bit for frame, _ in frames for bit in frame][:fmt.frame_len + fmt.pattern_len]
+    for value in case.values(symbols):
+        case.symbol(1, 0, value)
+    case.flush(1, gap=60)
+    case.send()
+    case.script.wait(FLUSH_GAP)
+
+    # pages 2 and 3 miss their pattern, so the alignment is lost at page 3 and found again
+    case.flush(0, gap=FLUSH_GAP)
+    frames = [block_frame(case, fmt, case.rng) for _ in range(7)]
+    symbols = []
+    for number, (bits, _) in enumerate(frames):
+        if number in (2, 3):
+            bits = [bits[0] ^ 1] + bits[1:]
+        symbols += bits
+    for value in case.values(symbols):
+        case.symbol(0, 0, value)
+        case.events.append(("decode",))
+    case.send()
+
+    # two codewords split by a row mask
+    case.flush(2, gap=FLUSH_GAP)
+    frames = [mask_frame(case, mask_fmt, case.rng) for _ in range(3)]
+    symbols = [bit for frame, _ in frames for bit in frame] + pattern_bits(mask_fmt)
+    for value in case.values(symbols):
+        case.symbol(2, 0, value)
+        case.events.append(("decode",))
+    case.send()
+    case.records()
+    case.counters(lost=1, flushed=1, drops=0)
+    case.final()
+    return case
+
+
 CASES = {"inav": case_inav, "e5": case_e5, "continuous": case_continuous, "l1c": case_l1c,
          "low_snr": case_low_snr, "restart": case_restart, "overrun": case_overrun,
-         "refused": case_refused, "burst": case_burst, "link_rate": case_link_rate}
+         "refused": case_refused, "burst": case_burst, "link_rate": case_link_rate,
+         "events": case_events}
 
 
 def check_decoded(case, records):
