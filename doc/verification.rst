@@ -1124,12 +1124,25 @@ between tests is followed by a new ranking. A test added to a ``tests.yaml``
 list is reported by the run as not yet ranked until the list is written
 again.
 
+The decoder's tests were added to the counted list by hand, without a
+ranking run: every decoder unit and top-level test that runs in the coverage
+build, 28 in all, with ``dec_events`` written to reach the cover points of a
+lost alignment, a flush during a copy and a row-mask split in a counted
+test. Four groups are left out with their reasons in the list: ``dec_e5``,
+whose forced symbol link loses one of two items sent in consecutive cycles
+in the coverage build; the job path testbench (``dec_job_*``), whose
+behavioural engines use threads forked and disabled in always blocks that
+the coverage build does not run; the register testbench (``dec_regs_*``),
+whose coverage build did not finish compiling in 40 minutes; and
+``dec_burst``, which added one line and one branch to the others at 559 s
+in the coverage build.
+
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Names
-   * - Counted (48)
+   * - Counted (76)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
        ``acq_search_l1_small``, ``acq_search_lost``,
        ``acq_search_random_1``, ``acq_search_saturate``,
@@ -1148,7 +1161,12 @@ again.
        ``sched_random_small_sideband``, ``sync_reset_traffic``,
        ``sync_search_directed``, ``sync_secondary_bits``,
        ``sync_secondary_streams``, ``sync_symbols_off``, ``top_fe_reset``,
-       ``top_intake_sideband``, ``top_reset_core_dma``
+       ``top_intake_sideband``, ``top_reset_core_dma``, and 28 decoder
+       tests: ``dec_front_*``, ``dec_ldpc_*``, ``dec_vit_*``,
+       ``dec_unit_uncoded``, ``dec_unit_core_reset`` and the top-level
+       ``dec_*`` tests but ``dec_e5``, ``dec_burst`` and ``dec_link_rate``
+   * - Left out, the decoder tests named above (13)
+     - each with its reason in ``dv/coverage_tests.yaml``
    * - Left out, adding under 0.1 lines and branches a processor second to
        the tests above them (179)
      - every other test with a testbench top, each named with its reason in
@@ -1208,10 +1226,11 @@ Results
 
 The figures are those of the coverage step of ``.ci/run`` on a clean clone
 on an eight-core machine, with every model compiled from scratch. The run is
-bound by its longest path, the build of the host unit testbench (712 s, most
-of it in one large generated function of the testbench), while the one-lane
-top builds in about 330 s. On two cores it would be bound by its processor
-time, about 20 minutes by that figure; it was not measured there.
+bound by its longest path, the build of the host unit testbench (about
+900 s, most of it in one large generated function of the testbench), while
+the one-lane top builds in about 370 s. On two cores it would be bound by
+its processor time, about 30 minutes by that figure; it was not measured
+there.
 
 .. list-table::
    :header-rows: 1
@@ -1219,21 +1238,22 @@ time, about 20 minutes by that figure; it was not measured there.
    * - Figure (``make coverage``)
      - Result
    * - tests counted
-     - 48, every one passing
+     - 76, every one passing
    * - RTL lines
-     - 6,429 of 6,529 (98.5%)
+     - 8,148 of 8,272 (98.5%), of them ``rb_dec`` 1,703 of 1,727 (98.6%)
    * - RTL branches
-     - 2,734 of 2,850 (95.9%)
+     - 3,492 of 3,642 (95.9%), of them ``rb_dec`` 747 of 781 (95.6%)
    * - cover points
-     - all 54 hit
+     - all 65 hit
    * - processor time
-     - 2,373 s
+     - 3,501 s
    * - wall time, eight cores
-     - 712 s
+     - 940 s
 
 Every test with a testbench top that passes in the coverage build reached
-98.6% of the lines and 96.1% of the branches together in the ranking run,
-so the tests left out add about 0.1 and 0.2 points. The library unit has the
+98.6% of the lines and 96.1% of the branches together in the ranking run
+before the decoder, so the tests left out then added about 0.1 and 0.2
+points. The library unit has the
 lowest line figure (88.4%) because ten of its eleven missed lines are the
 RAM wrapper's macro-shape function (``rb_ram_sp.sv``), which runs at
 elaboration only.
