@@ -1165,8 +1165,11 @@ in the coverage build.
        tests: ``dec_front_*``, ``dec_ldpc_*``, ``dec_vit_*``,
        ``dec_unit_uncoded``, ``dec_unit_core_reset`` and the top-level
        ``dec_*`` tests but ``dec_e5``, ``dec_burst`` and ``dec_link_rate``
-   * - Left out, the decoder tests named above (13)
-     - each with its reason in ``dv/coverage_tests.yaml``
+   * - Left out, decoder tests that fail or do not build in the coverage
+       build, the burst for its run time, and the two expected failures (17)
+     - ``dec_e5``, ``dec_job_*``, ``dec_regs_*``, ``dec_burst``,
+       ``dec_link_rate`` and ``dec_unit_link_rate``, each with its reason in
+       ``dv/coverage_tests.yaml``
    * - Left out, adding under 0.1 lines and branches a processor second to
        the tests above them (179)
      - every other test with a testbench top, each named with its reason in
