@@ -40,7 +40,15 @@ A failing test stays in the suite, marked as an expected failure in its
 Missed targets
 --------------
 
-None listed.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Best figure and reason
+   * - CI on a clean clone in about half an hour
+     - 2,229 s (``.ci/run`` on 8 cores). The coverage step is bound by the
+       coverage build of the host unit testbench (about 900 s), and the test
+       step grew with the decoder's 47 tests
 
 Weaknesses
 ----------
