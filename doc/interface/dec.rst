@@ -9,7 +9,8 @@ becomes a job in one queue. Jobs are taken one at a time in queue order. A
 job's symbols are read through a deinterleaving address generator into the
 job buffer, and its sections are then decoded in order, uncoded symbols as
 hard decisions, codewords by the Viterbi engine (convolutional code, K = 7,
-rate 1/2) or the LDPC engine (binary codes, layered min-sum). Each section or
+rate 1/2), the binary LDPC engine (layered min-sum) or the GF(64) LDPC
+engine (layered min-max). Each section or
 codeword leaves as one record on the fifth host ring. A continuous stream
 (no frame) is decoded by the Viterbi engine in windows, with its path metrics
 kept from one window to the next. The decoder never stalls the link. It
@@ -321,9 +322,57 @@ checked against every row. A zero syndrome ends the codeword with
 ends after ``iter_limit`` iterations with ``syndrome_zero`` 0, counted in
 ``DEC_FAILS``. Either way the record holds ``h(0)`` to ``h(k - 1)``.
 
-A code slot of type ``CODE_GF64`` is kept for the GF(64) engine, which this
-build does not contain. A commit that enables a stream whose format names
-such a slot is refused.
+GF(64) LDPC
+~~~~~~~~~~~
+
+The field is GF(64) with the primitive polynomial ``x^6 + x + 1``. An element
+is a 6-bit number whose bit ``i`` is the coefficient of ``a^i``, with ``a``
+the root of the polynomial, so addition is the exclusive or. A code has
+``n`` field symbols (``columns``, at most 200) and ``m`` rows (``rows``,
+below ``n``, at most 100), and ``k = n - m`` information symbols (at most
+128). Its parity-check matrix is a list in the code memory as for a binary
+code, each entry holding a column and a non-zero coefficient ``c(e)``. A row
+has 2 to 8 entries and names no column twice, and a list has at most 512
+entries. Row ``r`` requires the sum of ``c(e) * x(j(e))`` over its entries to
+be 0.
+
+The codeword is ``6n`` soft values in its share's order. Symbol ``j`` takes
+soft values ``6j`` to ``6j + 5``, the first being its bit 5 and the last its
+bit 0. Its channel cost for each of the 64 values ``x`` is
+
+``L(j, x) = sum over i of |q(6j + i)| * [bit 5 - i of x differs from h(6j + i)]``
+
+where ``h = 1`` for a negative soft value and 0 otherwise, so ``L`` is 0 to
+42 and 0 at the hard decisions. Every vector below holds one value for each
+field element, 6 bits unsigned, a smaller value meaning a likelier element.
+
+The decoder keeps a posterior vector ``P(j)`` per column and a message
+vector ``R(e)`` per entry. It starts with ``P(j) = L(j)`` and every ``R(e)``
+all zero. An iteration takes rows 0 to ``m - 1`` in order, and for row ``r``
+with entries ``e`` on columns ``j(e)``:
+
+1. ``T(x) = P(j(e), x) - R(e, x)``, and ``Q(e, x) = min(T(x) - t, 63)``
+   with ``t`` the smallest ``T(x)``.
+2. ``U(e, y) = Q(e, x)`` for ``y = c(e) * x``.
+3. ``V(e, y)`` is the smallest, over every choice of ``y(i)`` for the row's
+   other entries ``i`` whose exclusive or is ``y``, of the largest
+   ``U(i, y(i))`` (the min-max rule).
+4. ``R(e, x) = V(e, c(e) * x)``, and with ``S(x) = Q(e, x) + R(e, x)`` and
+   ``s`` the smallest ``S(x)``, ``P(j(e), x) = min(S(x) - s, 63)``.
+
+Step 4 of an entry uses the ``Q`` of step 1 of the same entry, and steps 1
+to 4 take every entry of the row before the next row starts. The minimum and
+maximum are exact, so ``V`` does not depend on the order in which the other
+entries are combined.
+
+The hard decision ``d(j)`` is the smallest ``x`` with ``P(j, x) = 0``. After
+each iteration every row is checked with the hard decisions and the field's
+product. A zero syndrome ends the codeword with ``syndrome_zero`` 1 and
+``iterations`` the count so far. Otherwise decoding ends after
+``iter_limit`` iterations with ``syndrome_zero`` 0, counted in
+``DEC_FAILS``. Either way the record holds ``6k`` bits, bit ``6j + i`` being
+bit ``5 - i`` of ``d(j)`` for ``j`` from 0 to ``k - 1``, in the order of the
+soft values.
 
 Jobs
 ~~~~
@@ -573,10 +622,12 @@ or:
   continuous or 3, the sections' symbols exceed ``frame_len``, an uncoded
   section's ``length`` is 0 or above 768, an interleaver's ``rows`` or
   ``columns`` is 0 or ``rows * columns`` is above 2,048, ``mask_split`` is
-  set with ``rows`` above 64, a codeword's code slot is not of type
-  convolutional or binary LDPC, a convolutional ``k`` is 0 or above 506, or
-  a binary code has ``columns`` 0 or above 1,200, ``rows`` 0, above 600 or
-  not below ``columns``, ``columns - rows`` above 768, or ``iter_limit`` 0;
+  set with ``rows`` above 64, a codeword's code slot is of type none, a
+  convolutional ``k`` is 0 or above 506, a binary code has ``columns`` 0 or
+  above 1,200, ``rows`` 0, above 600 or not below ``columns``,
+  ``columns - rows`` above 768, or ``iter_limit`` 0, or a GF(64) code has
+  ``columns`` 0 or above 200, ``rows`` 0, above 100 or not below
+  ``columns``, ``columns - rows`` above 128, or ``iter_limit`` 0;
 * with ``continuous`` 1: ``align`` is pattern, ``sections`` is not 1,
   section 0 is not continuous, its ``code0`` slot is not convolutional, or
   ``frame_len`` is odd, below 130 or above 896;

@@ -232,4 +232,58 @@ package rb_dec_pkg;
     logic [DEC_PART_BITS_W-1:0] bits;
   } dec_rec_part_t;
 
+  // GF(64) LDPC
+  localparam int unsigned GF_BITS = 6;
+  localparam int unsigned GF_SIZE = 64;
+  localparam int unsigned GF_ORDER = GF_SIZE - 1;
+  localparam logic [GF_BITS:0] GF_POLY = 7'b1000011;
+  localparam int unsigned GF_COLS_MAX = 200;
+  localparam int unsigned GF_ROWS_MAX = 100;
+  localparam int unsigned GF_INFO_MAX = 128;
+  localparam int unsigned GF_COL_W = 8;
+  localparam int unsigned GF_ROW_W = 7;
+  localparam int unsigned GF_DEGREE_MAX = 8;
+  localparam int unsigned GF_ENTRIES_MAX = 512;
+  localparam int unsigned GF_ENTRY_W = 9;
+  localparam int unsigned GF_VALUE_W = 6;
+  localparam int unsigned GF_VALUE_MAX = 63;
+  localparam int unsigned GF_CHANNEL_MAX = 42;
+
+  typedef logic [GF_BITS-1:0] gf_elem_t;
+  typedef logic [GF_SIZE-1:0][GF_VALUE_W-1:0] gf_vector_t;
+
+  // field product by shift and reduce, pure logic
+  function automatic gf_elem_t gf_mul(gf_elem_t a, gf_elem_t b);
+    logic [GF_BITS:0] acc;
+    logic [GF_BITS:0] term;
+    acc  = '0;
+    term = {1'b0, a};
+    for (int i = 0; i < GF_BITS; i++) begin
+      if (b[i]) acc = acc ^ term;
+      term = term << 1;
+      if (term[GF_BITS]) term = term ^ GF_POLY;
+    end
+    return acc[GF_BITS-1:0];
+  endfunction
+
+  // a^k for k in 0 to 62
+  function automatic gf_elem_t gf_exp(logic [GF_BITS-1:0] k);
+    gf_elem_t power;
+    power = gf_elem_t'(1);
+    for (int i = 0; i < GF_ORDER; i++) begin
+      if (i < int'(k)) power = gf_mul(power, gf_elem_t'(2));
+    end
+    return power;
+  endfunction
+
+  // log of a non-zero element, 0 to 62
+  function automatic logic [GF_BITS-1:0] gf_log(gf_elem_t value);
+    logic [GF_BITS-1:0] k;
+    k = '0;
+    for (int i = 0; i < GF_ORDER; i++) begin
+      if (gf_exp(GF_BITS'(i)) == value) k = GF_BITS'(i);
+    end
+    return k;
+  endfunction
+
 endpackage
