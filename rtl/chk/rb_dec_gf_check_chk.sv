@@ -63,13 +63,13 @@ module rb_dec_gf_check_chk
   a_output_in_row :
   assert property (out_valid |-> busy_q);
   a_output_consecutive :
-  assert property (out_valid && !out_last |=> out_valid);
+  assert property (rst_n && out_valid && !out_last |=> out_valid);
   a_output_count :
   assert property (out_last |-> out_valid && outputs_q + 1'b1 == entries_q);
   a_output_known :
   assert property (out_valid |-> !$isunknown(out_vector));
   a_row_progress :
-  assert property (row_end |-> ##[1:RowCyclesMax] out_last);
+  assert property (rst_n && row_end |-> ##[1:RowCyclesMax] out_last);
 
   // the pass schedule matches the convolution pipeline
   a_forward_on_schedule :

@@ -30,9 +30,10 @@ module rb_dec_gf_conv_chk
   a_one_y_source :
   assert property (!(load_y && chain));
 
-  // one result a walk, at a fixed distance
+  // one result a walk, at a fixed distance. The antecedents take the sampled reset, because a
+  // start seen at the edge that ends a reset was cleared by it.
   a_done_after_start :
-  assert property (start |-> ##PassCycles done);
+  assert property (rst_n && start |-> ##PassCycles done);
   a_done_pulse :
   assert property (done |=> !done);
 
