@@ -158,8 +158,10 @@ module tb_dec_gf_check;
     int elapsed = 0;
     int reset_at = -1;
     was_reset = 1'b0;
+    // half the resets fall while the row is still coming in
     if ($urandom_range(99) < reset_percent) begin
-      reset_at = $urandom_range(1, 2 * row_degree + 9 * (GF_SIZE + 2));
+      if ($urandom_range(1)) reset_at = $urandom_range(1, 2 * row_degree);
+      else reset_at = $urandom_range(1, 2 * row_degree + 9 * (GF_SIZE + 2));
     end
     outputs_seen = 0;
     row_sent = 1'b0;
@@ -183,7 +185,7 @@ module tb_dec_gf_check;
       end
       step();
       elapsed++;
-      if (row_sent && cycle - in_last_cycle > RowCyclesLimit) begin
+      if (row_sent && cycle - in_last_cycle > longint'(RowCyclesLimit)) begin
         fail("no out_last");
         $fatal(1, "TEST FAILED: a row hung");
       end
