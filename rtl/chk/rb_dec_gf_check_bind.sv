@@ -1,8 +1,8 @@
 bind rb_dec_gf_check rb_dec_gf_check_chk u_gf_check_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .in_valid      (in_valid),
-    .in_last       (in_last),
+    .in_valid      (in_valid_q),
+    .in_last       (in_last_q),
     .position      (position_q),
     .row_end       (row_end),
     .out_valid     (out_valid),

@@ -27,6 +27,8 @@ module rb_dec_gf_conv_chk
   assert property (load_x |-> !issuing || step >= StepLast - 1'b1);
   a_load_y_free :
   assert property (load_y || chain |-> !issuing || step == StepLast);
+  a_x_before_start :
+  assert property (!(load_x && start));
   a_one_y_source :
   assert property (!(load_y && chain));
 

@@ -20,12 +20,12 @@ module rb_dec_gf_check
   localparam int unsigned TickWidth = $clog2(PassTicks);
   localparam logic [PositionWidth-1:0] PositionLast = PositionWidth'(GF_DEGREE_MAX - 1);
 
-  // operand reads for the next pass, each loaded the cycle after its read
+  // operand reads for the next pass, requested a cycle ahead and loaded the cycle after the read
   localparam logic [TickWidth-1:0] TickLast = TickWidth'(PassTicks - 1);
-  localparam logic [TickWidth-1:0] TickReadForwardX = TickLast - 4;
-  localparam logic [TickWidth-1:0] TickReadBackwardX = TickLast - 3;
-  localparam logic [TickWidth-1:0] TickReadForwardY = TickLast - 2;
-  localparam logic [TickWidth-1:0] TickReadBackwardY = TickLast - 1;
+  localparam logic [TickWidth-1:0] TickRequestForwardX = TickLast - 5;
+  localparam logic [TickWidth-1:0] TickRequestBackwardX = TickLast - 4;
+  localparam logic [TickWidth-1:0] TickRequestForwardY = TickLast - 3;
+  localparam logic [TickWidth-1:0] TickRequestBackwardY = TickLast - 2;
 
   typedef logic [PositionWidth-1:0] position_t;
   typedef logic [PassWidth-1:0] pass_t;
@@ -33,7 +33,6 @@ module rb_dec_gf_check
   typedef enum logic [1:0] {
     CHECK_IDLE,
     CHECK_RUN,
-    CHECK_DRAIN,
     CHECK_OUT
   } check_state_t;
 
@@ -128,6 +127,26 @@ module rb_dec_gf_check
     return results;
   endfunction
 
+  // input register
+  logic       in_valid_q;
+  logic       in_last_q;
+  gf_vector_t in_vector_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      in_last_q   <= in_last;
+      in_vector_q <= in_vector;
+    end
+  end
+
   // control
   check_state_t                 state_q;
   position_t                    position_q;
@@ -141,16 +160,26 @@ module rb_dec_gf_check
   logic                         run;
   logic                         tick_last;
   logic                         pass_more;
-  operands_t                    plan_next;
-  results_t                     results_now;
+  operands_t                    plan_next_q;
+  results_t                     results_now_q;
 
-  assign receive = in_valid && state_q == CHECK_IDLE;
-  assign row_end = receive && (in_last || position_q == PositionLast);
+  assign receive = in_valid_q && state_q == CHECK_IDLE;
+  assign row_end = receive && (in_last_q || position_q == PositionLast);
   assign run = state_q == CHECK_RUN;
   assign tick_last = run && tick_q == TickLast;
   assign pass_more = pass_q != pass_last_q;
-  assign plan_next = pass_operands(pass_q + 1'b1, last_q);
-  assign results_now = pass_results(pass_q, last_q);
+
+  // plans of the running and the next pass, settled long before their first use near the end
+  // of a pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_next_q   <= '0;
+      results_now_q <= '0;
+    end else begin
+      plan_next_q   <= pass_operands(pass_q + 1'b1, last_q);
+      results_now_q <= pass_results(pass_q, last_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,13 +209,10 @@ module rb_dec_gf_check
           if (tick_last) begin
             tick_q <= '0;
             pass_q <= pass_q + 1'b1;
-            if (!pass_more) state_q <= CHECK_DRAIN;
+            if (!pass_more) state_q <= CHECK_OUT;
           end else begin
             tick_q <= tick_q + 1'b1;
           end
-        end
-        CHECK_DRAIN: begin
-          state_q <= CHECK_OUT;
         end
         default: begin
           out_index_q <= out_index_q + 1'b1;
@@ -197,9 +223,15 @@ module rb_dec_gf_check
   end
 
   // operand and output reads, one a cycle
-  logic             read_enable;
-  slot_t            read_slot;
-  logic       [3:0] read_load;
+  logic             request_valid;
+  slot_t            request_slot;
+  logic       [3:0] request_load;
+  logic             request_out;
+  logic             read_valid_q;
+  slot_t            read_slot_q;
+  logic       [3:0] read_load_q;
+  logic             read_out_q;
+  logic             read_out_last_q;
   logic       [3:0] load_q;
   bank_t            read_bank_q;
   gf_vector_t       read_vector;
@@ -208,49 +240,62 @@ module rb_dec_gf_check
   gf_vector_t       backward_rdata;
 
   always_comb begin
-    read_enable = 1'b0;
-    read_slot   = '0;
-    read_load   = '0;
+    request_valid = 1'b0;
+    request_slot  = '0;
+    request_load  = '0;
+    request_out   = state_q == CHECK_OUT;
     if (run && pass_more) begin
-      if (tick_q == TickReadForwardX) begin
-        read_enable = 1'b1;
-        read_slot = plan_next.forward_x;
-        read_load[LOAD_FORWARD_X] = 1'b1;
+      if (tick_q == TickRequestForwardX) begin
+        request_valid = 1'b1;
+        request_slot = plan_next_q.forward_x;
+        request_load[LOAD_FORWARD_X] = 1'b1;
       end
-      if (tick_q == TickReadBackwardX && plan_next.backward_active) begin
-        read_enable = 1'b1;
-        read_slot = plan_next.backward_x;
-        read_load[LOAD_BACKWARD_X] = 1'b1;
+      if (tick_q == TickRequestBackwardX && plan_next_q.backward_active) begin
+        request_valid = 1'b1;
+        request_slot = plan_next_q.backward_x;
+        request_load[LOAD_BACKWARD_X] = 1'b1;
       end
-      if (tick_q == TickReadForwardY && !plan_next.chain) begin
-        read_enable = 1'b1;
-        read_slot = plan_next.forward_y;
-        read_load[LOAD_FORWARD_Y] = 1'b1;
+      if (tick_q == TickRequestForwardY && !plan_next_q.chain) begin
+        request_valid = 1'b1;
+        request_slot = plan_next_q.forward_y;
+        request_load[LOAD_FORWARD_Y] = 1'b1;
       end
-      if (tick_q == TickReadBackwardY && !plan_next.chain && plan_next.backward_active) begin
-        read_enable = 1'b1;
-        read_slot = plan_next.backward_y;
-        read_load[LOAD_BACKWARD_Y] = 1'b1;
+      if (tick_q == TickRequestBackwardY && !plan_next_q.chain && plan_next_q.backward_active) begin
+        request_valid = 1'b1;
+        request_slot = plan_next_q.backward_y;
+        request_load[LOAD_BACKWARD_Y] = 1'b1;
       end
     end
-    if (state_q == CHECK_OUT) begin
-      read_enable = 1'b1;
+    if (request_out) begin
+      request_valid = 1'b1;
       if (last_q >= 2) begin
-        read_slot = '{BANK_OUTPUT, out_index_q};
+        request_slot = '{BANK_OUTPUT, out_index_q};
       end else begin
-        read_slot = '{BANK_INPUT, last_q - out_index_q};
+        request_slot = '{BANK_OUTPUT, last_q - out_index_q};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_load_q <= '0;
+      read_out_q <= 1'b0;
+      read_out_last_q <= 1'b0;
       load_q <= '0;
       read_bank_q <= BANK_INPUT;
     end else begin
-      load_q <= read_load;
-      if (read_enable) read_bank_q <= read_slot.bank;
+      read_valid_q <= request_valid;
+      read_load_q <= request_load;
+      read_out_q <= request_out;
+      read_out_last_q <= request_out && out_index_q == last_q;
+      load_q <= read_load_q;
+      if (read_valid_q) read_bank_q <= read_slot_q.bank;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_valid) read_slot_q <= request_slot;
   end
 
   always_comb begin
@@ -279,13 +324,13 @@ module rb_dec_gf_check
   // U(last - 1) and U(last) in the backward unit, which loads every vector of the row
   assign forward_start = row_end && position_q >= 2 || tick_last && pass_more;
   assign backward_start = row_end && position_q >= 2 ||
-      tick_last && pass_more && plan_next.backward_active;
-  assign chain_next = tick_last && pass_more && plan_next.chain;
+      tick_last && pass_more && plan_next_q.backward_active;
+  assign chain_next = tick_last && pass_more && plan_next_q.chain;
   assign forward_load_x = receive && position_q == 1 || load_q[LOAD_FORWARD_X];
   assign forward_load_y = receive && position_q == 0 || load_q[LOAD_FORWARD_Y];
   assign backward_load_x = receive && !row_end || load_q[LOAD_BACKWARD_X];
   assign backward_load_y = row_end || load_q[LOAD_BACKWARD_Y];
-  assign operand = state_q == CHECK_IDLE ? in_vector : read_vector;
+  assign operand = state_q == CHECK_IDLE ? in_vector_q : read_vector;
 
   rb_dec_gf_conv u_forward (
       .clk    (clk),
@@ -328,7 +373,7 @@ module rb_dec_gf_check
   end
 
   always_ff @(posedge clk) begin
-    if (tick_last) backward_slot_q <= results_now.backward;
+    if (tick_last) backward_slot_q <= results_now_q.backward;
   end
 
   // vector banks
@@ -345,31 +390,38 @@ module rb_dec_gf_check
   logic       output_read;
   logic       input_read;
 
-  assign input_read = read_enable && read_slot.bank == BANK_INPUT;
-  assign output_read = read_enable && read_slot.bank == BANK_OUTPUT;
-  assign backward_read = read_enable && read_slot.bank == BANK_BACKWARD;
+  assign input_read = read_valid_q && read_slot_q.bank == BANK_INPUT;
+  assign output_read = read_valid_q && read_slot_q.bank == BANK_OUTPUT;
+  assign backward_read = read_valid_q && read_slot_q.bank == BANK_BACKWARD;
 
   assign input_enable = receive || input_read;
-  assign input_address = receive ? position_q : read_slot.address;
+  assign input_address = receive ? position_q : read_slot_q.address;
 
-  assign output_write = forward_write || backward_write_q && backward_slot_q.bank == BANK_OUTPUT;
+  // The output bank also takes every input vector at its position. Rows of one or two entries
+  // read them back in reverse order, and longer rows overwrite all of them with results.
+  assign output_write = receive || forward_write ||
+      backward_write_q && backward_slot_q.bank == BANK_OUTPUT;
   assign output_enable = output_write || output_read;
+
   always_comb begin
-    if (forward_write) begin
-      output_address = results_now.forward.address;
+    if (receive) begin
+      output_address = position_q;
+      output_wdata   = in_vector_q;
+    end else if (forward_write) begin
+      output_address = results_now_q.forward.address;
       output_wdata   = forward_result;
     end else if (output_write) begin
       output_address = backward_slot_q.address;
       output_wdata   = backward_result;
     end else begin
-      output_address = read_slot.address;
-      output_wdata   = forward_result;
+      output_address = read_slot_q.address;
+      output_wdata   = backward_result;
     end
   end
 
   assign backward_write   = backward_write_q && backward_slot_q.bank == BANK_BACKWARD;
   assign backward_enable  = backward_write || backward_read;
-  assign backward_address = backward_write ? backward_slot_q.address : read_slot.address;
+  assign backward_address = backward_write ? backward_slot_q.address : read_slot_q.address;
 
   rb_ram_sp #(
       .DEPTH(GF_DEGREE_MAX),
@@ -379,7 +431,7 @@ module rb_dec_gf_check
       .en   (input_enable),
       .we   (receive),
       .addr (input_address),
-      .wdata(in_vector),
+      .wdata(in_vector_q),
       .rdata(input_rdata)
   );
 
@@ -416,13 +468,13 @@ module rb_dec_gf_check
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
     end else begin
-      out_valid_q <= state_q == CHECK_OUT;
-      out_last_q  <= state_q == CHECK_OUT && out_index_q == last_q;
+      out_valid_q <= read_valid_q && read_out_q;
+      out_last_q  <= read_valid_q && read_out_last_q;
     end
   end
 
   assign out_valid  = out_valid_q;
   assign out_last   = out_last_q;
-  assign out_vector = read_vector;
+  assign out_vector = output_rdata;
 
 endmodule

@@ -21,31 +21,40 @@ module rb_dec_gf_conv
     return index ^ (index >> 1);
   endfunction
 
-  // walk over a in gray order
+  // walk over a in gray order, with the bit that changes after each step decoded a step early
+  // to keep the increment off the exchange selects
+  localparam gf_elem_t FlipFirst = gf_elem_t'(1);
+
   logic     issue_q;
   logic     issue_first_q;
   logic     issue_last;
   gf_elem_t step_q;
   gf_elem_t step_next;
-  gf_elem_t flip;
+  gf_elem_t flip_q;
+  gf_elem_t element_next;
 
   assign issue_last = issue_q && step_q == StepLast;
   assign step_next = step_q + 1'b1;
-  assign flip = gray(step_q) ^ gray(step_next);
+  assign element_next = gray(step_q) ^ flip_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_q <= 1'b0;
       issue_first_q <= 1'b0;
       step_q <= '0;
+      flip_q <= '0;
     end else if (start) begin
       issue_q <= 1'b1;
       issue_first_q <= 1'b1;
       step_q <= '0;
+      flip_q <= FlipFirst;
     end else begin
       if (issue_last) issue_q <= 1'b0;
       issue_first_q <= 1'b0;
-      if (issue_q) step_q <= step_next;
+      if (issue_q) begin
+        step_q <= step_next;
+        flip_q <= gray(step_next) ^ gray(step_next + 1'b1);
+      end
     end
   end
 
@@ -59,9 +68,9 @@ module rb_dec_gf_conv
 
   always_ff @(posedge clk) begin
     if (start) begin
-      x_value_q <= load_x ? operand[0] : x_q[0];
+      x_value_q <= x_q[0];
     end else if (issue_q) begin
-      x_value_q <= x_q[gray(step_next)];
+      x_value_q <= x_q[element_next];
     end
   end
 
@@ -73,7 +82,7 @@ module rb_dec_gf_conv
     for (int lane = 0; lane < GF_SIZE; lane++) begin
       y_swapped[lane] = '0;
       for (int bit_index = 0; bit_index < GF_BITS; bit_index++) begin
-        y_swapped[lane] |= {GF_VALUE_W{flip[bit_index]}} & y_q[lane^(1<<bit_index)];
+        y_swapped[lane] |= {GF_VALUE_W{flip_q[bit_index]}} & y_q[lane^(1<<bit_index)];
       end
     end
   end
