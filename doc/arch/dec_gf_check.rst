@@ -33,8 +33,8 @@ of which forms one min-max convolution of two vectors in 64 steps.
      - out
      - with the row's last output
 
-The first vector of a row may be given in the cycle after ``out_last`` of
-the row before, and not earlier. A row has at most 8 entries, and the
+The inputs are registered before any use. The first vector of a row may be
+given in the cycle after ``out_last`` of the row before, and not earlier. A row has at most 8 entries, and the
 eighth vector ends the row whether or not ``in_last`` is set. A synchronous
 reset drops the row in progress, and a row may start in the first cycle
 after reset.
@@ -74,7 +74,8 @@ in the minimum registers for two cycles after ``done`` when a new walk
 starts at once, and indefinitely otherwise.
 
 Every stage holds one 6-bit compare and select per lane. The selection of
-``X(a)`` is a 64-to-1 multiplexer on six bits behind a 6-bit increment.
+``X(a)`` is a 64-to-1 multiplexer on six bits, addressed by the Gray code of
+the next step, and the exchange bit of each step is decoded one step early.
 
 Schedule
 ~~~~~~~~
@@ -101,23 +102,27 @@ passes of 66 cycles in which both units run together.
 
 A row of ``d`` entries from 3 to 8 thus takes ``d - 2`` chain passes and
 ``(d - 1) / 2`` combination passes, rounded down. The first chain pass
-starts at the clock edge that takes the last vector, with operands loaded
+starts as the last vector leaves the input register, with operands loaded
 into the units as the vectors arrive: ``U(0)`` and ``U(1)`` in the forward
 unit, and every vector of the row in the backward unit's X register, which
 leaves ``U(d-2)`` there when ``U(d-1)`` goes to its Y register. Later chain
 passes take Y from the unit's own result and read only X.
 
 The operands of the next pass are read one a cycle in the fifth to second
-last cycles of a pass and loaded in the cycle after each read. The forward unit writes
-its result in the last cycle of the pass and the backward unit in the cycle
-after, so the memories see at most one access a cycle. After the last pass
-the ``V`` vectors are read in list order, one a cycle, and ``out_vector`` is
-driven from the memory read data through the 3-to-1 bank multiplexer.
+last cycles of a pass and loaded in the cycle after each read. Each read is
+requested a cycle ahead, so that the bank addresses come from registers. The
+forward unit writes its result in the last cycle of the pass and the
+backward unit in the cycle after, so the banks see at most one access a
+cycle. After the last pass the ``V`` vectors are read from the output bank
+in list order, one a cycle, and ``out_vector`` is the read data of that
+bank.
 
 Rows of one and two entries need no convolution. Their outputs are the
 input vectors in reverse order: a two-entry row gives ``U(1)`` and then
 ``U(0)``, and a one-entry row gives its own vector back, which is a value
-the specification leaves free.
+the specification leaves free. To serve them, the output bank also takes
+every input vector at its position. In longer rows the results overwrite
+all of these before the outputs are read.
 
 Storage
 ~~~~~~~
@@ -133,8 +138,9 @@ Storage
      - ``U(i)`` at address ``i``
    * - output bank
      - 8 x 384 flops
-     - ``F(k)`` at ``k + 1`` until ``V(k + 1)`` replaces it, ``V(0)`` and
-       ``V(d - 1)`` from the last chain pass, ``V(i)`` at ``i``
+     - ``U(i)`` at ``i`` as it arrives, then ``F(k)`` at ``k + 1`` until
+       ``V(k + 1)`` replaces it, ``V(0)`` and ``V(d - 1)`` from the last
+       chain pass, and ``V(i)`` at ``i``
    * - backward bank
      - 8 x 384 flops
      - ``B(m)`` at ``m``, for ``m`` from 2 to ``d - 2``
@@ -150,8 +156,8 @@ Latency
 ~~~~~~~
 
 The latency is counted from the cycle of ``in_last`` to the cycle of
-``out_last``. For ``d`` from 3 to 8 it is ``66 p + d + 2`` cycles, ``p``
-being the number of passes, and for one or two entries it is ``d + 1``.
+``out_last``. It is ``66 p + d + 3`` cycles for a row of ``d`` entries that
+takes ``p`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -161,30 +167,55 @@ being the number of passes, and for one or two entries it is ``d + 1``.
      - Cycles
    * - 1
      - 0
-     - 2
+     - 4
    * - 2
      - 0
-     - 3
+     - 5
    * - 3
      - 2
-     - 137
+     - 138
    * - 4
      - 3
-     - 204
+     - 205
    * - 5
      - 5
-     - 337
+     - 338
    * - 6
      - 6
-     - 404
+     - 405
    * - 7
      - 8
-     - 537
+     - 538
    * - 8
      - 9
-     - 604
+     - 605
 
 The unit testbench measures these figures on every row it checks.
+
+Implementation
+~~~~~~~~~~~~~~
+
+The unit was synthesized alone at the ASAP7 slow corner with the layout
+constraints of the units. The banks are built from flops, as the wrapper
+does for memories of at most 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 43,714
+   * - registers
+     - 13,948
+   * - cell area
+     - 6,651 square microns
+   * - setup slack at 409.2 MHz, layout estimate
+     - 87 ps
+
+The latest paths are the fan-out trees of the bank write enables and of the
+exchange selects, each of which drives 384 bits. It has not been placed and
+routed alone.
 
 Checks
 ~~~~~~
@@ -192,7 +223,7 @@ Checks
 Bound checkers assert the row handshake (no vector from the row's end up to
 and including ``out_last``, and ``in_last`` with the eighth vector), one
 output an entry in consecutive cycles, ``out_last`` within 610 cycles of the
-row's end, the alignment of each unit's ``done`` with the pass schedule, at
+row's end in the input register, the alignment of each unit's ``done`` with the pass schedule, at
 most one access a bank and cycle, and, in each convolution unit, that
 operands are loaded and walks started only when the running walk no longer
 needs them.
