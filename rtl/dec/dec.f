@@ -6,6 +6,8 @@ rb_dec_ldpc_code.sv
 rb_dec_ldpc_syndrome.sv
 rb_dec_ldpc_row.sv
 rb_dec_ldpc.sv
+rb_dec_gf_normalize.sv
+rb_dec_gf_permute.sv
 rb_dec_gf.sv
 rb_dec_front_align.sv
 rb_dec_queue.sv
