@@ -12,6 +12,7 @@ rb_dec_gf_normalize.sv
 rb_dec_gf_permute.sv
 rb_dec_gf_load.sv
 rb_dec_gf_syndrome.sv
+rb_dec_gf_row.sv
 rb_dec_gf.sv
 rb_dec_front_align.sv
 rb_dec_queue.sv
