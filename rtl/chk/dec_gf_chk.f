@@ -1,0 +1,3 @@
+rb_dec_gf_chk.sv
+rb_dec_gf_row_chk.sv
+rb_dec_gf_bind.sv

@@ -1,0 +1,151 @@
+module rb_dec_gf_chk
+  import rb_dec_pkg::*;
+#(
+    localparam int unsigned PositionWidth = $clog2(GF_DEGREE_MAX)
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            start_valid,
+    input logic                            start_ready,
+    input dec_code_t                       start_code,
+    input logic      [ DEC_BUF_ADDR_W-1:0] start_base,
+    input logic                            done_valid,
+    input logic      [    LDPC_ITER_W-1:0] done_iterations,
+    input logic                            buf_rd_en,
+    input logic                            bit_valid,
+    input logic      [DEC_PART_BITS_W-1:0] bit_addr,
+    input logic                            code_want,
+    input logic                            code_read,
+    input logic                            code_stall,
+    input logic                            load_write,
+    input logic                            posterior_read,
+    input logic                            posterior_write,
+    input logic                            message_read,
+    input logic                            message_write,
+    input logic                            entry_live,
+    input logic                            entry_last,
+    input logic      [  PositionWidth-1:0] entry_position,
+    input logic                            row_start,
+    input logic                            row_done,
+    input logic                            syndrome_start,
+    input logic                            syndrome_done,
+    input logic      [    LDPC_ITER_W-1:0] limit
+);
+
+  // 31 iterations of 100 rows of 8 entries, each row well under 1,000 cycles
+  localparam int unsigned DecodeBound = 1 << 22;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // codeword tracking
+  logic        open_q;
+  int unsigned open_cycles_q;
+  int unsigned bits_expected_q;
+  int unsigned bits_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      open_cycles_q <= 0;
+      bits_seen_q <= 0;
+    end else if (start_valid && start_ready) begin
+      open_q <= 1'b1;
+      open_cycles_q <= 0;
+      bits_seen_q <= 0;
+      bits_expected_q <= GF_BITS * (32'(start_code.size.columns) - 32'(start_code.size.rows));
+    end else begin
+      if (done_valid) open_q <= 1'b0;
+      if (open_q) open_cycles_q <= open_cycles_q + 1;
+      if (bit_valid) bits_seen_q <= bits_seen_q + 1;
+    end
+  end
+
+  // start and done
+  a_start_held :
+  assert property (start_valid && !start_ready |=> start_valid && $stable(
+      start_code
+  ) && $stable(
+      start_base
+  ));
+  a_start_settings :
+  assert property (start_valid && start_ready |->
+                   start_code.size.rows != '0 &&
+                   32'(start_code.size.rows) <= GF_ROWS_MAX &&
+                   start_code.size.columns > LDPC_COL_W'(start_code.size.rows) &&
+                   32'(start_code.size.columns) <= GF_COLS_MAX &&
+                   32'(start_code.size.columns) - 32'(start_code.size.rows) <= GF_INFO_MAX);
+  a_start_idle :
+  assert property (start_valid && start_ready |-> !open_q || done_valid);
+  a_busy_after_start :
+  assert property (start_valid && start_ready |=> !start_ready);
+  a_done_open :
+  assert property (done_valid |-> open_q);
+  a_done_pulse :
+  assert property (done_valid |=> !done_valid);
+  a_done_iterations :
+  assert property (done_valid |-> done_iterations != '0 &&
+                   (done_iterations <= limit || limit == '0));
+  a_progress :
+  assert property (open_q |-> open_cycles_q < DecodeBound);
+
+  // job buffer and bits
+  a_buffer_open :
+  assert property (buf_rd_en |-> open_q);
+  a_bit_open :
+  assert property (bit_valid |-> open_q && !done_valid);
+  a_bit_order :
+  assert property (bit_valid |-> 32'(bit_addr) == bits_seen_q);
+  a_bits_complete :
+  assert property (done_valid |-> bits_seen_q == bits_expected_q);
+
+  // code memory: a stalled cycle asks for nothing
+  a_code_read_wanted :
+  assert property (code_read == code_want);
+  a_code_stall :
+  assert property (code_stall |-> !code_want);
+  a_code_open :
+  assert property (code_want |-> open_q);
+
+  // one access a cycle on each memory
+  a_posterior_port :
+  assert property ($onehot0({load_write, posterior_read, posterior_write}));
+  a_message_port :
+  assert property (!(message_read && message_write));
+
+  // rows run one at a time, so a row reads only what the row before has written
+  logic row_open_q;
+  logic syndrome_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_open_q <= 1'b0;
+      syndrome_open_q <= 1'b0;
+    end else begin
+      if (row_done) row_open_q <= 1'b0;
+      if (row_start) row_open_q <= 1'b1;
+      if (syndrome_start) syndrome_open_q <= 1'b1;
+      if (syndrome_done) syndrome_open_q <= 1'b0;
+    end
+  end
+
+  a_row_alone :
+  assert property (row_start |-> !row_open_q || row_done);
+  a_row_done_open :
+  assert property (row_done |-> row_open_q);
+  a_posterior_in_row :
+  assert property (posterior_read || posterior_write |-> row_open_q);
+  a_load_alone :
+  assert property (load_write |-> !row_open_q && !syndrome_open_q);
+  a_syndrome_alone :
+  assert property (syndrome_start |-> row_done && !row_start);
+  a_syndrome_no_row :
+  assert property (syndrome_open_q |-> !row_open_q);
+
+  // a row ends at its eighth entry even without last
+  a_row_degree :
+  assert property (entry_live && &entry_position |-> entry_last);
+
+endmodule
