@@ -1,0 +1,1 @@
+tb_dec_burst.sv
