@@ -10,15 +10,9 @@ bind rb_dec_ldpc rb_dec_ldpc_chk u_ldpc_chk (
     .buf_rd_en        (buf_rd_en),
     .bit_valid        (bit_valid),
     .bit_addr         (bit_addr),
-    .code_req_valid   (code_req_valid),
-    .code_req_ready   (code_req_ready),
-    .code_req_write   (code_req_write),
-    .code_req_addr    (code_req_addr),
-    .code_req_wdata   (code_req_wdata),
-    .code_resp_valid  (code_resp_valid),
-    .engine_want      (fetch_want || syndrome_want),
-    .engine_read      (fetch_read || syndrome_read),
-    .engine_stall     (code_stall),
+    .code_want        (code_want),
+    .code_read        (code_read),
+    .code_stall       (code_stall),
     .load_write       (load_valid_q),
     .posterior_read   (a_valid_q),
     .posterior_write  (w_valid_q),
@@ -53,4 +47,18 @@ bind rb_dec_ldpc_row rb_dec_ldpc_row_chk u_row_chk (
     .min2          (min2_q),
     .update_valid  (update_valid),
     .update_message(update_message)
+);
+
+bind rb_dec_ldpc_code rb_dec_ldpc_code_chk u_code_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .engine_want    (engine_want),
+    .engine_read    (engine_read),
+    .engine_stall   (engine_stall),
+    .code_req_valid (code_req_valid),
+    .code_req_ready (code_req_ready),
+    .code_req_write (code_req_write),
+    .code_req_addr  (code_req_addr),
+    .code_req_wdata (code_req_wdata),
+    .code_resp_valid(code_resp_valid)
 );

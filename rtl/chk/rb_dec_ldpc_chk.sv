@@ -15,15 +15,9 @@ module rb_dec_ldpc_chk
     input logic                             buf_rd_en,
     input logic                             bit_valid,
     input logic      [ DEC_PART_BITS_W-1:0] bit_addr,
-    input logic                             code_req_valid,
-    input logic                             code_req_ready,
-    input logic                             code_req_write,
-    input logic      [ DEC_CODE_ADDR_W-1:0] code_req_addr,
-    input logic      [                17:0] code_req_wdata,
-    input logic                             code_resp_valid,
-    input logic                             engine_want,
-    input logic                             engine_read,
-    input logic                             engine_stall,
+    input logic                             code_want,
+    input logic                             code_read,
+    input logic                             code_stall,
     input logic                             load_write,
     input logic                             posterior_read,
     input logic                             posterior_write,
@@ -112,25 +106,13 @@ module rb_dec_ldpc_chk
   a_bits_complete :
   assert property (done_valid |-> $past(bit_valid) && $past(bit_addr) == output_end);
 
-  // code memory host port
-  a_host_held :
-  assert property (code_req_valid && !code_req_ready |=> code_req_valid && $stable(
-      code_req_write
-  ) && $stable(
-      code_req_addr
-  ) && $stable(
-      code_req_wdata
-  ));
-  a_host_after_engine :
-  assert property (code_req_ready |-> !engine_want);
-  a_host_response :
-  assert property (code_req_valid && code_req_ready |-> ##2 code_resp_valid);
-  a_host_response_asked :
-  assert property (code_resp_valid |-> $past(code_req_valid && code_req_ready, 2));
-  a_host_stall_read :
-  assert property (engine_stall |-> !engine_read);
-  a_engine_read_wanted :
-  assert property (engine_read |-> engine_want);
+  // code memory reads
+  a_code_read_wanted :
+  assert property (code_read |-> code_want);
+  a_code_stall_read :
+  assert property (code_stall |-> !code_read);
+  a_code_idle :
+  assert property (!open_q |-> !code_want);
 
   // memory ports
   a_posterior_port :

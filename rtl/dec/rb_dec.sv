@@ -158,6 +158,11 @@ module rb_dec
   logic ldpc_done_valid;
   logic ldpc_done_syndrome_zero;
   logic [LDPC_ITER_W-1:0] ldpc_done_iterations;
+  logic ldpc_code_want;
+  logic ldpc_code_read;
+  logic [DEC_CODE_ADDR_W-2:0] ldpc_code_word;
+  logic [2*CodeEntryW-1:0] code_data;
+  logic code_stall;
 
   rb_dec_job #(
       .L1_CHANNELS(L1_CHANNELS),
@@ -252,13 +257,29 @@ module rb_dec
       .bit_valid         (ldpc_bit_valid),
       .bit_addr          (ldpc_bit_addr),
       .bit_value         (ldpc_bit_value),
-      .code_req_valid    (code_req_valid),
-      .code_req_ready    (code_req_ready),
-      .code_req_write    (code_req_write),
-      .code_req_addr     (code_req_addr),
-      .code_req_wdata    (code_req_wdata),
-      .code_resp_valid   (code_resp_valid),
-      .code_resp_rdata   (code_resp_rdata)
+      .code_want         (ldpc_code_want),
+      .code_read         (ldpc_code_read),
+      .code_word         (ldpc_code_word),
+      .code_data         (code_data),
+      .code_stall        (code_stall)
+  );
+
+  // code memory
+  rb_dec_ldpc_code u_code (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_want    (ldpc_code_want),
+      .engine_read    (ldpc_code_read),
+      .engine_word    (ldpc_code_word),
+      .engine_data    (code_data),
+      .engine_stall   (code_stall),
+      .code_req_valid (code_req_valid),
+      .code_req_ready (code_req_ready),
+      .code_req_write (code_req_write),
+      .code_req_addr  (code_req_addr),
+      .code_req_wdata (code_req_wdata),
+      .code_resp_valid(code_resp_valid),
+      .code_resp_rdata(code_resp_rdata)
   );
 
   // interrupts

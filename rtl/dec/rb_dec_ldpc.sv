@@ -23,14 +23,12 @@ module rb_dec_ldpc
     output logic                            bit_valid,
     output logic      [DEC_PART_BITS_W-1:0] bit_addr,
     output logic                            bit_value,
-    // code memory host port
-    input  logic                            code_req_valid,
-    output logic                            code_req_ready,
-    input  logic                            code_req_write,
-    input  logic      [DEC_CODE_ADDR_W-1:0] code_req_addr,
-    input  logic      [               17:0] code_req_wdata,
-    output logic                            code_resp_valid,
-    output logic      [               17:0] code_resp_rdata
+    // code memory reads
+    output logic                            code_want,
+    output logic                            code_read,
+    output logic      [DEC_CODE_ADDR_W-2:0] code_word,
+    input  logic      [               35:0] code_data,
+    input  logic                            code_stall
 );
 
   localparam int unsigned EntryWidth = 18;
@@ -99,26 +97,11 @@ module rb_dec_ldpc
   logic                       syndrome_want;
   logic                       syndrome_read;
   logic [  CodeWordWidth-1:0] syndrome_word;
-  logic [   2*EntryWidth-1:0] code_data;
-  logic                       code_stall;
   logic [DEC_CODE_ADDR_W-1:0] fetch_entry_q;
 
-  rb_dec_ldpc_code u_code (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .engine_want    (fetch_want || syndrome_want),
-      .engine_read    (fetch_read || syndrome_read),
-      .engine_word    (fetch_read ? fetch_entry_q[DEC_CODE_ADDR_W-1:1] : syndrome_word),
-      .engine_data    (code_data),
-      .engine_stall   (code_stall),
-      .code_req_valid (code_req_valid),
-      .code_req_ready (code_req_ready),
-      .code_req_write (code_req_write),
-      .code_req_addr  (code_req_addr),
-      .code_req_wdata (code_req_wdata),
-      .code_resp_valid(code_resp_valid),
-      .code_resp_rdata(code_resp_rdata)
-  );
+  assign code_want = fetch_want || syndrome_want;
+  assign code_read = fetch_read || syndrome_read;
+  assign code_word = fetch_read ? fetch_entry_q[DEC_CODE_ADDR_W-1:1] : syndrome_word;
 
   // posterior and hard decision memories
   logic                     p_en;

@@ -41,6 +41,11 @@ module tb_dec_ldpc;
   logic      [      EntryBits-1:0] code_req_wdata = '0;
   logic                            code_resp_valid;
   logic      [      EntryBits-1:0] code_resp_rdata;
+  logic                            code_want;
+  logic                            code_read;
+  logic      [DEC_CODE_ADDR_W-2:0] code_word;
+  logic      [    2*EntryBits-1:0] code_data;
+  logic                            code_stall;
 
   rb_dec_ldpc u_ldpc (
       .clk               (clk),
@@ -58,13 +63,28 @@ module tb_dec_ldpc;
       .bit_valid         (bit_valid),
       .bit_addr          (bit_addr),
       .bit_value         (bit_value),
-      .code_req_valid    (code_req_valid),
-      .code_req_ready    (code_req_ready),
-      .code_req_write    (code_req_write),
-      .code_req_addr     (code_req_addr),
-      .code_req_wdata    (code_req_wdata),
-      .code_resp_valid   (code_resp_valid),
-      .code_resp_rdata   (code_resp_rdata)
+      .code_want         (code_want),
+      .code_read         (code_read),
+      .code_word         (code_word),
+      .code_data         (code_data),
+      .code_stall        (code_stall)
+  );
+
+  rb_dec_ldpc_code u_code (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_want    (code_want),
+      .engine_read    (code_read),
+      .engine_word    (code_word),
+      .engine_data    (code_data),
+      .engine_stall   (code_stall),
+      .code_req_valid (code_req_valid),
+      .code_req_ready (code_req_ready),
+      .code_req_write (code_req_write),
+      .code_req_addr  (code_req_addr),
+      .code_req_wdata (code_req_wdata),
+      .code_resp_valid(code_resp_valid),
+      .code_resp_rdata(code_resp_rdata)
   );
 
   // job buffer
