@@ -161,6 +161,21 @@ module rb_dec
   logic ldpc_code_want;
   logic ldpc_code_read;
   logic [DEC_CODE_ADDR_W-2:0] ldpc_code_word;
+  logic gf_buf_rd_en;
+  logic [DEC_BUF_ADDR_W-4:0] gf_buf_rd_addr;
+  logic gf_bit_valid;
+  logic [DEC_PART_BITS_W-1:0] gf_bit_addr;
+  logic gf_bit_value;
+  logic gf_start_valid;
+  logic gf_start_ready;
+  dec_code_t gf_start_code;
+  logic [DEC_BUF_ADDR_W-1:0] gf_start_base;
+  logic gf_done_valid;
+  logic gf_done_syndrome_zero;
+  logic [LDPC_ITER_W-1:0] gf_done_iterations;
+  logic gf_code_want;
+  logic gf_code_read;
+  logic [DEC_CODE_ADDR_W-2:0] gf_code_word;
   logic [2*CodeEntryW-1:0] code_data;
   logic code_stall;
 
@@ -192,6 +207,11 @@ module rb_dec
       .ldpc_bit_valid         (ldpc_bit_valid),
       .ldpc_bit_addr          (ldpc_bit_addr),
       .ldpc_bit_value         (ldpc_bit_value),
+      .gf_buf_rd_en           (gf_buf_rd_en),
+      .gf_buf_rd_addr         (gf_buf_rd_addr),
+      .gf_bit_valid           (gf_bit_valid),
+      .gf_bit_addr            (gf_bit_addr),
+      .gf_bit_value           (gf_bit_value),
       .buf_rd_data            (buf_rd_data),
       .vit_start_valid        (vit_start_valid),
       .vit_start_ready        (vit_start_ready),
@@ -212,6 +232,13 @@ module rb_dec
       .ldpc_done_valid        (ldpc_done_valid),
       .ldpc_done_syndrome_zero(ldpc_done_syndrome_zero),
       .ldpc_done_iterations   (ldpc_done_iterations),
+      .gf_start_valid         (gf_start_valid),
+      .gf_start_ready         (gf_start_ready),
+      .gf_start_code          (gf_start_code),
+      .gf_start_base          (gf_start_base),
+      .gf_done_valid          (gf_done_valid),
+      .gf_done_syndrome_zero  (gf_done_syndrome_zero),
+      .gf_done_iterations     (gf_done_iterations),
       .record                 (record),
       .ev_frame               (ev_frame),
       .ev_fail                (ev_fail),
@@ -264,13 +291,44 @@ module rb_dec
       .code_stall        (code_stall)
   );
 
-  // code memory
+  rb_dec_gf u_gf (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start_valid       (gf_start_valid),
+      .start_ready       (gf_start_ready),
+      .start_code        (gf_start_code),
+      .start_base        (gf_start_base),
+      .done_valid        (gf_done_valid),
+      .done_syndrome_zero(gf_done_syndrome_zero),
+      .done_iterations   (gf_done_iterations),
+      .buf_rd_en         (gf_buf_rd_en),
+      .buf_rd_addr       (gf_buf_rd_addr),
+      .buf_rd_data       (buf_rd_data),
+      .bit_valid         (gf_bit_valid),
+      .bit_addr          (gf_bit_addr),
+      .bit_value         (gf_bit_value),
+      .code_want         (gf_code_want),
+      .code_read         (gf_code_read),
+      .code_word         (gf_code_word),
+      .code_data         (code_data),
+      .code_stall        (code_stall)
+  );
+
+  // code memory, shared by the two LDPC engines of which one runs at a time
+  logic code_want;
+  logic code_read;
+  logic [DEC_CODE_ADDR_W-2:0] code_word;
+
+  assign code_want = ldpc_code_want || gf_code_want;
+  assign code_read = ldpc_code_read || gf_code_read;
+  assign code_word = ldpc_code_read ? ldpc_code_word : gf_code_word;
+
   rb_dec_ldpc_code u_code (
       .clk            (clk),
       .rst_n          (rst_n),
-      .engine_want    (ldpc_code_want),
-      .engine_read    (ldpc_code_read),
-      .engine_word    (ldpc_code_word),
+      .engine_want    (code_want),
+      .engine_read    (code_read),
+      .engine_word    (code_word),
       .engine_data    (code_data),
       .engine_stall   (code_stall),
       .code_req_valid (code_req_valid),

@@ -31,6 +31,11 @@ module rb_dec_job
     input  logic                                           ldpc_bit_valid,
     input  logic               [      DEC_PART_BITS_W-1:0] ldpc_bit_addr,
     input  logic                                           ldpc_bit_value,
+    input  logic                                           gf_buf_rd_en,
+    input  logic               [       DEC_BUF_ADDR_W-4:0] gf_buf_rd_addr,
+    input  logic                                           gf_bit_valid,
+    input  logic               [      DEC_PART_BITS_W-1:0] gf_bit_addr,
+    input  logic                                           gf_bit_value,
     output logic               [                     31:0] buf_rd_data,
     output logic                                           vit_start_valid,
     input  logic                                           vit_start_ready,
@@ -51,6 +56,13 @@ module rb_dec_job
     input  logic                                           ldpc_done_valid,
     input  logic                                           ldpc_done_syndrome_zero,
     input  logic               [          LDPC_ITER_W-1:0] ldpc_done_iterations,
+    output logic                                           gf_start_valid,
+    input  logic                                           gf_start_ready,
+    output dec_code_t                                      gf_start_code,
+    output logic               [       DEC_BUF_ADDR_W-1:0] gf_start_base,
+    input  logic                                           gf_done_valid,
+    input  logic                                           gf_done_syndrome_zero,
+    input  logic               [          LDPC_ITER_W-1:0] gf_done_iterations,
            rb_record_if.source                             record,
     output logic                                           ev_frame,
     output logic                                           ev_fail,
@@ -193,9 +205,11 @@ module rb_dec_job
   logic [DEC_BUF_ADDR_W-1:0] base_q;
   logic [DEC_PART_BITS_W-1:0] window_bits;
   logic [DEC_PART_BITS_W-1:0] ldpc_bits;
+  logic [DEC_PART_BITS_W-1:0] gf_bits;
 
   assign window_bits = format.ctrl.frame_len[DEC_PART_BITS_W:1];
   assign ldpc_bits   = DEC_PART_BITS_W'(code_q.size.columns - LDPC_COL_W'(code_q.size.rows));
+  assign gf_bits     = (ldpc_bits << 2) + (ldpc_bits << 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -207,7 +221,8 @@ module rb_dec_job
       else if (section_q_cfg.kind != SECTION_INTERLEAVER) engine_q <= ENGINE_HARD;
       else if (code_q.ctrl.code_type == CODE_CONV) engine_q <= ENGINE_VITERBI;
       else if (code_q.ctrl.code_type == CODE_LDPC) engine_q <= ENGINE_LDPC;
-      else engine_q <= ENGINE_GF64;
+      else if (code_q.ctrl.code_type == CODE_GF64) engine_q <= ENGINE_GF64;
+      else engine_q <= ENGINE_HARD;
     end
   end
 
@@ -225,6 +240,9 @@ module rb_dec_job
         steps_q <= VIT_STEP_W'(code_q.size.columns) + VIT_STEP_W'(VIT_TAIL);
       end else if (code_q.ctrl.code_type == CODE_LDPC) begin
         bits_q  <= ldpc_bits;
+        steps_q <= '0;
+      end else if (code_q.ctrl.code_type == CODE_GF64) begin
+        bits_q  <= gf_bits;
         steps_q <= '0;
       end else begin
         bits_q  <= '0;
@@ -275,6 +293,10 @@ module rb_dec_job
   assign ldpc_start_code = code_q;
   assign ldpc_start_base = base_q;
 
+  assign gf_start_valid = state_q == JOB_START && engine_q == ENGINE_GF64;
+  assign gf_start_code = code_q;
+  assign gf_start_base = base_q;
+
   // hard decisions of an uncoded section
   logic hard_run_q;
   logic [DEC_PART_BITS_W-1:0] hard_count_q;
@@ -321,9 +343,11 @@ module rb_dec_job
   logic [DEC_BUF_ADDR_W-4:0] buf_addr;
   logic vit_running;
   logic ldpc_running;
+  logic gf_running;
 
   assign vit_running  = state_q == JOB_RUN && engine_q == ENGINE_VITERBI;
   assign ldpc_running = state_q == JOB_RUN && engine_q == ENGINE_LDPC;
+  assign gf_running   = state_q == JOB_RUN && engine_q == ENGINE_GF64;
 
   always_comb begin
     buf_en   = 1'b0;
@@ -342,6 +366,9 @@ module rb_dec_job
     end else if (ldpc_running) begin
       buf_en   = ldpc_buf_rd_en;
       buf_addr = ldpc_buf_rd_addr;
+    end else if (gf_running) begin
+      buf_en   = gf_buf_rd_en;
+      buf_addr = gf_buf_rd_addr;
     end
   end
 
@@ -378,6 +405,10 @@ module rb_dec_job
       bit_valid = ldpc_bit_valid;
       bit_addr  = ldpc_bit_addr;
       bit_value = ldpc_bit_value;
+    end else if (gf_running) begin
+      bit_valid = gf_bit_valid;
+      bit_addr  = gf_bit_addr;
+      bit_value = gf_bit_value;
     end
   end
 
@@ -387,9 +418,8 @@ module rb_dec_job
   logic [LDPC_ITER_W-1:0] iterations_q;
   logic engine_done;
 
-  assign engine_done = state_q == JOB_RUN && (engine_q == ENGINE_VITERBI && vit_done_valid ||
-      engine_q == ENGINE_LDPC && ldpc_done_valid || engine_q == ENGINE_HARD && hard_done_q ||
-      engine_q == ENGINE_GF64);
+  assign engine_done = vit_running && vit_done_valid || ldpc_running && ldpc_done_valid ||
+      gf_running && gf_done_valid || state_q == JOB_RUN && engine_q == ENGINE_HARD && hard_done_q;
 
   always_ff @(posedge clk) begin
     if (state_q == JOB_PART) begin
@@ -401,13 +431,16 @@ module rb_dec_job
     end else if (state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid) begin
       syndrome_zero_q <= ldpc_done_syndrome_zero;
       iterations_q <= ldpc_done_iterations;
+    end else if (gf_running && gf_done_valid) begin
+      syndrome_zero_q <= gf_done_syndrome_zero;
+      iterations_q <= gf_done_iterations;
     end
   end
 
   logic fail;
 
   assign fail = state_q == JOB_RUN && engine_q == ENGINE_LDPC && ldpc_done_valid &&
-      !ldpc_done_syndrome_zero;
+      !ldpc_done_syndrome_zero || gf_running && gf_done_valid && !gf_done_syndrome_zero;
 
   // record
   logic [7:0] flags;
@@ -483,9 +516,9 @@ module rb_dec_job
       JOB_SELECT: state_d = JOB_PART;
       JOB_PART:   state_d = JOB_START;
       JOB_START: begin
-        if (engine_q == ENGINE_HARD || engine_q == ENGINE_GF64 ||
-            engine_q == ENGINE_VITERBI && vit_start_ready ||
-            engine_q == ENGINE_LDPC && ldpc_start_ready) begin
+        if (engine_q == ENGINE_HARD || engine_q == ENGINE_VITERBI && vit_start_ready ||
+            engine_q == ENGINE_LDPC && ldpc_start_ready ||
+            engine_q == ENGINE_GF64 && gf_start_ready) begin
           state_d = JOB_RUN;
         end
       end

@@ -43,6 +43,11 @@ module tb_dec_job;
   logic                                 ldpc_bit_valid = 1'b0;
   logic           [DEC_PART_BITS_W-1:0] ldpc_bit_addr = '0;
   logic                                 ldpc_bit_value = 1'b0;
+  logic                                 gf_buf_rd_en = 1'b0;
+  logic           [ DEC_BUF_ADDR_W-4:0] gf_buf_rd_addr = '0;
+  logic                                 gf_bit_valid = 1'b0;
+  logic           [DEC_PART_BITS_W-1:0] gf_bit_addr = '0;
+  logic                                 gf_bit_value = 1'b0;
   logic           [               31:0] buf_rd_data;
   logic                                 vit_start_valid;
   logic                                 vit_start_ready = 1'b0;
@@ -63,6 +68,13 @@ module tb_dec_job;
   logic                                 ldpc_done_valid = 1'b0;
   logic                                 ldpc_done_syndrome_zero = 1'b0;
   logic           [    LDPC_ITER_W-1:0] ldpc_done_iterations = '0;
+  logic                                 gf_start_valid;
+  logic                                 gf_start_ready = 1'b0;
+  dec_code_t                            gf_start_code;
+  logic           [ DEC_BUF_ADDR_W-1:0] gf_start_base;
+  logic                                 gf_done_valid = 1'b0;
+  logic                                 gf_done_syndrome_zero = 1'b0;
+  logic           [    LDPC_ITER_W-1:0] gf_done_iterations = '0;
   logic                                 ev_frame;
   logic                                 ev_fail;
   logic                                 ev_slip;
@@ -97,6 +109,11 @@ module tb_dec_job;
       .ldpc_bit_valid         (ldpc_bit_valid),
       .ldpc_bit_addr          (ldpc_bit_addr),
       .ldpc_bit_value         (ldpc_bit_value),
+      .gf_buf_rd_en           (gf_buf_rd_en),
+      .gf_buf_rd_addr         (gf_buf_rd_addr),
+      .gf_bit_valid           (gf_bit_valid),
+      .gf_bit_addr            (gf_bit_addr),
+      .gf_bit_value           (gf_bit_value),
       .buf_rd_data            (buf_rd_data),
       .vit_start_valid        (vit_start_valid),
       .vit_start_ready        (vit_start_ready),
@@ -117,6 +134,13 @@ module tb_dec_job;
       .ldpc_done_valid        (ldpc_done_valid),
       .ldpc_done_syndrome_zero(ldpc_done_syndrome_zero),
       .ldpc_done_iterations   (ldpc_done_iterations),
+      .gf_start_valid         (gf_start_valid),
+      .gf_start_ready         (gf_start_ready),
+      .gf_start_code          (gf_start_code),
+      .gf_start_base          (gf_start_base),
+      .gf_done_valid          (gf_done_valid),
+      .gf_done_syndrome_zero  (gf_done_syndrome_zero),
+      .gf_done_iterations     (gf_done_iterations),
       .record                 (record),
       .ev_frame               (ev_frame),
       .ev_fail                (ev_fail),
@@ -369,39 +393,62 @@ module tb_dec_job;
   longint engine_cycles = 0;
   longint engine_started = 0;
 
-  task automatic read_symbol(input bit ldpc, input int position, output logic [3:0] value);
-    if (ldpc) begin
-      ldpc_buf_rd_en   <= 1'b1;
-      ldpc_buf_rd_addr <= (DEC_BUF_ADDR_W - 3)'(position / 8);
-    end else begin
-      vit_buf_rd_en   <= 1'b1;
-      vit_buf_rd_addr <= (DEC_BUF_ADDR_W - 3)'(position / 8);
-    end
+  typedef enum {
+    STAND_IN_VITERBI,
+    STAND_IN_LDPC,
+    STAND_IN_GF
+  } stand_in_t;
+
+  task automatic read_symbol(input stand_in_t engine, input int position, output logic [3:0] value);
+    case (engine)
+      STAND_IN_LDPC: begin
+        ldpc_buf_rd_en   <= 1'b1;
+        ldpc_buf_rd_addr <= (DEC_BUF_ADDR_W - 3)'(position / 8);
+      end
+      STAND_IN_GF: begin
+        gf_buf_rd_en   <= 1'b1;
+        gf_buf_rd_addr <= (DEC_BUF_ADDR_W - 3)'(position / 8);
+      end
+      default: begin
+        vit_buf_rd_en   <= 1'b1;
+        vit_buf_rd_addr <= (DEC_BUF_ADDR_W - 3)'(position / 8);
+      end
+    endcase
     @(posedge clk);
     ldpc_buf_rd_en <= 1'b0;
+    gf_buf_rd_en   <= 1'b0;
     vit_buf_rd_en  <= 1'b0;
     @(negedge clk);
     value = buf_rd_data[4*(position%8)+:4];
     @(posedge clk);
   endtask
 
-  task automatic emit_bits(input bit ldpc, input bit values[$]);
+  task automatic emit_bits(input stand_in_t engine, input bit values[$]);
     int order[$];
     for (int index = 0; index < values.size(); index++) order.push_back(index);
     order.shuffle();
     foreach (order[slot]) begin
       while (!chance(70)) @(posedge clk);
-      if (ldpc) begin
-        ldpc_bit_valid <= 1'b1;
-        ldpc_bit_addr  <= DEC_PART_BITS_W'(order[slot]);
-        ldpc_bit_value <= values[order[slot]];
-      end else begin
-        vit_bit_valid <= 1'b1;
-        vit_bit_addr  <= DEC_PART_BITS_W'(order[slot]);
-        vit_bit_value <= values[order[slot]];
-      end
+      case (engine)
+        STAND_IN_LDPC: begin
+          ldpc_bit_valid <= 1'b1;
+          ldpc_bit_addr  <= DEC_PART_BITS_W'(order[slot]);
+          ldpc_bit_value <= values[order[slot]];
+        end
+        STAND_IN_GF: begin
+          gf_bit_valid <= 1'b1;
+          gf_bit_addr  <= DEC_PART_BITS_W'(order[slot]);
+          gf_bit_value <= values[order[slot]];
+        end
+        default: begin
+          vit_bit_valid <= 1'b1;
+          vit_bit_addr  <= DEC_PART_BITS_W'(order[slot]);
+          vit_bit_value <= values[order[slot]];
+        end
+      endcase
       @(posedge clk);
       ldpc_bit_valid <= 1'b0;
+      gf_bit_valid   <= 1'b0;
       vit_bit_valid  <= 1'b0;
     end
   endtask
@@ -434,13 +481,13 @@ module tb_dec_job;
           cost   = 0;
           values = {};
           for (int step = 0; step < steps; step++) begin
-            read_symbol(1'b0, (base + 2 * step) % DEC_BUF_SYMBOLS, first);
-            read_symbol(1'b0, (base + 2 * step + 1) % DEC_BUF_SYMBOLS, second);
+            read_symbol(STAND_IN_VITERBI, (base + 2 * step) % DEC_BUF_SYMBOLS, first);
+            read_symbol(STAND_IN_VITERBI, (base + 2 * step + 1) % DEC_BUF_SYMBOLS, second);
             if (step < bits) values.push_back(first[3] ^ second[3]);
             if (step < (continuous ? bits : steps)) cost += int'(first[3] ^ second[3]);
           end
           if (continuous && !zero) cost += int'(metrics[VIT_SAVE_W-1:0]);
-          emit_bits(1'b0, values);
+          emit_bits(STAND_IN_VITERBI, values);
           vit_done_valid <= 1'b1;
           vit_done_cost  <= VIT_COST_W'(cost);
           for (int state = 0; state < VIT_STATES; state++) begin
@@ -481,11 +528,11 @@ module tb_dec_job;
           ones   = 0;
           values = {};
           for (int column = 0; column < columns; column++) begin
-            read_symbol(1'b1, (base + column) % DEC_BUF_SYMBOLS, value);
+            read_symbol(STAND_IN_LDPC, (base + column) % DEC_BUF_SYMBOLS, value);
             ones += int'(value[3]);
             if (column < columns - rows) values.push_back(value[3]);
           end
-          emit_bits(1'b1, values);
+          emit_bits(STAND_IN_LDPC, values);
           ldpc_done_valid <= 1'b1;
           ldpc_done_syndrome_zero <= ones % 2 == 0;
           ldpc_done_iterations <= LDPC_ITER_W'(ones % 31 + 1);
@@ -499,6 +546,49 @@ module tb_dec_job;
       ldpc_buf_rd_en  <= 1'b0;
       ldpc_bit_valid  <= 1'b0;
       ldpc_done_valid <= 1'b0;
+    end
+  end
+
+  // GF(64) stand-in
+  always begin
+    int columns;
+    int rows;
+    int base;
+    int ones;
+    logic [3:0] value;
+    bit values[$];
+    @(posedge clk);
+    gf_start_ready <= rst_n && chance(start_percent);
+    if (gf_start_valid && gf_start_ready) begin
+      engine_started = cycle;
+      gf_start_ready <= 1'b0;
+      columns = int'(gf_start_code.size.columns);
+      rows = int'(gf_start_code.size.rows);
+      base = int'(gf_start_base);
+      if (gf_start_code.ctrl.code_type != CODE_GF64) fail("GF(64) start without a GF(64) code");
+      fork
+        begin : gf_run
+          ones   = 0;
+          values = {};
+          for (int position = 0; position < GF_BITS * columns; position++) begin
+            read_symbol(STAND_IN_GF, (base + position) % DEC_BUF_SYMBOLS, value);
+            ones += int'(value[3]);
+            if (position < GF_BITS * (columns - rows)) values.push_back(value[3]);
+          end
+          emit_bits(STAND_IN_GF, values);
+          gf_done_valid <= 1'b1;
+          gf_done_syndrome_zero <= ones % 3 != 0;
+          gf_done_iterations <= LDPC_ITER_W'(ones % 29 + 1);
+          @(posedge clk);
+          gf_done_valid <= 1'b0;
+          engine_cycles += cycle - engine_started;
+        end
+        @(negedge rst_n);
+      join_any
+      disable fork;
+      gf_buf_rd_en  <= 1'b0;
+      gf_bit_valid  <= 1'b0;
+      gf_done_valid <= 1'b0;
     end
   end
 
