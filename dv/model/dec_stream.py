@@ -130,6 +130,10 @@ def code_valid(code):
         n, m = code["columns"], code["rows"]
         return (0 < n <= 1200 and 0 < m <= 600 and m < n and n - m <= 768
                 and code["iter_limit"] > 0)
+    if code["code_type"] == CODE_GF64:
+        n, m = code["columns"], code["rows"]
+        return (0 < n <= 200 and 0 < m <= 100 and m < n and n - m <= 128
+                and code["iter_limit"] > 0)
     return False
 
 

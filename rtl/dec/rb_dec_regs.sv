@@ -187,13 +187,20 @@ module rb_dec_regs
   function automatic logic code_usable(input dec_code_t code);
     logic conv_ok;
     logic ldpc_ok;
+    logic gf_ok;
+    logic [LDPC_COL_W-1:0] info;
+    info = code.size.columns - LDPC_COL_W'(code.size.rows);
     conv_ok = code.size.columns != '0 && code.size.columns <= LDPC_COL_W'(VIT_BLOCK_BITS_MAX);
     ldpc_ok = code.size.columns != '0 && code.size.columns <= LDPC_COL_W'(LDPC_COLS_MAX)
         && code.size.rows != '0 && code.size.rows <= LDPC_ROW_W'(LDPC_ROWS_MAX)
         && LDPC_COL_W'(code.size.rows) < code.size.columns
-        && code.size.columns - LDPC_COL_W'(code.size.rows) <= LDPC_COL_W'(DEC_PART_BITS_MAX)
-        && code.list.iter_limit != '0;
-    return code.ctrl.code_type == CODE_CONV && conv_ok || code.ctrl.code_type == CODE_LDPC && ldpc_ok;
+        && info <= LDPC_COL_W'(DEC_PART_BITS_MAX) && code.list.iter_limit != '0;
+    gf_ok = code.size.columns != '0 && code.size.columns <= LDPC_COL_W'(GF_COLS_MAX)
+        && code.size.rows != '0 && code.size.rows <= LDPC_ROW_W'(GF_ROWS_MAX)
+        && LDPC_COL_W'(code.size.rows) < code.size.columns
+        && info <= LDPC_COL_W'(GF_INFO_MAX) && code.list.iter_limit != '0;
+    return code.ctrl.code_type == CODE_CONV && conv_ok || code.ctrl.code_type == CODE_LDPC && ldpc_ok
+        || code.ctrl.code_type == CODE_GF64 && gf_ok;
   endfunction
 
   // request

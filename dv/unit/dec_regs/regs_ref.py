@@ -26,8 +26,9 @@ def pick(rng, choices):
 
 def random_code(rng):
     code_type = pick(rng, [0, 1, 1, 2, 2, 2, 3])
-    columns = pick(rng, [0, 1, 100, 506, 507, 600, 1000, 1200, 1201, 2047, rng.randrange(2048)])
-    rows = pick(rng, [0, 1, 232, 300, 500, 599, 600, 601, 1023, rng.randrange(1024)])
+    columns = pick(rng, [0, 1, 100, 200, 201, 506, 507, 600, 1000, 1200, 1201, 2047,
+                         rng.randrange(2048)])
+    rows = pick(rng, [0, 1, 72, 100, 101, 232, 300, 500, 599, 600, 601, 1023, rng.randrange(1024)])
     return [
         code_type | rng.randrange(128) << 2 | rng.randrange(128) << 9 | rng.randrange(4) << 16,
         columns | rows << 16,
@@ -47,8 +48,13 @@ def random_section(rng, frame_len):
 
 
 def good_code(rng):
-    if rng.randrange(2):
+    choice = rng.randrange(3)
+    if choice == 0:
         return [1 | 0x79 << 2 | 0x5B << 9, rng.randrange(1, 507), 0]
+    if choice == 1:
+        n = rng.randrange(2, 201)
+        m = rng.randrange(max(1, n - 128), min(n, 101))
+        return [3, n | m << 16, rng.randrange(8192) | rng.randrange(1, 32) << 16]
     n = rng.randrange(2, 1201)
     m = rng.randrange(max(1, n - 768), min(n, 601))
     return [2, n | m << 16, rng.randrange(8192) | rng.randrange(1, 32) << 16]

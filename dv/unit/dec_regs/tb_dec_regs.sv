@@ -371,6 +371,13 @@ module tb_dec_regs #(
     return spec;
   endfunction
 
+  function automatic code_spec_t gf_code(input int n, input int m, input int iter_limit);
+    code_spec_t spec;
+    spec = ldpc_code(n, m, iter_limit);
+    spec.code_type = 3;
+    return spec;
+  endfunction
+
   // stream words as the registers hold them
   int cfg_model[Streams];
   int region_model[Streams];
@@ -606,18 +613,8 @@ module tb_dec_regs #(
 
     load_code(1, conv_code(100));
     load_code(2, ldpc_code(1200, 432, 10));
-    load_code(3,
-              '{
-                  code_type: 3,
-                  g0: 0,
-                  g1: 0,
-                  inv0: 0,
-                  inv1: 0,
-                  columns: 600,
-                  rows: 300,
-                  base: 0,
-                  iter_limit: 5
-              });
+    load_code(3, gf_code(200, 100, 5));
+    load_code(4, gf_code(600, 300, 5));
     load_code(0,
               '{
                   code_type: 0,
@@ -779,12 +776,16 @@ module tb_dec_regs #(
     spec.code0[1] = 0;
     try_format(stream, spec, ErrFormat, "code slot of type none");
     spec.code0[1] = 3;
-    try_format(stream, spec, ErrFormat, "GF(64) code slot");
+    try_format(stream, spec, 0, "GF(64) code slot");
+    spec.code0[1] = 4;
+    try_format(stream, spec, ErrFormat, "GF(64) slot of binary sizes");
     spec.code0[1] = 2;
     try_format(stream, spec, 0, "binary LDPC slot");
     spec.two[1]   = 1;
     spec.code1[1] = 3;
-    try_format(stream, spec, ErrFormat, "second codeword on a GF(64) slot");
+    try_format(stream, spec, 0, "second codeword on a GF(64) slot");
+    spec.code1[1] = 4;
+    try_format(stream, spec, ErrFormat, "second codeword on a GF(64) slot of binary sizes");
     spec.code1[1] = 1;
     try_format(stream, spec, 0, "two codewords");
     spec.two[1]   = 0;
@@ -814,6 +815,37 @@ module tb_dec_regs #(
     try_code(stream, ldpc_code(1000, 231, 1), ErrFormat, "LDPC 769 information bits");
     try_code(stream, ldpc_code(1000, 500, 0), ErrFormat, "LDPC iter_limit 0");
     try_code(stream, ldpc_code(1000, 500, 31), 0, "LDPC iter_limit 31");
+
+    // GF(64) LDPC sizes
+    try_code(stream, gf_code(200, 100, 1), 0, "GF(64) 200 by 100");
+    try_code(stream, gf_code(201, 100, 1), ErrFormat, "GF(64) 201 columns");
+    try_code(stream, gf_code(0, 0, 1), ErrFormat, "GF(64) 0 columns");
+    try_code(stream, gf_code(100, 0, 1), ErrFormat, "GF(64) 0 rows");
+    try_code(stream, gf_code(200, 101, 1), ErrFormat, "GF(64) 101 rows");
+    try_code(stream, gf_code(60, 60, 1), ErrFormat, "GF(64) rows equal to columns");
+    try_code(stream, gf_code(40, 41, 1), ErrFormat, "GF(64) rows above columns");
+    try_code(stream, gf_code(2, 1, 1), 0, "GF(64) 2 by 1");
+    try_code(stream, gf_code(60, 59, 1), 0, "GF(64) rows one below columns");
+    try_code(stream, gf_code(200, 72, 1), 0, "GF(64) 128 information symbols");
+    try_code(stream, gf_code(200, 71, 1), ErrFormat, "GF(64) 129 information symbols");
+    try_code(stream, gf_code(130, 1, 1), ErrFormat, "GF(64) 129 information symbols, one row");
+    try_code(stream, gf_code(1200, 600, 1), ErrFormat, "GF(64) at the binary limits");
+    try_code(stream, gf_code(1024 + 100, 50, 1), ErrFormat, "GF(64) 1124 columns");
+    try_code(stream, gf_code(150, 50, 0), ErrFormat, "GF(64) iter_limit 0");
+    try_code(stream, gf_code(150, 50, 31), 0, "GF(64) iter_limit 31");
+    try_code(stream,
+             '{
+                 code_type: 0,
+                 g0: 0,
+                 g1: 0,
+                 inv0: 0,
+                 inv1: 0,
+                 columns: 200,
+                 rows: 100,
+                 base: 0,
+                 iter_limit: 5
+             },
+             ErrFormat, "type none with GF(64) sizes");
 
     // continuous formats
     spec = good;
