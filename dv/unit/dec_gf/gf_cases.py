@@ -29,6 +29,9 @@ LIMIT_MAX = 31
 
 STANDARD = ((200, 100), (88, 44), (96, 48))
 
+# columns, rows, row weight and iteration limit at the specification's limits
+EXTREMES = ((200, 72, 7, 31), (100, 64, 8, 1), (2, 1, 2, 31), (200, 100, 5, 31), (9, 1, 8, 2))
+
 
 # field arithmetic of the check, built from the polynomial apart from the model's
 def field_tables():
@@ -185,6 +188,11 @@ def make_cases(arguments, rng):
         for n, m in STANDARD:
             code = gf64.make_code(n, m, int(rng.integers(1 << 30)))
             codes.append(Case(code, arguments.limit, True))
+    if arguments.extremes:
+        for n, m, degree, limit in EXTREMES:
+            code = gf64.make_random_code(n, m, int(rng.integers(1 << 30)), degree_min=degree,
+                                         degree_max=degree)
+            codes.append(Case(code, limit, False))
     for index in range(arguments.random):
         code = random_code(rng, small=index < arguments.small)
         codes.append(Case(code, int(rng.integers(1, LIMIT_MAX + 1)), False))
@@ -288,6 +296,8 @@ def main():
     parser.add_argument("--random", type=int, default=6, help="random codes")
     parser.add_argument("--small", type=int, default=0,
                         help="random codes of at most 24 columns, counted in --random")
+    parser.add_argument("--extremes", action="store_true",
+                        help="codes at the limits of size, row weight, list length and iterations")
     parser.add_argument("--count", type=int, default=8, help="codewords")
     parser.add_argument("--limit", type=int, default=20, help="iteration limit of the standard codes")
     parser.add_argument("--sigma", type=float, nargs=2, default=(0.8, 3.0),
