@@ -93,8 +93,8 @@ module tb_dec_burst;
     end
   end
 
-  task automatic access(input bit write, input int addr, input logic [31:0] data,
-                        output logic [31:0] rdata);
+  task automatic access (input bit write, input int addr, input logic [31:0] data,
+                         output logic [31:0] rdata);
     int waited;
     regs.req_valid <= 1'b1;
     regs.req_write <= write;
@@ -118,11 +118,11 @@ module tb_dec_burst;
 
   task automatic write_word(input int addr, input logic [31:0] data);
     logic [31:0] rdata;
-    access(1, addr, data, rdata);
+    access (1, addr, data, rdata);
   endtask
 
   task automatic read_word(input int addr, output logic [31:0] data);
-    access(0, addr, '0, data);
+    access (0, addr, '0, data);
   endtask
 
   // interrupts
@@ -192,11 +192,11 @@ module tb_dec_burst;
     bit last;
   } part_t;
 
-  part_t  expected[$];
+  part_t  expected      [       $];
   longint last_symbol_at[Channels];
-  longint latency[Channels];
-  bit     frame_done[Channels];
-  int     channel_parts[Channels];
+  longint latency       [Channels];
+  bit     frame_done    [Channels];
+  int     channel_parts [Channels];
 
   task automatic expect_frame(input int ch);
     if (ch < L1Channels) begin
@@ -267,7 +267,8 @@ module tb_dec_burst;
           end
         end
       end
-      if (record.last != (beat == RecordBeats - 1)) fail($sformatf("record %0d: last at beat %0d", records, beat));
+      if (record.last != (beat == RecordBeats - 1))
+        fail($sformatf("record %0d: last at beat %0d", records, beat));
       if (record.last) begin
         if (header.flags[1] && int'(header.ch) < Channels) begin
           latency[header.ch] = cycle - last_symbol_at[header.ch];
@@ -385,8 +386,8 @@ module tb_dec_burst;
                  latency[ch], latency[ch] / 409.2e3);
         if (latency[ch] > longest) longest = latency[ch];
         if (latency[ch] > LatencyLimit) begin
-          fail($sformatf("channel %0d: latency %0d cycles, limit %0d", ch, latency[ch],
-                         LatencyLimit));
+          fail($sformatf("channel %0d: latency %0d cycles, limit %0d", ch, latency[ch], LatencyLimit
+               ));
         end
       end
     end
@@ -395,14 +396,20 @@ module tb_dec_burst;
     read_word(WordFails, fails);
     read_word(WordDrops, dropped);
     if (frames != frames_used || dropped != 0 || drops != 0) begin
-      fail($sformatf("DEC_FRAMES %0d, DEC_DROPS %0d, %0d drop pulses for %0d frames", frames,
-                     dropped, drops, frames_used));
+      fail($sformatf(
+           "DEC_FRAMES %0d, DEC_DROPS %0d, %0d drop pulses for %0d frames",
+           frames,
+           dropped,
+           drops,
+           frames_used
+           ));
     end
     if (fails != unconverged) begin
       fail($sformatf("DEC_FAILS %0d, %0d records without a zero syndrome", fails, unconverged));
     end
-    $display("%0d frames, %0d records, %0d codewords, %0d ended at the limit, %0d iterations in all",
-             frames_used, records, codewords, unconverged, iterations_total);
+    $display(
+        "%0d frames, %0d records, %0d codewords, %0d ended at the limit, %0d iterations in all",
+        frames_used, records, codewords, unconverged, iterations_total);
     $display("longest latency from a frame's last symbol to its last record: %0d cycles (%0.2f ms)",
              longest, longest / 409.2e3);
     if (errors == 0) $display("TEST PASSED");

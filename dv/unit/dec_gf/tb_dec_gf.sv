@@ -315,6 +315,7 @@ module tb_dec_gf;
       end
     end
     if (rst_n && done_valid) begin
+      if (bit_valid) fail("done in the cycle of a bit");
       if (running_case < 0 || done_seen[running_case%2]) begin
         fail("done with no codeword running");
       end else begin
@@ -344,7 +345,9 @@ module tb_dec_gf;
         fail("job buffer read with no codeword running");
       end else if (int'(buf_rd_addr) < case_buffer_base[running_case] / 8 ||
                    int'(buf_rd_addr) > (case_buffer_base[running_case] +
-                                        soft_count(running_case) - 1) / 8) begin
+                                        soft_count(
+              running_case
+          ) - 1) / 8) begin
         stray_reads++;
       end
     end
@@ -396,7 +399,9 @@ module tb_dec_gf;
     int base = case_buffer_base[index];
     for (int symbol = 0; symbol < DEC_BUF_SYMBOLS; symbol++) begin
       if (keep < 0 || symbol < case_buffer_base[keep] ||
-          symbol >= case_buffer_base[keep] + soft_count(keep)) begin
+          symbol >= case_buffer_base[keep] + soft_count(
+              keep
+          )) begin
         buffer_words[symbol/8][4*(symbol%8)+:4] = 4'($urandom);
       end
     end
@@ -423,7 +428,9 @@ module tb_dec_gf;
 
   // the next start waits on the busy engine, its soft values beside those of the running one
   task automatic start_early(input int index);
-    repeat ($urandom_range(2000)) begin
+    repeat ($urandom_range(
+        2000
+    )) begin
       if (running_case != index) return;
       @(posedge clk);
     end
@@ -460,8 +467,11 @@ module tb_dec_gf;
       traffic(traffic_generation);
     join_none
     if (early_percent > 0 && index + 1 < case_count && index != reset_case &&
-        index + 1 != reset_case && !overlaps(index, index + 1) &&
-        $urandom_range(99) < early_percent) begin
+        index + 1 != reset_case && !overlaps(
+            index, index + 1
+        ) && $urandom_range(
+            99
+        ) < early_percent) begin
       fork
         start_early(index);
       join_none
@@ -477,8 +487,7 @@ module tb_dec_gf;
     traffic_on = 1'b0;
     cycles = cycle - taken_at[index];
     if (!done_seen[slot]) begin
-      fail($sformatf("codeword %0d: no done in %0d cycles", index, DecodeBound));
-      return;
+      $fatal(1, "codeword %0d: no done in %0d cycles", index, DecodeBound);
     end
     finished = 1'b1;
     if (size >= 0) begin
@@ -511,9 +520,10 @@ module tb_dec_gf;
            case_iterations[index]
            ));
     end
-    $display("codeword %0d: n %0d, m %0d, %0d entries, %0d iterations, syndrome zero %0b, %0d cycles",
-             index, code_n[code], code_m[code], code_entries[code], done_count[slot],
-             done_zero[slot], cycles);
+    $display(
+        "codeword %0d: n %0d, m %0d, %0d entries, %0d iterations, syndrome zero %0b, %0d cycles",
+        index, code_n[code], code_m[code], code_entries[code], done_count[slot], done_zero[slot],
+        cycles);
   endtask
 
   // reset in the middle of a decode, and a host access and a start in the first cycle after it
@@ -595,8 +605,8 @@ module tb_dec_gf;
       end
     end
     if (cycle_limit > 0 && cycles_max[0] > cycle_limit) begin
-      fail($sformatf("a (200, 100) codeword took %0d cycles, limit %0d", cycles_max[0],
-                     cycle_limit));
+      fail($sformatf("a (200, 100) codeword took %0d cycles, limit %0d", cycles_max[0], cycle_limit
+           ));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
