@@ -48,11 +48,10 @@ def field_tables():
     for a in range(1, 64):
         for b in range(1, 64):
             product[a, b] = power[(log[a] + log[b]) % 63]
-    inverse = [0] + [power[(63 - log[a]) % 63] for a in range(1, 64)]
-    return product, inverse
+    return product
 
 
-PRODUCT, INVERSE = field_tables()
+PRODUCT = field_tables()
 XOR = np.arange(64)[:, None] ^ np.arange(64)[None, :]
 VALUE_BITS = (np.arange(64)[:, None] >> (5 - np.arange(6))[None, :]) & 1
 UNREACHED = 1 << 10
@@ -116,41 +115,10 @@ def check_decode(rows, n, soft, limit):
     return [int(value) for value in decisions], False, limit
 
 
-def random_codeword(rows, n, rng):
-    """A random solution of the rows' checks, by elimination over the field."""
-    matrix = np.zeros((len(rows), n), dtype=np.int64)
-    for index, row in enumerate(rows):
-        for column, coefficient in row:
-            matrix[index, column] = coefficient
-    pivots = []
-    rank = 0
-    for column in range(n):
-        found = [index for index in range(rank, len(rows)) if matrix[index, column]]
-        if not found:
-            continue
-        matrix[[rank, found[0]]] = matrix[[found[0], rank]]
-        scale = INVERSE[int(matrix[rank, column])]
-        matrix[rank] = PRODUCT[scale, matrix[rank]]
-        for index in range(len(rows)):
-            if index != rank and matrix[index, column]:
-                matrix[index] ^= PRODUCT[int(matrix[index, column]), matrix[rank]]
-        pivots.append(column)
-        rank += 1
-    symbols = [int(value) for value in rng.integers(0, 64, size=n)]
-    for index in range(rank - 1, -1, -1):
-        total = 0
-        for column in range(n):
-            if column != pivots[index]:
-                total ^= int(PRODUCT[matrix[index, column], symbols[column]])
-        symbols[pivots[index]] = total
-    return symbols
-
-
 class Case:
-    def __init__(self, code, limit, encodable):
+    def __init__(self, code, limit):
         self.code = code
         self.limit = limit
-        self.encodable = encodable
         self.base = 0
 
     @property
@@ -187,15 +155,15 @@ def make_cases(arguments, rng):
     if arguments.sizes in ("standard", "mixed"):
         for n, m in STANDARD:
             code = gf64.make_code(n, m, int(rng.integers(1 << 30)))
-            codes.append(Case(code, arguments.limit, True))
+            codes.append(Case(code, arguments.limit))
     if arguments.extremes:
         for n, m, degree, limit in EXTREMES:
             code = gf64.make_random_code(n, m, int(rng.integers(1 << 30)), degree_min=degree,
                                          degree_max=degree)
-            codes.append(Case(code, limit, False))
+            codes.append(Case(code, limit))
     for index in range(arguments.random):
         code = random_code(rng, small=index < arguments.small)
-        codes.append(Case(code, int(rng.integers(1, LIMIT_MAX + 1)), False))
+        codes.append(Case(code, int(rng.integers(1, LIMIT_MAX + 1))))
     if arguments.at_end:
         # the code placed last ends on the last entry, so an odd count gives it an odd base
         odd = [index for index, case in enumerate(codes) if case.entries % 2 == 1]
@@ -275,18 +243,16 @@ def soft_values(bits, rng, sigma, zeros):
 
 
 def codeword(case, index, rng):
+    """A codeword of random information, the all-zero word, or random symbols (no codeword)."""
     code = case.code
-    if case.encodable:
-        info = [int(value) for value in rng.integers(0, 64, size=code.k)]
-        symbols = [int(value) for value in gf64.encode(code, info)]
-    elif index % 4 == 3:
-        symbols = [0] * code.n
-    elif index % 4 == 2:
-        symbols = [int(value) for value in rng.integers(0, 64, size=code.n)]
-    else:
-        symbols = random_codeword(code.rows, code.n, rng)
-    if index % 4 != 2 and not syndrome_zero(code.rows, symbols):
-        raise SystemExit(f"gf_cases: codeword {index} fails its own checks")
+    if index % 4 == 3:
+        return [0] * code.n
+    if index % 4 == 2:
+        return [int(value) for value in rng.integers(0, 64, size=code.n)]
+    info = [int(value) for value in rng.integers(0, 64, size=code.k)]
+    symbols = [int(value) for value in gf64.encode(code, info)]
+    if not syndrome_zero(code.rows, symbols) or symbols[:code.k] != info:
+        raise SystemExit(f"gf_cases: codeword {index} is not a systematic codeword")
     return symbols
 
 
