@@ -99,6 +99,7 @@ either, and wider products are split over stages.
 .. include:: arch/dec_job.rst
 .. include:: arch/dec_vit.rst
 .. include:: arch/dec_ldpc.rst
+.. include:: arch/dec_gf.rst
 .. include:: arch/acq.rst
 .. include:: arch/meas.rst
 .. include:: arch/host.rst
