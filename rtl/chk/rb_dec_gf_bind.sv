@@ -14,6 +14,7 @@ bind rb_dec_gf rb_dec_gf_chk u_gf_chk (
     .code_read      (code_read),
     .code_stall     (code_stall),
     .load_write     (load_write),
+    .load_vector    (load_vector),
     .posterior_read (a_valid_q),
     .posterior_write(update_write),
     .message_read   (a_valid_q),

@@ -3,33 +3,34 @@ module rb_dec_gf_chk
 #(
     localparam int unsigned PositionWidth = $clog2(GF_DEGREE_MAX)
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            start_valid,
-    input logic                            start_ready,
-    input dec_code_t                       start_code,
-    input logic      [ DEC_BUF_ADDR_W-1:0] start_base,
-    input logic                            done_valid,
-    input logic      [    LDPC_ITER_W-1:0] done_iterations,
-    input logic                            buf_rd_en,
-    input logic                            bit_valid,
-    input logic      [DEC_PART_BITS_W-1:0] bit_addr,
-    input logic                            code_want,
-    input logic                            code_read,
-    input logic                            code_stall,
-    input logic                            load_write,
-    input logic                            posterior_read,
-    input logic                            posterior_write,
-    input logic                            message_read,
-    input logic                            message_write,
-    input logic                            entry_live,
-    input logic                            entry_last,
-    input logic      [  PositionWidth-1:0] entry_position,
-    input logic                            row_start,
-    input logic                            row_done,
-    input logic                            syndrome_start,
-    input logic                            syndrome_done,
-    input logic      [    LDPC_ITER_W-1:0] limit
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             start_valid,
+    input logic                             start_ready,
+    input dec_code_t                        start_code,
+    input logic       [ DEC_BUF_ADDR_W-1:0] start_base,
+    input logic                             done_valid,
+    input logic       [    LDPC_ITER_W-1:0] done_iterations,
+    input logic                             buf_rd_en,
+    input logic                             bit_valid,
+    input logic       [DEC_PART_BITS_W-1:0] bit_addr,
+    input logic                             code_want,
+    input logic                             code_read,
+    input logic                             code_stall,
+    input logic                             load_write,
+    input gf_vector_t                       load_vector,
+    input logic                             posterior_read,
+    input logic                             posterior_write,
+    input logic                             message_read,
+    input logic                             message_write,
+    input logic                             entry_live,
+    input logic                             entry_last,
+    input logic       [  PositionWidth-1:0] entry_position,
+    input logic                             row_start,
+    input logic                             row_done,
+    input logic                             syndrome_start,
+    input logic                             syndrome_done,
+    input logic       [    LDPC_ITER_W-1:0] limit
 );
 
   // 31 iterations of 100 rows of 8 entries, each row well under 1,000 cycles
@@ -114,6 +115,17 @@ module rb_dec_gf_chk
   assert property ($onehot0({load_write, posterior_read, posterior_write}));
   a_message_port :
   assert property (!(message_read && message_write));
+
+  // soft values of -7 to 7 give costs of at most 42
+  function automatic logic cost_in_range(gf_vector_t vector);
+    for (int element = 0; element < GF_SIZE; element++) begin
+      if (32'(vector[element]) > GF_CHANNEL_MAX) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_load_cost_range :
+  assert property (load_write |-> cost_in_range(load_vector));
 
   // rows run one at a time, so a row reads only what the row before has written
   logic row_open_q;
