@@ -39,14 +39,14 @@ module rb_dec_gf_load
   logic                active_q;
   logic [GF_COL_W-1:0] column_q;
   logic [GF_COL_W-1:0] columns_q;
-  logic                in_range;
-  logic                symbol_ready;
+  logic                in_range_q;
+  logic                symbol_ready_q;
   logic                take;
   logic                advance;
 
-  assign in_range = column_q < columns_q;
-  assign take     = active_q && in_range && symbol_ready;
-  assign advance  = active_q && (!in_range || symbol_ready);
+  // the column compare is registered, as it feeds the read enable of the job buffer
+  assign take    = active_q && in_range_q && symbol_ready_q;
+  assign advance = active_q && (!in_range_q || symbol_ready_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,10 +60,12 @@ module rb_dec_gf_load
 
   always_ff @(posedge clk) begin
     if (start) begin
-      column_q  <= '0;
-      columns_q <= start_columns;
+      column_q   <= '0;
+      columns_q  <= start_columns;
+      in_range_q <= start_columns != '0;
     end else if (advance) begin
-      column_q <= column_q + 1'b1;
+      column_q   <= column_q + 1'b1;
+      in_range_q <= (GF_COL_W + 1)'(column_q) + 1'b1 < (GF_COL_W + 1)'(columns_q);
     end
   end
 
@@ -74,12 +76,20 @@ module rb_dec_gf_load
   logic                       first_word_q;
   logic                       pending_q;
   logic                       pending_first_q;
+  logic [     CountWidth-1:0] pending_count_q;
+  logic                       room_kept_q;
+  logic                       room_taken_q;
+  logic [     CountWidth-1:0] word_count;
+  logic [     CountWidth-1:0] room_next;
   logic [    WindowWidth-1:0] window_q;
   logic [     CountWidth-1:0] count_q;
+  logic [     CountWidth-1:0] count_taken_q;
   logic [ValueCountWidth-1:0] values_needed;
+  logic [     CountWidth-1:0] first_count;
   logic [     CountWidth-1:0] kept;
-  logic [     CountWidth-1:0] incoming_count;
   logic [      WordWidth-1:0] incoming;
+  logic [    WindowWidth-1:0] window_kept;
+  logic [    WindowWidth-1:0] window_taken;
   logic [    WindowWidth-1:0] window_next;
   logic [     CountWidth-1:0] count_next;
   logic                       read;
@@ -88,40 +98,81 @@ module rb_dec_gf_load
       ValueCountWidth'(start_columns) * ValueCountWidth'(SymbolValues) +
       ValueCountWidth'(WordValues - 1);
 
-  assign symbol_ready = count_q >= CountWidth'(SymbolValues);
+  assign first_count = CountWidth'(WordValues) - CountWidth'(skip_q);
 
+  // the landing word goes above the values held
+  function automatic logic [WindowWidth-1:0] land(
+      logic [WindowWidth-1:0] window, logic [WordWidth-1:0] word, logic [CountWidth-1:0] held);
+    logic [WindowWidth-1:0] landed;
+    logic [WindowWidth-1:0] result;
+    landed = WindowWidth'(word) << (DEC_SOFT_W * held);
+    result = window;
+    for (int value = 0; value < WindowValues; value++) begin
+      if (CountWidth'(value) >= held) begin
+        result[DEC_SOFT_W*value+:DEC_SOFT_W] = landed[DEC_SOFT_W*value+:DEC_SOFT_W];
+      end
+    end
+    return result;
+  endfunction
+
+  // both outcomes of the column take are formed from registers and chosen last, to keep the
+  // take off the shifters
   always_comb begin
-    kept = take ? count_q - CountWidth'(SymbolValues) : count_q;
-    incoming_count = pending_first_q ? CountWidth'(WordValues) - CountWidth'(skip_q) :
-        CountWidth'(WordValues);
+    kept = take ? count_taken_q : count_q;
     incoming = pending_first_q ? buf_rd_data >> (DEC_SOFT_W * skip_q) : buf_rd_data;
-    window_next = take ? window_q >> SymbolWidth : window_q;
+    window_kept = window_q;
+    window_taken = window_q >> SymbolWidth;
     count_next = kept;
     if (pending_q) begin
-      window_next = window_next | (WindowWidth'(incoming) << (DEC_SOFT_W * kept));
-      count_next  = kept + incoming_count;
+      window_kept  = land(window_kept, incoming, count_q);
+      window_taken = land(window_taken, incoming, count_taken_q);
+      count_next   = kept + pending_count_q;
     end
+    window_next = take ? window_taken : window_kept;
   end
 
-  // a word read now lands next cycle, after that cycle's symbol has left whenever six values
-  // are there, so up to fourteen values held leave room for it
-  assign read = words_left_q != '0 && count_next <= CountWidth'(ReadRoom);
+  // A word read now lands next cycle, after that cycle's symbol has left whenever six values
+  // are there, so up to fourteen values held leave room for it. The room is compared a cycle
+  // ahead for both outcomes of the take, because the decision drives the job buffer's enable.
+  assign read = words_left_q != '0 && (take ? room_taken_q : room_kept_q);
   assign buf_rd_en = read;
   assign buf_rd_addr = word_q;
+  assign word_count = first_word_q ? first_count : CountWidth'(WordValues);
+  assign room_next = CountWidth'(ReadRoom) - (read ? word_count : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      words_left_q <= '0;
-      pending_q    <= 1'b0;
-      count_q      <= '0;
+      words_left_q   <= '0;
+      pending_q      <= 1'b0;
+      count_q        <= '0;
+      count_taken_q  <= '0;
+      symbol_ready_q <= 1'b0;
+      room_kept_q    <= 1'b1;
+      room_taken_q   <= 1'b0;
     end else if (start) begin
-      words_left_q <= WordAddrWidth'(values_needed >> SlotWidth);
-      pending_q    <= 1'b0;
-      count_q      <= '0;
+      words_left_q   <= WordAddrWidth'(values_needed >> SlotWidth);
+      pending_q      <= 1'b0;
+      count_q        <= '0;
+      count_taken_q  <= '0;
+      symbol_ready_q <= 1'b0;
+      room_kept_q    <= 1'b1;
+      room_taken_q   <= 1'b0;
     end else begin
       words_left_q <= words_left_q - WordAddrWidth'(read);
-      pending_q    <= read;
-      count_q      <= count_next;
+      pending_q <= read;
+      count_q <= count_next;
+      count_taken_q <= count_next - CountWidth'(SymbolValues);
+      symbol_ready_q <= count_next >= CountWidth'(SymbolValues);
+      room_kept_q <= count_next <= room_next;
+      room_taken_q   <= count_next >= CountWidth'(SymbolValues) &&
+          count_next - CountWidth'(SymbolValues) <= room_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      pending_first_q <= first_word_q;
+      pending_count_q <= word_count;
     end
   end
 
@@ -130,20 +181,15 @@ module rb_dec_gf_load
       word_q       <= start_base[DEC_BUF_ADDR_W-1:SlotWidth];
       skip_q       <= start_base[SlotWidth-1:0];
       first_word_q <= 1'b1;
-      window_q     <= '0;
-    end else begin
-      if (read) begin
-        word_q       <= word_q + 1'b1;
-        first_word_q <= 1'b0;
-      end
-      window_q <= window_next;
+    end else if (read) begin
+      word_q       <= word_q + 1'b1;
+      first_word_q <= 1'b0;
     end
   end
 
+  // values above the count are left as they are and never used
   always_ff @(posedge clk) begin
-    if (read) begin
-      pending_first_q <= first_word_q;
-    end
+    window_q <= window_next;
   end
 
   // soft values of the symbol
@@ -162,7 +208,7 @@ module rb_dec_gf_load
   always_ff @(posedge clk) begin
     if (advance) begin
       soft_column_q <= column_q;
-      soft_q        <= in_range ? window_q[SymbolWidth-1:0] : '0;
+      soft_q        <= in_range_q ? window_q[SymbolWidth-1:0] : '0;
     end
   end
 
