@@ -41,6 +41,7 @@ module rb_dec_gf
   localparam int unsigned PosteriorDepth = 1 << GF_COL_W;
   localparam int unsigned MessageDepth = GF_ENTRIES_MAX;
   localparam int unsigned InfoWidth = $clog2(GF_INFO_MAX + 1);
+  localparam int unsigned SymbolWidth = $clog2(GF_INFO_MAX);
   localparam int unsigned BitWidth = $clog2(GF_BITS);
 
   typedef logic [GF_SIZE-1:0][GF_BITS-1:0] log_table_t;
@@ -421,11 +422,12 @@ module rb_dec_gf
   );
 
   // sequence
-  logic [InfoWidth-1:0] output_symbol_q;
-  logic [ BitWidth-1:0] output_bit_q;
-  logic                 output_last;
+  logic [SymbolWidth-1:0] output_symbol_q;
+  logic [   BitWidth-1:0] output_bit_q;
+  logic                   output_last;
 
-  assign output_last = output_symbol_q == info_q - 1'b1 && output_bit_q == BitWidth'(GF_BITS - 1);
+  assign output_last = InfoWidth'(output_symbol_q) == info_q - 1'b1 &&
+      output_bit_q == BitWidth'(GF_BITS - 1);
 
   // the next row starts after the last posterior write of this one, so its reads always find
   // the values that the row before wrote
@@ -519,8 +521,16 @@ module rb_dec_gf
   logic                           done_zero_q;
   logic     [    LDPC_ITER_W-1:0] done_iterations_q;
   gf_elem_t                       output_hard;
+  logic     [(1 << BitWidth)-1:0] output_bits;
 
-  assign output_hard = hard_q[GF_COL_W'(output_symbol_q)];
+  // bit 5 of the symbol first, and the codes past bit 0 read 0
+  always_comb begin
+    output_hard = hard_q[output_symbol_q];
+    output_bits = '0;
+    for (int index = 0; index < GF_BITS; index++) begin
+      output_bits[index] = output_hard[GF_BITS-1-index];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -535,7 +545,7 @@ module rb_dec_gf
   always_ff @(posedge clk) begin
     if (state_q == GF_OUTPUT) begin
       bit_addr_q  <= output_addr_q;
-      bit_value_q <= output_hard[BitWidth'(GF_BITS-1)-output_bit_q];
+      bit_value_q <= output_bits[output_bit_q];
     end
     if (state_q == GF_DECIDE && decode_end) begin
       done_zero_q       <= syndrome_zero;
