@@ -43,3 +43,17 @@ bind rb_dec_gf_row rb_dec_gf_row_chk u_row_chk (
     .posterior_write(posterior_write),
     .row_done       (row_done)
 );
+
+bind rb_dec_gf_load rb_dec_gf_load_chk u_load_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .pending      (pending_q),
+    .pending_count(pending_count_q),
+    .kept         (kept),
+    .count        (count_q),
+    .symbol_ready (symbol_ready_q),
+    .write_valid  (write_valid),
+    .write_column (write_column),
+    .done         (done)
+);
