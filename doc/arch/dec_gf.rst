@@ -209,8 +209,9 @@ Checks
 Bound checkers assert the start and done handshake, every bit once and in
 order before the done, ``code_read`` equal to ``code_want`` and low with
 ``code_stall``, at most one access a cycle on each memory, one row at a time
-with no posterior access outside it, rows cut at eight entries, and, toward
-the check-node unit, one row at a time with one answer for each vector.
+with no posterior access outside it, rows cut at eight entries, room in the
+load window for every word read, and, toward the check-node unit, one row at
+a time with one answer for each vector.
 
 Reset
 ~~~~~
