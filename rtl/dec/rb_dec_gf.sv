@@ -366,8 +366,8 @@ module rb_dec_gf
       .rdata(p_rdata)
   );
 
-  // message memory, one entry a word from entry base; the first iteration reads every
-  // message as zero, so the memory is never cleared
+  // message memory, one entry a word from entry base, never cleared because the first
+  // iteration reads every message as zero
   logic                  m_en;
   logic [GF_ENTRY_W-1:0] m_addr;
 

@@ -35,7 +35,7 @@ module rb_dec_gf_load
   localparam int unsigned ReadRoom = WindowValues - 2;
   localparam logic [GF_COL_W-1:0] LastColumn = '1;
 
-  // column sequence, every posterior word once; the columns past n get zero costs
+  // every posterior word once, with zero costs past column n - 1
   logic                active_q;
   logic [GF_COL_W-1:0] column_q;
   logic [GF_COL_W-1:0] columns_q;

@@ -51,7 +51,7 @@ module rb_dec_gf_row
     end
   end
 
-  // T = P - R, offset by 63 to stay unsigned; the minimum removes the offset again
+  // T = P - R + 63 stays unsigned, and the offset drops out with the minimum
   function automatic logic [GF_VALUE_W-1:0] negated(logic [GF_VALUE_W-1:0] value);
     return GF_VALUE_W'(GF_VALUE_MAX) - value;
   endfunction
@@ -99,7 +99,7 @@ module rb_dec_gf_row
     end
   end
 
-  // Q of the row, kept for step 4
+  // Q of the row, kept for the write pass
   gf_vector_t q_buffer_q[GF_DEGREE_MAX];
   side_t      q_side;
 

@@ -130,7 +130,7 @@ module rb_dec_gf_syndrome
     end
   end
 
-  // hard decisions of the two columns; a column past the last reads 0
+  // hard decisions of the two columns, 0 past the last column
   logic [ColumnSlots-1:0][GF_BITS-1:0] hard_padded;
 
   assign hard_padded = {{((ColumnSlots - GF_COLS_MAX) * GF_BITS) {1'b0}}, hard};
