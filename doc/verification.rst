@@ -1431,6 +1431,16 @@ required as soon as it is written.
    * - ``c_dec_continuous_window``
      - ``rb_dec``
      - a continuous window leaves its record
+   * - ``c_dec_gf_zero_syndrome``
+     - ``rb_dec``
+     - a GF(64) codeword ends with a zero syndrome
+   * - ``c_dec_gf_fail_at_limit``
+     - ``rb_dec``
+     - a GF(64) codeword ends at ``iter_limit`` with a non-zero syndrome
+   * - ``c_dec_gf_mask_split_pair``
+     - ``rb_dec``
+     - codeword 1 of a section split by a row mask leaves its record, with
+       both codewords on GF(64) slots
 
 The decoder's cover module ``rtl/chk/rb_cover_dec.sv`` is listed in
 ``rtl/chk/cover.f`` and bound in ``rtl/chk/rb_cover_bind.sv`` with the others.

@@ -144,5 +144,10 @@ bind rb_dec rb_cover_dec #(
     .record_last(record.last),
     .record_continuous(record.data[63]),
     .record_codeword(record.data[12]),
-    .record_mask_split(formats[record.data[15:13]].sections[record.data[17:16]].ctrl.mask_split)
+    .record_mask_split(formats[record.data[15:13]].sections[record.data[17:16]].ctrl.mask_split),
+    .record_kind(record.data[111:110]),
+    .gf_done(gf_done_valid),
+    .gf_syndrome_zero(gf_done_syndrome_zero),
+    .gf_iterations(gf_done_iterations),
+    .gf_iter_limit(gf_start_code.list.iter_limit)
 );

@@ -5,32 +5,38 @@ module rb_cover_dec
     parameter int unsigned E5_CHANNELS = 32,
     parameter int unsigned STREAM_W = 7
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                link_valid,
-    input logic                link_flush,
-    input logic [    CH_W-1:0] link_ch,
-    input logic                commit_valid,
-    input logic [STREAM_W-1:0] commit_stream,
-    input logic                job_take,
-    input logic [STREAM_W-1:0] job_stream,
-    input logic                job_inverted,
-    input logic                job_pattern,
-    input logic                job_abort,
-    input logic                job_copied,
-    input logic                confirm_fail,
-    input logic                ev_lost,
-    input logic                ev_drop,
-    input logic                ev_fail,
-    input logic                ev_slip,
-    input logic                record_fire,
-    input logic                record_last,
-    input logic                record_continuous,
-    input logic                record_codeword,
-    input logic                record_mask_split
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               link_valid,
+    input logic                               link_flush,
+    input logic [                   CH_W-1:0] link_ch,
+    input logic                               commit_valid,
+    input logic [               STREAM_W-1:0] commit_stream,
+    input logic                               job_take,
+    input logic [               STREAM_W-1:0] job_stream,
+    input logic                               job_inverted,
+    input logic                               job_pattern,
+    input logic                               job_abort,
+    input logic                               job_copied,
+    input logic                               confirm_fail,
+    input logic                               ev_lost,
+    input logic                               ev_drop,
+    input logic                               ev_fail,
+    input logic                               ev_slip,
+    input logic                               record_fire,
+    input logic                               record_last,
+    input logic                               record_continuous,
+    input logic                               record_codeword,
+    input logic                               record_mask_split,
+    input logic [                        1:0] record_kind,
+    input logic                               gf_done,
+    input logic                               gf_syndrome_zero,
+    input logic [rb_dec_pkg::LDPC_ITER_W-1:0] gf_iterations,
+    input logic [rb_dec_pkg::LDPC_ITER_W-1:0] gf_iter_limit
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
+  localparam logic [1:0] KindGf = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,6 +69,20 @@ module rb_cover_dec
     else if (record_fire) beat_q <= record_last ? '0 : beat_q + 1'b1;
   end
 
+  // kinds of this record and the one before
+  logic [1:0] kind_q;
+  logic [1:0] previous_kind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kind_q <= '0;
+      previous_kind_q <= '0;
+    end else if (record_fire && beat_q == '0) begin
+      kind_q <= record_kind;
+      previous_kind_q <= kind_q;
+    end
+  end
+
   // alignment
   c_dec_aligned_by_pattern :
   cover property (job_take && job_pattern && !job_inverted);
@@ -88,5 +108,14 @@ module rb_cover_dec
   cover property (record_fire && beat_q == 4'd1 && record_codeword && record_mask_split);
   c_dec_continuous_window :
   cover property (record_fire && beat_q == '0 && record_continuous);
+
+  // GF(64) codewords
+  c_dec_gf_zero_syndrome :
+  cover property (gf_done && gf_syndrome_zero);
+  c_dec_gf_fail_at_limit :
+  cover property (gf_done && !gf_syndrome_zero && gf_iterations == gf_iter_limit);
+  c_dec_gf_mask_split_pair :
+  cover property (record_fire && beat_q == 4'd1 && record_codeword && record_mask_split
+                  && kind_q == KindGf && previous_kind_q == KindGf);
 
 endmodule

@@ -29,6 +29,9 @@ module rb_dec_chk
     input logic                        ldpc_start_valid,
     input logic                        ldpc_start_ready,
     input logic                        ldpc_done_valid,
+    input logic                        gf_start_valid,
+    input logic                        gf_start_ready,
+    input logic                        gf_done_valid,
     input logic                        record_valid,
     input logic                        record_ready,
     input logic                        record_last,
@@ -101,16 +104,20 @@ module rb_dec_chk
   // engines
   logic vit_running_q;
   logic ldpc_running_q;
+  logic gf_running_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vit_running_q  <= 1'b0;
       ldpc_running_q <= 1'b0;
+      gf_running_q   <= 1'b0;
     end else begin
       if (vit_start_valid && vit_start_ready) vit_running_q <= 1'b1;
       else if (vit_done_valid) vit_running_q <= 1'b0;
       if (ldpc_start_valid && ldpc_start_ready) ldpc_running_q <= 1'b1;
       else if (ldpc_done_valid) ldpc_running_q <= 1'b0;
+      if (gf_start_valid && gf_start_ready) gf_running_q <= 1'b1;
+      else if (gf_done_valid) gf_running_q <= 1'b0;
     end
   end
 
@@ -118,12 +125,15 @@ module rb_dec_chk
   assert property (vit_done_valid |-> vit_running_q);
   a_ldpc_done_started :
   assert property (ldpc_done_valid |-> ldpc_running_q);
+  a_gf_done_started :
+  assert property (gf_done_valid |-> gf_running_q);
   a_one_engine :
-  assert property (!(vit_running_q && ldpc_running_q));
+  assert property ($onehot0({vit_running_q, ldpc_running_q, gf_running_q}));
   a_engine_start_idle :
-  assert property (vit_start_valid || ldpc_start_valid |-> !vit_running_q && !ldpc_running_q);
+  assert property (vit_start_valid || ldpc_start_valid || gf_start_valid |->
+                   !vit_running_q && !ldpc_running_q && !gf_running_q);
   a_engines_while_decoding :
-  assert property (vit_running_q || ldpc_running_q |-> decoding_q != '0);
+  assert property (vit_running_q || ldpc_running_q || gf_running_q |-> decoding_q != '0);
 
   // every job made ends in exactly one of its records, a drop or a flush count; a frame
   // that meets a full queue counts as made and ends in its drop

@@ -30,7 +30,8 @@ CONV_TAIL = 6
 
 KIND_UNCODED, KIND_INTERLEAVER, KIND_CONTINUOUS = 0, 1, 2
 ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
-CODE_CONV, CODE_LDPC = 1, 2
+CODE_CONV, CODE_LDPC, CODE_GF64 = 1, 2, 3
+GF_BITS = 6
 
 
 # engine stand-ins, also written in the testbench
@@ -56,6 +57,12 @@ def ldpc_model(buffer, base, columns, rows):
     return decisions[:columns - rows], syndrome_zero, iterations
 
 
+def gf_model(buffer, base, columns, rows):
+    decisions = [hard(buffer[(base + i) % 2048]) for i in range(GF_BITS * columns)]
+    ones = sum(decisions)
+    return decisions[:GF_BITS * (columns - rows)], int(ones % 3 != 0), ones % 29 + 1
+
+
 def saved_metric0(cost):
     return (cost * 3) & 0x7F
 
@@ -69,6 +76,8 @@ def section_length(section):
 def code_symbols(code):
     if code["type"] == CODE_CONV:
         return 2 * (code["k"] + CONV_TAIL)
+    if code["type"] == CODE_GF64:
+        return GF_BITS * code["n"]
     return code["n"]
 
 
@@ -95,11 +104,14 @@ def code_words(code):
         return [0, 0, 0]
     if code["type"] == CODE_CONV:
         return [CODE_CONV | 0x79 << 2 | 0x5B << 9, code["k"], 0]
-    return [CODE_LDPC, code["n"] | code["m"] << 16, 10 << 16]
+    return [code["type"], code["n"] | code["m"] << 16, 10 << 16]
 
 
 # random settings
-def random_code(rng, symbols):
+def random_code(rng, symbols, gf=False):
+    if gf and symbols % GF_BITS == 0 and 2 <= symbols // GF_BITS <= 200 and rng.random() < 0.6:
+        n = symbols // GF_BITS
+        return {"type": CODE_GF64, "n": n, "m": rng.randint(max(1, n - 128), min(100, n - 1))}
     if symbols % 2 == 0 and 1 <= symbols // 2 - CONV_TAIL <= 506 and rng.random() < 0.5:
         return {"type": CODE_CONV, "k": symbols // 2 - CONV_TAIL}
     if 2 <= symbols <= 1200:
@@ -110,10 +122,12 @@ def random_code(rng, symbols):
     return None
 
 
-def random_interleaver(rng, codes, slot0, slot1, room):
+def random_interleaver(rng, codes, slot0, slot1, room, gf=False):
     for _ in range(1000):
         rows = rng.randint(1, 64)
         columns = rng.randint(1, 64)
+        if gf and rng.random() < 0.5:
+            columns = GF_BITS * rng.randint(1, 10)
         if rows * columns > min(room, 2048) or rows * columns < 2:
             continue
         two = rng.random() < 0.7
@@ -135,7 +149,7 @@ def random_interleaver(rng, codes, slot0, slot1, room):
             split = rng.randint(1, total - 1)
             section["split"] = split
             shares = [split, total - split]
-        picked = [random_code(rng, share) for share in shares]
+        picked = [random_code(rng, share, gf) for share in shares]
         if any(code is None for code in picked):
             continue
         codes[slot0] = picked[0]
@@ -145,7 +159,7 @@ def random_interleaver(rng, codes, slot0, slot1, room):
     raise RuntimeError("no interleaver shape found")
 
 
-def random_settings(rng):
+def random_settings(rng, gf=False):
     formats = []
     codes = [None] * CODES
     for index in range(6):
@@ -155,7 +169,7 @@ def random_settings(rng):
         room = 2048
         for position in range(count):
             if position == coded:
-                section = random_interleaver(rng, codes, 2 * index, 2 * index + 1, room - 8)
+                section = random_interleaver(rng, codes, 2 * index, 2 * index + 1, room - 8, gf)
             else:
                 section = {"kind": KIND_UNCODED, "length": rng.randint(1, min(768, room // 3))}
             room -= section_length(section)
@@ -311,6 +325,10 @@ def job_records(fmt_index, fmt, codes, job, buffer, bases, seq, window_state):
             kind = 1
             bits, fields["cost"] = viterbi_model(buffer, base, code["k"] + CONV_TAIL, code["k"],
                                                  0, True, False)
+        elif code["type"] == CODE_GF64:
+            kind = 3
+            bits, fields["syndrome_zero"], fields["iterations"] = gf_model(
+                buffer, base, code["n"], code["m"])
         else:
             kind = 2
             bits, fields["syndrome_zero"], fields["iterations"] = ldpc_model(
@@ -390,6 +408,7 @@ def main():
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--resets", type=int, default=0, help="core resets between jobs")
+    parser.add_argument("--gf", action="store_true", help="GF(64) codes among the random ones")
     parser.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
@@ -399,7 +418,7 @@ def main():
     elif args.mode == "limits":
         formats, codes = limit_settings(rng)
     else:
-        formats, codes = random_settings(rng)
+        formats, codes = random_settings(rng, args.gf)
     memory = [rng.choice([v for v in range(-7, 8) if v != 0])
               for _ in range(MEM_WORDS * WORD_SYMBOLS)]
     if args.mode == "l1c":
@@ -454,7 +473,7 @@ def main():
             handle.write(f" {len(symbols)} " + "".join(f"{value & 0xF:x}" for value in symbols)
                          + ("\n" if symbols else "-\n"))
     with open(out / "records.txt", "w") as handle:
-        fails = sum(1 for _, beats in records if (beats[0] >> 110) & 3 == 2 and
+        fails = sum(1 for _, beats in records if (beats[0] >> 110) & 3 in (2, 3) and
                     not (beats[1] >> 32) & 1)
         handle.write(f"{len(records)} {fails} {slips}\n")
         for number, beats in records:
