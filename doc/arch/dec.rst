@@ -1,15 +1,23 @@
 Decoder microarchitecture
 -------------------------
 
-``rb_dec`` is built from five sub-units. The register file ``rb_dec_regs``
-holds the formats, code slots and stream settings in flops and checks stream
-commits. The front ``rb_dec_front`` takes the symbol link, scales and stores
-the symbols, aligns the streams and queues complete frames and windows. The
-job path ``rb_dec_job`` takes one job at a time, copies its symbols through
-the deinterleaving address generator into the job buffer, starts an engine
-for each codeword and builds the records. The Viterbi engine ``rb_dec_vit``
-and the LDPC engine ``rb_dec_ldpc`` run one at a time and read the job
-buffer.
+``rb_dec`` is built from six sub-units and the code memory. The register
+file ``rb_dec_regs`` holds the formats, code slots and stream settings in
+flops and checks stream commits. The front ``rb_dec_front`` takes the symbol
+link, scales and stores the symbols, aligns the streams and queues complete
+frames and windows. The job path ``rb_dec_job`` takes one job at a time,
+copies its symbols through the deinterleaving address generator into the job
+buffer, starts an engine for each codeword and builds the records. The
+Viterbi engine ``rb_dec_vit``, the binary LDPC engine ``rb_dec_ldpc`` and
+the GF(64) LDPC engine ``rb_dec_gf`` (see `GF(64) LDPC engine
+microarchitecture`_) run one at a time and read the job buffer.
+
+The code memory ``rb_dec_ldpc_code`` is placed in ``rb_dec`` beside the
+engines. Its host port serves the register file, and its engine port serves
+both LDPC engines. Because only one engine runs at a time, ``rb_dec`` ORs the
+two engines' ``code_want`` and ``code_read`` and takes the word address of
+the engine that reads. The read data and ``code_stall`` go to both engines,
+and the idle one ignores them.
 
 .. list-table::
    :header-rows: 1
@@ -35,11 +43,17 @@ buffer.
    * - Viterbi survivors
      - 512 x 64 (four 256 x 32 macros)
      - the same
-   * - LDPC code memory
+   * - code memory, shared by the LDPC engines
      - 4,096 x 39 (two 2,048 x 39 macros)
      - the same
-   * - LDPC messages and posteriors
+   * - binary LDPC messages and posteriors
      - one 2,048 x 39 macro each
+     - the same
+   * - GF(64) posteriors
+     - 256 x 512 (two 256 x 256 macros)
+     - the same
+   * - GF(64) messages
+     - 512 x 512 (four 256 x 256 macros)
      - the same
 
 The front and the job path meet at the job handoff. The front offers the

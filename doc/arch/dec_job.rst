@@ -81,8 +81,9 @@ the section and code slot, then registers the engine, the bit count, the
 step count and the buffer start. The engine select is an enumeration of the
 record's ``kind`` codes (hard decisions, Viterbi, binary LDPC, GF(64)).
 Uncoded sections are read back from the buffer by the sequencer, one bit a
-cycle. The GF(64) slot has no engine in this build and completes at once
-with no bits, which a format accepted by the commit checks never reaches.
+cycle. A code slot of type none, which only a slot changed under an enabled
+stream can bring, is given to the hard-decision path with no bits, so the
+part ends at once with an empty record of kind 0.
 
 .. list-table::
    :header-rows: 1
@@ -99,13 +100,17 @@ with no bits, which a format accepted by the commit checks never reaches.
    * - binary LDPC codeword
      - code slot and column 0's buffer position
      - ``n - m``
+   * - GF(64) LDPC codeword
+     - code slot and the buffer position of symbol 0's first soft value
+     - ``6(n - m)``
    * - continuous window
      - window, ``W + D`` steps from buffer position ``ph``
      - ``W``
 
 The engines' buffer reads and bit writes pass only while the selected
 engine runs. The record is sent when the engine reports done, and the next
-part is selected when its last beat is taken.
+part is selected when its last beat is taken. A binary or GF(64) codeword
+whose engine reports done with a non-zero syndrome raises ``ev_fail``.
 
 Continuous windows
 ~~~~~~~~~~~~~~~~~~

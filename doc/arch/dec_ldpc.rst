@@ -13,15 +13,41 @@ bits 0 to ``k - 1`` on the bit port, one a cycle in column order, and pulses
 Memories
 ~~~~~~~~
 
+The code memory (``rb_dec_ldpc_code``, 4,096 x 39 in two 2048x39 macros) is
+placed in ``rb_dec`` and shared with the GF(64) engine. Word ``w`` holds
+entries ``2w`` (bits 17:0) and ``2w + 1`` (bits 35:18). The engine reads it
+through its code read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``code_want``
+     - out
+     - the engine reads in this cycle, so no host access is taken
+   * - ``code_read``
+     - out
+     - read of word ``code_word``, low in a cycle with ``code_stall``
+   * - ``code_word``
+     - out
+     - word address, 12 bits
+   * - ``code_data``
+     - in
+     - the word, in the cycle after an unstalled read
+   * - ``code_stall``
+     - in
+     - a host write merges in this cycle, and the read must be repeated
+
+The engine's own memories are these.
+
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Shape
      - Contents
-   * - code memory
-     - 4,096 x 39, two 2048x39 macros
-     - entries ``2w`` (bits 17:0) and ``2w + 1`` (bits 35:18) in word ``w``
    * - posterior memory
      - 2,048 x 39, one 2048x39 macro
      - ``P(j)`` in bits 7:0 of word ``j``
@@ -100,26 +126,29 @@ iteration in the following cycle.
 Code memory host port
 ~~~~~~~~~~~~~~~~~~~~~
 
-A host access is taken only in a cycle in which the engine does not fetch
-from the code memory, which is during the load, the write passes and the
-output. A read reads the word in the cycle of the take. A write reads the
-word in the same way and writes it with the new entry merged in the next
-cycle, in which the engine waits if it wants to fetch. The response follows
-two cycles after the take, for a read with the entry and for a write with
-the entry as it was before the write.
+A host access is taken only in a cycle in which neither LDPC engine reads
+from the code memory. The binary engine leaves the memory free during the
+load, the write passes and the output. A read reads the word in the cycle of
+the take. A write reads the word in the same way and writes it with the new
+entry merged in the next cycle, in which the engine that wants to read
+waits. The response follows two cycles after the take, for a read with the
+entry and for a write with the entry as it was before the write.
 
-An access that arrives during a syndrome pass waits for its end, about
-``E/2`` cycles. The tests measured at most 1,924 cycles with the (1200, 600)
-code, and a list of 8,192 entries would hold an access for some 4,100
-cycles.
+An access that arrives during a binary syndrome pass waits for its end,
+about ``E/2`` cycles. The tests measured at most 1,924 cycles with the
+(1200, 600) code, and a list of 8,192 entries would hold an access for some
+4,100 cycles. During a GF(64) decode an access waits in the same way while
+the GF(64) engine reads. Its longest run of reads is the syndrome pass over
+a list of at most 512 entries, two entries a cycle, so an access waits for
+some 260 cycles at most.
 
 Reset
 ~~~~~
 
 A reset ends the decode and the host access in flight, and neither is
-answered. The code memory keeps its entries. Neither ``start_ready`` nor
-``code_req_ready`` is asserted while ``rst_n`` is low, and both are asserted
-in the first cycle after it.
+answered. The code memory keeps its entries. Neither the engine's
+``start_ready`` nor the code memory's ``code_req_ready`` is asserted while
+``rst_n`` is low, and both are asserted in the first cycle after it.
 
 Throughput
 ~~~~~~~~~~
