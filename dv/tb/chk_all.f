@@ -5,6 +5,7 @@
 -F ../../rtl/chk/dec_chk.f
 -F ../../rtl/chk/dec_front_chk.f
 -F ../../rtl/chk/dec_gf_check_chk.f
+-F ../../rtl/chk/dec_gf_chk.f
 -F ../../rtl/chk/dec_job_chk.f
 -F ../../rtl/chk/dec_ldpc_chk.f
 -F ../../rtl/chk/dec_vit_chk.f
