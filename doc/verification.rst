@@ -714,12 +714,13 @@ the testbench.
        and flushed jobs, resets in mid-traffic; jobs, soft values, counts
        and status words against ``front_ref.py`` and the model
    * - ``dv/unit/dec_job``
-     - ``dec_job_*`` (5)
+     - ``dec_job_*`` (6)
      - jobs of random interleaver shapes (by rows and columns, count and
        row-mask splits), inverted frames, aborts, slips, stalls on every
-       port, 2,048-symbol frames and 768-bit parts, the L1C-like frame, with
-       behavioural engines; job buffer and every record beat against
-       ``job_ref.py`` with the model's deinterleaver and record packing
+       port, 2,048-symbol frames and 768-bit parts, the L1C-like frame,
+       GF(64) codewords, with behavioural engines; job buffer and every
+       record beat against ``job_ref.py`` with the model's deinterleaver and
+       record packing
    * - ``dv/unit/dec_regs``
      - ``dec_regs_*`` (8)
      - every register, counter and refusal code at its boundaries, the code
@@ -1166,7 +1167,7 @@ in the coverage build.
        ``dec_unit_uncoded``, ``dec_unit_core_reset`` and the top-level
        ``dec_*`` tests but ``dec_e5``, ``dec_burst`` and ``dec_link_rate``
    * - Left out, decoder tests that fail or do not build in the coverage
-       build, the burst for its run time, and the two expected failures (17)
+       build, the burst for its run time, and the two expected failures (18)
      - ``dec_e5``, ``dec_job_*``, ``dec_regs_*``, ``dec_burst``,
        ``dec_link_rate`` and ``dec_unit_link_rate``, each with its reason in
        ``dv/coverage_tests.yaml``
