@@ -349,83 +349,100 @@ class DecodePlan:
                 levels.append([])
             levels[level - 1].append(r)
 
+        # each group holds entry-major arrays (weight, rows) and its share of the messages
         self.groups = []
+        offset = 0
         for level in levels:
             for weight in sorted({len(code.rows[r]) for r in level}):
                 chosen = [r for r in level if len(code.rows[r]) == weight]
-                columns = np.array([[column for column, _ in code.rows[r]] for r in chosen])
-                coefs = np.array([[coef for _, coef in code.rows[r]] for r in chosen])
-                # entry axis first, (weight, rows); U(y) = Q(y / c) and R(x) = V(c x)
-                columns, coefs = columns.T.copy(), coefs.T.copy()
-                divide = MUL[INVERSE[coefs][None], ELEMENTS[:, None, None]][..., None]
-                multiply = MUL[coefs[None], ELEMENTS[:, None, None]][..., None]
-                self.groups.append((columns, divide, multiply))
+                columns = np.array([[column for column, _ in code.rows[r]] for r in chosen]).T
+                coefs = np.array([[coef for _, coef in code.rows[r]] for r in chosen]).T
+                base = GF_SIZE * np.arange(coefs.size).reshape(coefs.shape)[..., None]
+
+                # U(y) = Q(y / c) and R(x) = V(c x) as gathers of (entry, element) rows
+                divide = base + MUL[INVERSE[coefs][..., None], ELEMENTS]
+                multiply = base + MUL[coefs[..., None], ELEMENTS]
+                self.groups.append((columns.copy(), divide.reshape(-1), multiply.reshape(-1),
+                                    slice(offset, offset + coefs.size)))
+                offset += coefs.size
+        self.messages = offset
 
         self.entry_columns = np.array([column for row in code.rows for column, _ in row])
         self.entry_coefs = np.array([coef for row in code.rows for _, coef in row])
         self.row_starts = np.cumsum([0] + [len(row) for row in code.rows[:-1]])
-        self.message_offsets = {}
-        offset = 0
-        for group, (columns, _, _) in enumerate(self.groups):
-            self.message_offsets[group] = (offset, columns.size)
-            offset += columns.size
-        self.messages = offset
+
+
+BIT_AXES = (1, 2, 3, 4, 5, 6)
+CHUNK_BYTES = 1 << 21
 
 
 def minmax(x, y):
-    """Z(c) = min over a of max(X(a), Y(a xor c)) on (64, ...) arrays, the element first."""
-    if x[0].size <= 64:
-        return np.maximum(x[None, :], y[XOR]).min(axis=1)
-    z = np.maximum(x[0], y)
-    shifted = np.empty_like(y)
+    """Z(c) = min over a of max(X(a), Y(a xor c)) on (rows, 64, frames) arrays."""
+    if x.shape[0] * x.shape[2] <= 16:
+        return np.maximum(x[:, None], y[:, XOR]).min(axis=2)
+
+    # frames are taken in chunks that keep the working arrays in the core's cache
+    chunk = max(1, CHUNK_BYTES // (y.shape[0] * GF_SIZE * y.itemsize))
+    if y.shape[2] > chunk:
+        return np.concatenate([minmax(x[:, :, first:first + chunk], y[:, :, first:first + chunk])
+                               for first in range(0, y.shape[2], chunk)], axis=2)
+
+    # y(a xor c) over c is y with the axes of a's set bits reversed, so no gather is needed
+    y = np.ascontiguousarray(y)
+    rows, frames = y.shape[0], y.shape[2]
+    shape = (rows,) + (2,) * GF_BITS + (frames,)
+    y_bits = y.reshape(shape)
+    z = np.maximum(y_bits, x[:, 0].reshape((rows,) + (1,) * GF_BITS + (frames,)))
+    term = np.empty_like(z)
     for a in range(1, GF_SIZE):
-        np.take(y, XOR[a], axis=0, out=shifted)
-        np.maximum(shifted, x[a], out=shifted)
-        np.minimum(z, shifted, out=z)
-    return z
+        index = tuple(slice(None, None, -1) if a >> (GF_BITS - axis) & 1 else slice(None)
+                      for axis in BIT_AXES)
+        np.maximum(y_bits[(slice(None),) + index],
+                   x[:, a].reshape((rows,) + (1,) * GF_BITS + (frames,)), out=term)
+        np.minimum(z, term, out=z)
+    return z.reshape(y.shape)
 
 
 def row_messages(u):
-    """V of every entry from the U of all entries, (64, weight, ...), by forward and backward
-    partial combinations."""
-    weight = u.shape[1]
-    forward = [None, u[:, 0]]
+    """V of every entry from the U of all entries, (weight, rows, 64, frames), by forward and
+    backward partial combinations."""
+    weight = u.shape[0]
+    forward = [None, u[0]]
     for index in range(2, weight):
-        forward.append(minmax(forward[-1], u[:, index - 1]))
+        forward.append(minmax(forward[-1], u[index - 1]))
     backward = [None] * weight
-    backward[weight - 2] = u[:, weight - 1]
+    backward[weight - 2] = u[weight - 1]
     for index in range(weight - 3, -1, -1):
-        backward[index] = minmax(u[:, index + 1], backward[index + 1])
+        backward[index] = minmax(u[index + 1], backward[index + 1])
     v = np.empty_like(u)
-    v[:, 0] = backward[0]
-    v[:, weight - 1] = forward[weight - 1]
+    v[0] = backward[0]
+    v[weight - 1] = forward[weight - 1]
     for index in range(1, weight - 1):
-        v[:, index] = minmax(forward[index], backward[index])
+        v[index] = minmax(forward[index], backward[index])
     return v
 
 
 def channel_costs(code, values):
-    """L(j, x) as (64, n, frames) from (frames, 6n) soft values or LLRs."""
+    """L(j, x) as (n, 64, frames) from (frames, 6n) soft values or LLRs."""
     values = np.asarray(values)
-    frames = values.shape[0]
-    grouped = values.reshape(frames, code.n, GF_BITS)
+    grouped = values.reshape(values.shape[0], code.n, GF_BITS)
     magnitude = np.abs(grouped)
     hard = grouped < 0
-    costs = np.zeros((frames, code.n, GF_SIZE), dtype=values.dtype)
+    costs = np.zeros(grouped.shape[:2] + (GF_SIZE,), dtype=values.dtype)
     for bit in range(GF_BITS):
-        differs = ELEMENT_BITS[None, None, :, bit] != hard[:, :, bit, None]
+        differs = ELEMENT_BITS[:, bit].astype(bool) != hard[:, :, bit, None]
         costs += differs * magnitude[:, :, bit, None]
-    return costs.transpose(2, 1, 0)
+    return np.ascontiguousarray(costs.transpose(1, 2, 0))
 
 
 def _decode(code, costs, iter_limit, fixed):
-    """Layered min-max decoding of (64, n, frames) channel costs: the decisions (frames, n),
+    """Layered min-max decoding of (n, 64, frames) channel costs: the decisions (frames, n),
     syndrome_zero and the iterations of each frame."""
     plan = code.plan
     frames = costs.shape[2]
     value_type = np.int16 if fixed else np.float64
     posterior = np.ascontiguousarray(costs, dtype=value_type)
-    messages = np.zeros((GF_SIZE, plan.messages, frames), dtype=value_type)
+    messages = np.zeros((plan.messages, GF_SIZE, frames), dtype=value_type)
 
     active = np.arange(frames)
     done = np.zeros(frames, dtype=bool)
@@ -433,39 +450,37 @@ def _decode(code, costs, iter_limit, fixed):
     decisions = np.zeros((frames, code.n), dtype=np.int64)
 
     for iteration in range(1, iter_limit + 1):
+        count = len(active)
         part = posterior[:, :, active]
         part_messages = messages[:, :, active]
-        for group, (columns, divide, multiply) in enumerate(plan.groups):
-            start, size = plan.message_offsets[group]
-            shape = (GF_SIZE,) + columns.shape + (len(active),)
-            message = part_messages[:, start:start + size].reshape(shape)
+        for columns, divide, multiply, share in plan.groups:
+            shape = columns.shape + (GF_SIZE, count)
 
             # step 1
-            extrinsic = part[:, columns] - message
-            extrinsic -= extrinsic.min(axis=0, keepdims=True)
+            extrinsic = part[columns] - part_messages[share].reshape(shape)
+            extrinsic -= extrinsic.min(axis=2, keepdims=True)
             if fixed:
                 np.minimum(extrinsic, GF_VALUE_MAX, out=extrinsic)
 
             # steps 2 and 3
-            u = np.take_along_axis(extrinsic, np.broadcast_to(divide, shape), axis=0)
+            u = extrinsic.reshape(-1, count)[divide].reshape(shape)
             v = row_messages(u.astype(np.uint8) if fixed else u)
 
             # step 4
-            message = np.take_along_axis(v, np.broadcast_to(multiply, shape), axis=0)
-            message = message.astype(value_type)
-            part_messages[:, start:start + size] = message.reshape(GF_SIZE, size, -1)
-            total = extrinsic + message
-            total -= total.min(axis=0, keepdims=True)
+            message = v.reshape(-1, count)[multiply].astype(value_type)
+            part_messages[share] = message.reshape(-1, GF_SIZE, count)
+            total = extrinsic + message.reshape(shape)
+            total -= total.min(axis=2, keepdims=True)
             if fixed:
                 np.minimum(total, GF_VALUE_MAX, out=total)
-            part[:, columns] = total
+            part[columns] = total
 
         posterior[:, :, active] = part
         messages[:, :, active] = part_messages
         iterations[active] = iteration
 
         # argmin takes the smallest x among the zeros
-        hard = np.argmin(part, axis=0).T
+        hard = np.argmin(part, axis=1).T
         zero = syndrome_zero_batch(code, hard)
         decisions[active] = hard
         done[active[zero]] = True
@@ -481,7 +496,7 @@ def decode_fixed_batch(code, soft, iter_limit):
         raise ValueError(f"a codeword of n = {code.n} has {GF_BITS * code.n} soft values")
     if np.abs(soft).max(initial=0) > GF_SOFT_MAX:
         raise ValueError("a soft value is outside -7 to 7")
-    return _decode(code, channel_costs(code, soft), iter_limit, fixed=True)
+    return _decode(code, channel_costs(code, soft.astype(np.int16)), iter_limit, fixed=True)
 
 
 def decode_double_batch(code, llr, iter_limit):
