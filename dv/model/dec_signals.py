@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from dv.model import dec
+from dv.model import gf64
 from dv.model import dec_stream as model
 
 VALUE_MAX = (1 << 23) - 1
@@ -34,7 +35,10 @@ class Layout:
             for offset, value in enumerate(model.code_words(**code)):
                 writes.append((model.CODE_BASE + 4 * slot + offset, value))
             if slot in self.matrices:
-                entries = model.code_memory_entries(self.matrices[slot])
+                if code["code_type"] == model.CODE_GF64:
+                    entries = gf64.code_entries(self.matrices[slot])
+                else:
+                    entries = model.code_memory_entries(self.matrices[slot])
                 for offset, value in enumerate(entries):
                     writes.append((model.CODE_MEM_BASE + code["base"] + offset, value))
         return writes
@@ -48,12 +52,17 @@ class Layout:
         code = self.codes[slot]
         if code["code_type"] == model.CODE_CONV:
             return dec.conv_encode(bits, code["g0"], code["g1"], code["inv0"], code["inv1"])
+        if code["code_type"] == model.CODE_GF64:
+            symbols = gf64.encode(self.matrices[slot], gf64.bits_to_symbols(bits))
+            return gf64.symbols_to_bits(symbols)
         return dec.ldpc_encode(bits, self.matrices[slot], code["columns"], code["rows"])
 
     def info_bits(self, slot):
         code = self.codes[slot]
         if code["code_type"] == model.CODE_CONV:
             return code["columns"]
+        if code["code_type"] == model.CODE_GF64:
+            return gf64.GF_BITS * (code["columns"] - code["rows"])
         return code["columns"] - code["rows"]
 
     def random_frame(self, rng):
@@ -169,6 +178,41 @@ def l1c_like(rng, slots=(2, 3), bases=(0, 4096), sec_start=0, iter_limit=20, mat
                      {"kind": model.SECTION_INTERLEAVER, "rows": 38, "columns": 46, "two": 1,
                       "split": 1200, "code0": slots[0], "code1": slots[1]}]},
         codes=codes, matrices=dict(zip(slots, matrices)))
+
+
+def gf64_like(rng, slots=(5, 6), bases=(0, 512), iter_limit=20, matrices=None):
+    """16 uncoded symbols and a 48 x 23 interleaver written by columns that holds a GF(64)
+    (88, 44) and a (96, 48) codeword split by count, 1,120 symbols counted from the first."""
+    sizes = ((88, 44), (96, 48))
+    if matrices is None:
+        matrices = tuple(gf64.make_code(n, m, int(rng.integers(1 << 31))) for n, m in sizes)
+    codes = {}
+    for slot, base, (n, m) in zip(slots, bases, sizes):
+        codes[slot] = {"code_type": model.CODE_GF64, "columns": n, "rows": m, "base": base,
+                       "iter_limit": iter_limit}
+    return Layout("gf64", {
+        "align": model.ALIGN_NONE, "frame_len": 1120,
+        "sections": [{"kind": model.SECTION_UNCODED, "length": 16},
+                     {"kind": model.SECTION_INTERLEAVER, "rows": 48, "columns": 23,
+                      "by_columns": 1, "two": 1, "split": 6 * 88, "code0": slots[0],
+                      "code1": slots[1]}]},
+        codes=codes, matrices=dict(zip(slots, matrices)))
+
+
+def gf64_long(rng, slot=7, base=1024, iter_limit=20, matrix=None):
+    """A 12-symbol pattern and a 40 x 30 interleaver of one GF(64) (200, 100) codeword."""
+    pattern = random_pattern(12, rng)
+    if matrix is None:
+        matrix = gf64.make_code(200, 100, int(rng.integers(1 << 31)))
+    return Layout("gf64_long", {
+        "align": model.ALIGN_PATTERN, "frame_len": 1212, "pattern_len": 12, "pattern": pattern,
+        "miss_limit": 3,
+        "sections": [{"kind": model.SECTION_UNCODED, "length": 12},
+                     {"kind": model.SECTION_INTERLEAVER, "rows": 40, "columns": 30,
+                      "code0": slot}]},
+        codes={slot: {"code_type": model.CODE_GF64, "columns": 200, "rows": 100, "base": base,
+                      "iter_limit": iter_limit}},
+        matrices={slot: matrix})
 
 
 def cnav_like(width=300, slot=4, align=model.ALIGN_NONE, sec_start=0, slip_cost=40,

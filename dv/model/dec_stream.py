@@ -7,6 +7,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from dv.model import dec
+from dv.model import gf64
 from dv.model.packing import Package
 
 DEC_PKG_PATH = os.path.join(os.path.dirname(__file__), "..", "..", "rtl", "dec", "rb_dec_pkg.sv")
@@ -26,7 +27,7 @@ MISS_MAX = 15
 ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
 SECTION_UNCODED, SECTION_INTERLEAVER, SECTION_CONTINUOUS = 0, 1, 2
 CODE_NONE, CODE_CONV, CODE_LDPC, CODE_GF64 = 0, 1, 2, 3
-KIND_UNCODED, KIND_CONV, KIND_LDPC = 0, 1, 2
+KIND_UNCODED, KIND_CONV, KIND_LDPC, KIND_GF64 = 0, 1, 2, 3
 DEC_OK, DEC_ERR_REGION, DEC_ERR_FORMAT, DEC_ERR_POLARITY = 0, 1, 2, 3
 
 FLAG_LOBE, FLAG_LAST, FLAG_INVERTED, FLAG_POLARITY = 1, 2, 4, 8
@@ -130,6 +131,10 @@ def code_valid(code):
         n, m = code["columns"], code["rows"]
         return (0 < n <= 1200 and 0 < m <= 600 and m < n and n - m <= 768
                 and code["iter_limit"] > 0)
+    if code["code_type"] == CODE_GF64:
+        n, m = code["columns"], code["rows"]
+        return (0 < n <= gf64.GF_COLUMNS_MAX and 0 < m <= gf64.GF_ROWS_MAX and m < n
+                and n - m <= gf64.GF_INFO_MAX and code["iter_limit"] > 0)
     return False
 
 
@@ -675,6 +680,8 @@ class DecoderModel:
             bits, cost = dec.viterbi_block(values, k, code["g0"], code["g1"], code["inv0"],
                                            code["inv1"])
             return KIND_CONV, bits, {"cost": cost}
+        if code["code_type"] == CODE_GF64:
+            return self.decode_gf64(code, values)
         n, m = code["columns"], code["rows"]
         if len(values) != n:
             raise ValueError("a codeword share differs from its code's length, "
@@ -684,6 +691,28 @@ class DecoderModel:
         if not zero:
             self.count("fails")
         return KIND_LDPC, bits, {"syndrome_zero": int(zero), "iterations": iterations}
+
+    def decode_gf64(self, code, values):
+        n, m = code["columns"], code["rows"]
+        if len(values) != gf64.GF_BITS * n:
+            raise ValueError("a codeword share differs from its code's length, "
+                             "which decodes unspecified values")
+        matrix = self.gf64_code(code)
+        decisions, zero, iterations = gf64.decode_fixed(matrix, values, code["iter_limit"])
+        if not zero:
+            self.count("fails")
+        return KIND_GF64, gf64.info_bits(matrix, decisions), {"syndrome_zero": int(zero),
+                                                             "iterations": iterations}
+
+    def gf64_code(self, code):
+        """The code's list from the code memory; a list outside the specification's limits
+        raises, because the decoder's result is unspecified then."""
+        base = code["base"]
+        entries = [self.code_memory[(base + offset) % CODE_ENTRIES]
+                   for offset in range(gf64.GF_ENTRIES_MAX + 1)]
+        matrix = gf64.code_from_entries(entries, code["columns"], code["rows"])
+        matrix.check()
+        return matrix
 
     def code_rows(self, code):
         rows = []

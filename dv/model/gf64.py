@@ -321,6 +321,12 @@ def symbols_to_bits(symbols):
     return [int(bit) for bit in ELEMENT_BITS[np.asarray(symbols, dtype=np.int64)].reshape(-1)]
 
 
+def bits_to_symbols(bits):
+    """Field symbols of a bit list, six a symbol, bit 5 first."""
+    grouped = np.asarray(bits, dtype=np.int64).reshape(-1, GF_BITS)
+    return [int(symbol) for symbol in grouped @ BIT_WEIGHTS]
+
+
 def symbols_to_bits_batch(symbols):
     symbols = np.asarray(symbols, dtype=np.int64)
     return ELEMENT_BITS[symbols].reshape(symbols.shape[0], -1).astype(np.int8)

@@ -3,6 +3,7 @@ import unittest
 import numpy as np
 
 from dv.model import dec
+from dv.model import gf64
 from dv.model import dec_signals as signals
 from dv.model import dec_stream as model
 
@@ -192,7 +193,16 @@ class Commits(unittest.TestCase):
                  (model.CODE_LDPC, 1000, 200, 20, model.DEC_ERR_FORMAT),
                  (model.CODE_LDPC, 968, 200, 20, model.DEC_OK),
                  (model.CODE_LDPC, 100, 50, 0, model.DEC_ERR_FORMAT),
-                 (model.CODE_GF64, 100, 50, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 100, 50, 20, model.DEC_OK),
+                 (model.CODE_GF64, 200, 100, 31, model.DEC_OK),
+                 (model.CODE_GF64, 148, 20, 1, model.DEC_OK),
+                 (model.CODE_GF64, 201, 100, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 200, 101, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 100, 100, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 149, 20, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 100, 0, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 0, 0, 20, model.DEC_ERR_FORMAT),
+                 (model.CODE_GF64, 100, 50, 0, model.DEC_ERR_FORMAT),
                  (model.CODE_NONE, 100, 50, 20, model.DEC_ERR_FORMAT)]
         for code_type, columns, rows, limit, expected in cases:
             words = model.code_words(code_type, dec.G0_171, dec.G1_133, 0, 0, columns, rows, 0,
@@ -350,6 +360,70 @@ class Frames(unittest.TestCase):
         self.assertTrue(failed)
         self.assertTrue(all(record["iterations"] == 2 for record in failed))
         self.assertEqual(decoder.reg_read(0x006), (len(failed), True))
+
+    def test_gf64_frames(self):
+        rng = np.random.default_rng(21)
+        layout = signals.gf64_like(rng)
+        symbols, parts = frames_of(layout, 2, rng)
+        decoder = new_decoder(layout, stream=2, format_index=3, base=16, size=24)
+        records = run(decoder, signals.link_items(2, signals.link_values(symbols, 4.0, rng)))
+        self.assertEqual([(record["kind"], record["bits"], record["codeword"], record["section"])
+                          for record in records],
+                         [(0, 16, 0, 0), (3, 264, 0, 1), (3, 288, 1, 1)] * 2)
+        for record in records:
+            self.assertEqual(record["data"], parts[record["frame"]][record["part"]])
+            self.assertEqual(record["reserved"], 0)
+            if record["kind"] == model.KIND_GF64:
+                self.assertEqual(record["syndrome_zero"], 1)
+                self.assertTrue(1 <= record["iterations"] <= 20)
+        self.assertEqual(decoder.reg_read(0x006), (0, True))
+
+    def test_gf64_inverted_pattern_frames(self):
+        rng = np.random.default_rng(22)
+        layout = signals.gf64_long(rng)
+        symbols, parts = frames_of(layout, 2, rng, lead=30)
+        symbols += layout.random_frame(rng)[0][:12]
+        inverted = [1 - symbol for symbol in symbols]
+        decoder = new_decoder(layout, stream=4, format_index=6, base=100, size=22)
+        items = signals.link_items(4, signals.link_values(inverted, 3.0, rng))
+        records = run(decoder, items)
+        self.assertEqual([(record["kind"], record["bits"], record["inverted"])
+                          for record in records], [(0, 12, 1), (3, 600, 1)] * 2)
+        for record in records:
+            self.assertEqual(record["data"], parts[record["frame"]][record["part"]])
+        self.assertTrue(all(record["syndrome_zero"] for record in records[1::2]))
+
+    def test_gf64_fails_counted(self):
+        rng = np.random.default_rng(23)
+        layout = signals.gf64_like(rng, iter_limit=3)
+        symbols, parts = frames_of(layout, 2, rng)
+        decoder = new_decoder(layout, size=24)
+        records = run(decoder, signals.link_items(0, signals.link_values(symbols, -3.0, rng)))
+        coded = [record for record in records if record["kind"] == model.KIND_GF64]
+        failed = [record for record in coded if not record["syndrome_zero"]]
+        self.assertTrue(failed)
+        self.assertTrue(all(record["iterations"] == 3 for record in failed))
+        self.assertTrue(all(len(record["data"]) == record["bits"] for record in coded))
+        self.assertEqual(decoder.reg_read(0x006), (len(failed), True))
+
+    def test_gf64_matches_engine(self):
+        rng = np.random.default_rng(24)
+        layout = signals.gf64_like(rng, iter_limit=6)
+        symbols, _ = frames_of(layout, 1, rng)
+        values = signals.link_values(symbols, -0.8, rng)
+        decoder = new_decoder(layout, size=24)
+        records = run(decoder, signals.link_items(0, values))
+        soft = dec.scale_symbols([value & dec.MASK24 for value in values])
+        section = layout.fmt["sections"][1]
+        fields = model.format_fields(model.format_words(**layout.fmt))["section"][1]
+        shares = model.codeword_shares(fields)
+        for codeword, slot in enumerate((section["code0"], section["code1"])):
+            matrix = layout.matrices[slot]
+            share = [soft[16 + offset] for offset in shares[codeword]]
+            decisions, zero, iterations = gf64.decode_fixed(matrix, share, 6)
+            record = records[1 + codeword]
+            self.assertEqual((record["data"], record["syndrome_zero"], record["iterations"]),
+                             (gf64.info_bits(matrix, decisions), int(zero), iterations))
 
     def test_two_lobes_share_sequence(self):
         rng = np.random.default_rng(16)
