@@ -256,6 +256,20 @@ def codeword(case, index, rng):
     return symbols
 
 
+def buffer_base(n, previous, codes, rng):
+    """A job buffer offset, apart from the codeword before where both fit, so that the testbench
+    can present this one while the engine still reads the other."""
+    for _ in range(50):
+        base = int(rng.integers(0, BUFFER_SYMBOLS - 6 * n + 1))
+        if previous is None:
+            return base
+        previous_base = previous[1]
+        previous_end = previous_base + 6 * codes[previous[0]].code.n
+        if base + 6 * n <= previous_base or base >= previous_end:
+            return base
+    return base
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sizes", choices=("standard", "mixed", "none"), default="mixed")
@@ -302,7 +316,7 @@ def main():
         if len(bits) != 6 * code.k:
             raise SystemExit(f"gf_cases: codeword {index}: {len(bits)} information bits")
         failures += 0 if zero else 1
-        base = int(rng.integers(0, BUFFER_SYMBOLS - 6 * code.n + 1))
+        base = buffer_base(code.n, cases[-1] if cases else None, codes, rng)
         cases.append((code_index, base, int(bool(zero)), int(iterations)))
         soft_lines += [f"{value & 0xF:x}" for value in q]
         bit_lines += [f"{value}" for value in bits]

@@ -382,9 +382,10 @@ module tb_dec_gf;
   function automatic int standard_size(input int index);
     int n = code_n[case_code[index]];
     int m = code_m[case_code[index]];
-    if (n == 200 && m == 100) return 0;
-    if (n == 88 && m == 44) return 1;
-    if (n == 96 && m == 48) return 2;
+    int entries = code_entries[case_code[index]];
+    if (n == 200 && m == 100 && entries == 400) return 0;
+    if (n == 88 && m == 44 && entries == 176) return 1;
+    if (n == 96 && m == 48 && entries == 192) return 2;
     return -1;
   endfunction
 
