@@ -115,15 +115,25 @@ def check_decode(rows, n, soft, limit):
     return [int(value) for value in decisions], False, limit
 
 
+VALID, FAULTY_LIST, FAULTY_SIZES = 0, 1, 2
+
+
 class Case:
-    def __init__(self, code, limit):
+    """A code slot: a model code, or sizes and a raw list for the faulty kinds, whose results
+    are unspecified and not checked."""
+
+    def __init__(self, code, limit, n=0, m=0, raw=None, kind=VALID):
         self.code = code
         self.limit = limit
+        self.kind = kind
+        self.n = code.n if code else n
+        self.m = code.m if code else m
+        self.raw = raw if raw is not None else [int(value) for value in gf64.code_entries(code)]
         self.base = 0
 
     @property
     def entries(self):
-        return sum(len(row) for row in self.code.rows)
+        return len(self.raw)
 
 
 def random_size(rng, small):
@@ -150,6 +160,44 @@ def random_code(rng, small):
             return code
 
 
+def faulty_list(n, m, rng):
+    """Rows of one entry, rows of more than eight entries without last, columns from n to the
+    field's top, coefficients of 0 and a column twice in a row, among normal rows."""
+    raw = []
+    for _ in range(min(max(m, 1), ROWS_MAX)):
+        kind = int(rng.integers(6))
+        width = max(n, 1)
+        if kind == 0:
+            row = [(int(rng.integers(width)), int(rng.integers(1, 64)))]
+        elif kind == 1:
+            row = [(int(rng.integers(width)), int(rng.integers(1, 64)))
+                   for _ in range(int(rng.integers(9, 15)))]
+        else:
+            degree = int(rng.integers(2, DEGREE_MAX + 1))
+            row = [(int(rng.integers(width)), int(rng.integers(1, 64))) for _ in range(degree)]
+            position = int(rng.integers(degree))
+            column, coefficient = row[position]
+            if kind == 2:
+                row[position] = (int(rng.integers(width, 2048)), coefficient)
+            elif kind == 3:
+                row[position] = (column, 0)
+            elif kind == 4:
+                row[position] = (row[position - 1][0], coefficient)
+        raw += [column | (index == len(row) - 1) << 11 | coefficient << 12
+                for index, (column, coefficient) in enumerate(row)]
+    return raw
+
+
+def faulty_sizes(rng):
+    """Columns, rows and an iteration limit that a stream commit would refuse."""
+    while True:
+        n = int(rng.integers(0, 256))
+        m = int(rng.integers(0, 128))
+        limit = int(rng.integers(0, LIMIT_MAX + 1))
+        if not (0 < m < n <= COLUMNS_MAX and m <= ROWS_MAX and n - m <= INFO_MAX and limit):
+            return n, m, limit
+
+
 def make_cases(arguments, rng):
     codes = []
     if arguments.sizes in ("standard", "mixed"):
@@ -164,6 +212,13 @@ def make_cases(arguments, rng):
     for index in range(arguments.random):
         code = random_code(rng, small=index < arguments.small)
         codes.append(Case(code, int(rng.integers(1, LIMIT_MAX + 1))))
+    for index in range(arguments.faulty):
+        n, m = random_size(rng, small=index % 2 == 0)
+        limit = int(rng.integers(1, LIMIT_MAX + 1))
+        codes.append(Case(None, limit, n, m, faulty_list(n, m, rng), FAULTY_LIST))
+    for index in range(arguments.faulty_sizes):
+        n, m, limit = faulty_sizes(rng)
+        codes.append(Case(None, limit, n, m, faulty_list(n, m, rng), FAULTY_SIZES))
     if arguments.at_end:
         # the code placed last ends on the last entry, so an odd count gives it an odd base
         odd = [index for index, case in enumerate(codes) if case.entries % 2 == 1]
@@ -220,15 +275,17 @@ def scratch_entries(codes, start):
 def memory_image(codes, rng):
     memory = [int(value) for value in rng.integers(0, 1 << ENTRY_BITS, size=ENTRIES)]
     for case in codes:
+        if case.kind != VALID:
+            memory[case.base:case.base + case.entries] = case.raw
+            continue
         expected = []
         for row in case.code.rows:
             for position, (column, coefficient) in enumerate(row):
                 last = 1 if position == len(row) - 1 else 0
                 expected.append(column | last << 11 | coefficient << 12)
-        entries = [int(value) for value in gf64.code_entries(case.code)]
-        if entries != expected:
+        if case.raw != expected:
             raise SystemExit("gf_cases: the model's code memory entries differ from the rows")
-        memory[case.base:case.base + len(entries)] = entries
+        memory[case.base:case.base + case.entries] = case.raw
     return memory
 
 
@@ -264,7 +321,7 @@ def buffer_base(n, previous, codes, rng):
         if previous is None:
             return base
         previous_base = previous[1]
-        previous_end = previous_base + 6 * codes[previous[0]].code.n
+        previous_end = previous_base + 6 * codes[previous[0]].n
         if base + 6 * n <= previous_base or base >= previous_end:
             return base
     return base
@@ -278,6 +335,10 @@ def main():
                         help="random codes of at most 24 columns, counted in --random")
     parser.add_argument("--extremes", action="store_true",
                         help="codes at the limits of size, row weight, list length and iterations")
+    parser.add_argument("--faulty", type=int, default=0,
+                        help="faulty lists of valid sizes, whose results are not checked")
+    parser.add_argument("--faulty-sizes", type=int, default=0,
+                        help="faulty lists of sizes that a commit refuses")
     parser.add_argument("--count", type=int, default=8, help="codewords")
     parser.add_argument("--limit", type=int, default=20, help="iteration limit of the standard codes")
     parser.add_argument("--sigma", type=float, nargs=2, default=(0.8, 3.0),
@@ -304,6 +365,14 @@ def main():
         code_index = index % len(codes) if index < len(codes) else int(rng.integers(len(codes)))
         case = codes[code_index]
         code = case.code
+        base = buffer_base(case.n, cases[-1] if cases else None, codes, rng)
+        if case.kind != VALID:
+            q = [int(value) for value in rng.integers(-SOFT_MAX, SOFT_MAX + 1, size=6 * case.n)]
+            cases.append((code_index, base, -1, -1))
+            soft_lines += [f"{value & 0xF:x}" for value in q]
+            print(f"codeword {index}: faulty list of {case.entries} entries at entry "
+                  f"{case.base}, {case.n} columns, {case.m} rows, limit {case.limit}")
+            continue
         sigma = float(rng.uniform(*arguments.sigma))
         symbols = codeword(case, index, rng)
         q = soft_values(gf64.symbols_to_bits(symbols), rng, sigma, zeros=index % 3 == 2)
@@ -316,7 +385,6 @@ def main():
         if len(bits) != 6 * code.k:
             raise SystemExit(f"gf_cases: codeword {index}: {len(bits)} information bits")
         failures += 0 if zero else 1
-        base = buffer_base(code.n, cases[-1] if cases else None, codes, rng)
         cases.append((code_index, base, int(bool(zero)), int(iterations)))
         soft_lines += [f"{value & 0xF:x}" for value in q]
         bit_lines += [f"{value}" for value in bits]
@@ -330,7 +398,7 @@ def main():
         listing.write("".join(f"{entry}\n" for entry in scratch))
     with open(os.path.join(arguments.out, "codes.txt"), "w") as listing:
         for case in codes:
-            listing.write(f"{case.code.n} {case.code.m} {case.base} {case.limit} {case.entries}\n")
+            listing.write(f"{case.n} {case.m} {case.base} {case.limit} {case.entries} {case.kind}\n")
     with open(os.path.join(arguments.out, "cases.txt"), "w") as listing:
         for entry in cases:
             listing.write(" ".join(str(value) for value in entry) + "\n")

@@ -11,6 +11,7 @@ module tb_dec_gf;
   localparam int EntryBits = 18;
   localparam int BufferWords = DEC_BUF_SYMBOLS / 8;
   localparam int Sizes = 3;
+  localparam int FaultySizes = 2;
   // far above the slowest codeword the cases hold (200 columns, 512 entries, 31 iterations)
   localparam longint DecodeBound = 2_000_000;
 
@@ -105,6 +106,7 @@ module tb_dec_gf;
   int code_base[MaxCodes];
   int code_limit[MaxCodes];
   int code_entries[MaxCodes];
+  int code_kind[MaxCodes];
   int case_code[MaxCases];
   int case_buffer_base[MaxCases];
   int case_zero[MaxCases];
@@ -132,6 +134,15 @@ module tb_dec_gf;
 
   function automatic int info_bits(input int index);
     return GF_BITS * (code_n[case_code[index]] - code_m[case_code[index]]);
+  endfunction
+
+  // a faulty list or faulty sizes: the values are unspecified, and with faulty sizes the count
+  function automatic bit checked(input int index);
+    return case_zero[index] >= 0;
+  endfunction
+
+  function automatic bit sizes_valid(input int index);
+    return code_kind[case_code[index]] != FaultySizes;
   endfunction
 
   function automatic int soft_count(input int index);
@@ -164,13 +175,14 @@ module tb_dec_gf;
     for (int index = 0; index < code_count; index++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d",
+              "%d %d %d %d %d %d",
               code_n[index],
               code_m[index],
               code_base[index],
               code_limit[index],
-              code_entries[index]
-          ) != 5) begin
+              code_entries[index],
+              code_kind[index]
+          ) != 6) begin
         $fatal(1, "bad code line %0d", index);
       end
     end
@@ -191,7 +203,7 @@ module tb_dec_gf;
       case_soft_offset[index] = soft_total;
       case_bit_offset[index]  = bit_total;
       soft_total += soft_count(index);
-      bit_total += info_bits(index);
+      if (checked(index)) bit_total += info_bits(index);
     end
     $fclose(fd);
     fd = $fopen({case_dir, "/scratch.txt"}, "r");
@@ -292,8 +304,8 @@ module tb_dec_gf;
   int pending_case = -1;
   bit case_taken[MaxCases];
   longint taken_at[MaxCases];
-  logic bit_seen[2][DEC_PART_BITS_MAX];
-  logic bit_got[2][DEC_PART_BITS_MAX];
+  logic bit_seen[2][1 << DEC_PART_BITS_W];
+  logic bit_got[2][1 << DEC_PART_BITS_W];
   int bits_seen[2];
   bit done_seen[2];
   logic done_zero[2];
@@ -304,7 +316,7 @@ module tb_dec_gf;
     if (rst_n && bit_valid) begin
       if (running_case < 0) begin
         fail("bit with no codeword running");
-      end else if (int'(bit_addr) >= info_bits(running_case)) begin
+      end else if (sizes_valid(running_case) && int'(bit_addr) >= info_bits(running_case)) begin
         fail($sformatf("bit %0d past the information bits", bit_addr));
       end else if (bit_seen[running_case%2][bit_addr]) begin
         fail($sformatf("bit %0d given twice", bit_addr));
@@ -331,7 +343,7 @@ module tb_dec_gf;
       pending_case = -1;
       case_taken[running_case] = 1'b1;
       taken_at[running_case] = cycle;
-      for (int bit_index = 0; bit_index < DEC_PART_BITS_MAX; bit_index++) begin
+      for (int bit_index = 0; bit_index < (1 << DEC_PART_BITS_W); bit_index++) begin
         bit_seen[running_case%2][bit_index] = 1'b0;
       end
       bits_seen[running_case%2] = 0;
@@ -376,6 +388,7 @@ module tb_dec_gf;
   longint cycles_sum[Sizes];
   int cycles_count[Sizes];
   int early_starts = 0;
+  int faulty_done = 0;
   int late_starts = 0;
   int refused_cycles = 0;
 
@@ -496,8 +509,16 @@ module tb_dec_gf;
       cycles_sum[size] += cycles;
       cycles_count[size]++;
     end
-    if (bits_seen[slot] != bits) begin
+    if (sizes_valid(index) && bits_seen[slot] != bits) begin
       fail($sformatf("codeword %0d: %0d bits of %0d", index, bits_seen[slot], bits));
+    end
+    if (!checked(index)) begin
+      faulty_done++;
+      $display(
+          "codeword %0d: faulty, n %0d, m %0d, limit %0d, %0d bits, %0d iterations, %0d cycles",
+          index, code_n[code], code_m[code], code_limit[code], bits_seen[slot], done_count[slot],
+          cycles);
+      return;
     end
     for (int bit_index = 0; bit_index < bits; bit_index++) begin
       if (bit_seen[slot][bit_index] &&
@@ -597,7 +618,8 @@ module tb_dec_gf;
     $display("%0d code memory reads, %0d of them stalled by a host write", code_reads, code_stalls);
     $display("%0d starts presented to a busy engine, refused for %0d cycles, %0d late starts",
              early_starts, refused_cycles, late_starts);
-    $display("%0d job buffer reads outside the codeword", stray_reads);
+    $display("%0d job buffer reads outside the codeword, %0d faulty codewords ended", stray_reads,
+             faulty_done);
     for (int size = 0; size < Sizes; size++) begin
       if (cycles_count[size] > 0) begin
         $display("%s codewords: %0d, longest %0d cycles, mean %0d cycles",
