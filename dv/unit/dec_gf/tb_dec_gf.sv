@@ -123,6 +123,7 @@ module tb_dec_gf;
   int host_percent = 20;
   int reset_case = -1;
   int reset_after = 0;
+  int reset_bits = 0;
   longint cycle_limit = 0;
   int resets_done = 0;
   int early_percent = 0;
@@ -158,6 +159,7 @@ module tb_dec_gf;
     void'($value$plusargs("HOST_RATE=%d", host_percent));
     void'($value$plusargs("RESET_CASE=%d", reset_case));
     void'($value$plusargs("RESET_AFTER=%d", reset_after));
+    void'($value$plusargs("RESET_BITS=%d", reset_bits));
     void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
     void'($value$plusargs("EARLY_START=%d", early_percent));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
@@ -337,6 +339,7 @@ module tb_dec_gf;
         running_case = -1;
       end
     end
+    if (!rst_n && start_ready) fail("start_ready in reset");
     if (rst_n && start_valid && start_ready) begin
       if (running_case >= 0) fail("start taken while a codeword runs");
       running_case = pending_case;
@@ -492,7 +495,8 @@ module tb_dec_gf;
     end
     while (!(done_seen[slot] && running_case != index) && cycle - taken_at[index] < DecodeBound)
     begin
-      if (index == reset_case && cycle - taken_at[index] == longint'(reset_after)) begin
+      if (index == reset_case && (reset_bits > 0 ? bits_seen[slot] >= reset_bits :
+                                  cycle - taken_at[index] == longint'(reset_after))) begin
         traffic_on = 1'b0;
         return;
       end
@@ -548,8 +552,9 @@ module tb_dec_gf;
         cycles);
   endtask
 
-  // reset in the middle of a decode, and a host access and a start in the first cycle after it
-  task automatic reset_in_decode();
+  // reset in the middle of a decode, with the codeword presented again through the reset, and a
+  // host access in the first cycle after it
+  task automatic reset_in_decode(input int index);
     logic [EntryBits-1:0] rdata;
     int entry = $urandom_range(DEC_CODE_ENTRIES - 1);
     wait_idle_host();
@@ -557,7 +562,7 @@ module tb_dec_gf;
     start_valid <= 1'b0;
     @(posedge clk);
     running_case = -1;
-    pending_case = -1;
+    present_start(index, -1);
     repeat (2) @(posedge clk);
     if (bit_valid || done_valid || code_resp_valid || buf_rd_en || code_read || code_want) begin
       fail("outputs active in reset");
@@ -598,9 +603,8 @@ module tb_dec_gf;
     for (int index = 0; index < case_count; index++) begin
       run_case(index, finished);
       if (!finished && index == reset_case) begin
-        reset_in_decode();
-        case_taken[index] = 1'b0;
         reset_case = -1;
+        reset_in_decode(index);
         resets_done++;
         run_case(index, finished);
       end
