@@ -21,6 +21,8 @@ module tb_dec_burst;
   localparam int E5FrameLen = 600;
   localparam int E5Uncoded = 24;
   localparam int E5Coded = 576;
+  // lobe 0 streams of the E5 channels only, because regions for both lobes would take 2,368
+  // words of the 2,048
   localparam int L1RegionWords = 32;
   localparam int E5RegionWords = 13;
   localparam int IterLimit = 20;
