@@ -11,6 +11,7 @@ module tb_dec_gf;
   localparam int EntryBits = 18;
   localparam int BufferWords = DEC_BUF_SYMBOLS / 8;
   localparam int Sizes = 3;
+  localparam int FaultySizes = 2;
   // far above the slowest codeword the cases hold (200 columns, 512 entries, 31 iterations)
   localparam longint DecodeBound = 2_000_000;
 
@@ -105,6 +106,7 @@ module tb_dec_gf;
   int code_base[MaxCodes];
   int code_limit[MaxCodes];
   int code_entries[MaxCodes];
+  int code_kind[MaxCodes];
   int case_code[MaxCases];
   int case_buffer_base[MaxCases];
   int case_zero[MaxCases];
@@ -121,6 +123,7 @@ module tb_dec_gf;
   int host_percent = 20;
   int reset_case = -1;
   int reset_after = 0;
+  int reset_bits = 0;
   longint cycle_limit = 0;
   int resets_done = 0;
   int early_percent = 0;
@@ -132,6 +135,15 @@ module tb_dec_gf;
 
   function automatic int info_bits(input int index);
     return GF_BITS * (code_n[case_code[index]] - code_m[case_code[index]]);
+  endfunction
+
+  // a faulty list or faulty sizes: the values are unspecified, and with faulty sizes the count
+  function automatic bit checked(input int index);
+    return case_zero[index] >= 0;
+  endfunction
+
+  function automatic bit sizes_valid(input int index);
+    return code_kind[case_code[index]] != FaultySizes;
   endfunction
 
   function automatic int soft_count(input int index);
@@ -147,6 +159,7 @@ module tb_dec_gf;
     void'($value$plusargs("HOST_RATE=%d", host_percent));
     void'($value$plusargs("RESET_CASE=%d", reset_case));
     void'($value$plusargs("RESET_AFTER=%d", reset_after));
+    void'($value$plusargs("RESET_BITS=%d", reset_bits));
     void'($value$plusargs("CYCLE_LIMIT=%d", cycle_limit));
     void'($value$plusargs("EARLY_START=%d", early_percent));
     fd = $fopen({case_dir, "/settings.txt"}, "r");
@@ -164,13 +177,14 @@ module tb_dec_gf;
     for (int index = 0; index < code_count; index++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d",
+              "%d %d %d %d %d %d",
               code_n[index],
               code_m[index],
               code_base[index],
               code_limit[index],
-              code_entries[index]
-          ) != 5) begin
+              code_entries[index],
+              code_kind[index]
+          ) != 6) begin
         $fatal(1, "bad code line %0d", index);
       end
     end
@@ -191,7 +205,7 @@ module tb_dec_gf;
       case_soft_offset[index] = soft_total;
       case_bit_offset[index]  = bit_total;
       soft_total += soft_count(index);
-      bit_total += info_bits(index);
+      if (checked(index)) bit_total += info_bits(index);
     end
     $fclose(fd);
     fd = $fopen({case_dir, "/scratch.txt"}, "r");
@@ -292,8 +306,8 @@ module tb_dec_gf;
   int pending_case = -1;
   bit case_taken[MaxCases];
   longint taken_at[MaxCases];
-  logic bit_seen[2][DEC_PART_BITS_MAX];
-  logic bit_got[2][DEC_PART_BITS_MAX];
+  logic bit_seen[2][1 << DEC_PART_BITS_W];
+  logic bit_got[2][1 << DEC_PART_BITS_W];
   int bits_seen[2];
   bit done_seen[2];
   logic done_zero[2];
@@ -304,7 +318,7 @@ module tb_dec_gf;
     if (rst_n && bit_valid) begin
       if (running_case < 0) begin
         fail("bit with no codeword running");
-      end else if (int'(bit_addr) >= info_bits(running_case)) begin
+      end else if (sizes_valid(running_case) && int'(bit_addr) >= info_bits(running_case)) begin
         fail($sformatf("bit %0d past the information bits", bit_addr));
       end else if (bit_seen[running_case%2][bit_addr]) begin
         fail($sformatf("bit %0d given twice", bit_addr));
@@ -325,13 +339,14 @@ module tb_dec_gf;
         running_case = -1;
       end
     end
+    if (!rst_n && start_ready) fail("start_ready in reset");
     if (rst_n && start_valid && start_ready) begin
       if (running_case >= 0) fail("start taken while a codeword runs");
       running_case = pending_case;
       pending_case = -1;
       case_taken[running_case] = 1'b1;
       taken_at[running_case] = cycle;
-      for (int bit_index = 0; bit_index < DEC_PART_BITS_MAX; bit_index++) begin
+      for (int bit_index = 0; bit_index < (1 << DEC_PART_BITS_W); bit_index++) begin
         bit_seen[running_case%2][bit_index] = 1'b0;
       end
       bits_seen[running_case%2] = 0;
@@ -376,15 +391,17 @@ module tb_dec_gf;
   longint cycles_sum[Sizes];
   int cycles_count[Sizes];
   int early_starts = 0;
+  int faulty_done = 0;
   int late_starts = 0;
   int refused_cycles = 0;
 
   function automatic int standard_size(input int index);
     int n = code_n[case_code[index]];
     int m = code_m[case_code[index]];
-    if (n == 200 && m == 100) return 0;
-    if (n == 88 && m == 44) return 1;
-    if (n == 96 && m == 48) return 2;
+    int entries = code_entries[case_code[index]];
+    if (n == 200 && m == 100 && entries == 400) return 0;
+    if (n == 88 && m == 44 && entries == 176) return 1;
+    if (n == 96 && m == 48 && entries == 192) return 2;
     return -1;
   endfunction
 
@@ -478,7 +495,8 @@ module tb_dec_gf;
     end
     while (!(done_seen[slot] && running_case != index) && cycle - taken_at[index] < DecodeBound)
     begin
-      if (index == reset_case && cycle - taken_at[index] == longint'(reset_after)) begin
+      if (index == reset_case && (reset_bits > 0 ? bits_seen[slot] >= reset_bits :
+                                  cycle - taken_at[index] == longint'(reset_after))) begin
         traffic_on = 1'b0;
         return;
       end
@@ -495,8 +513,16 @@ module tb_dec_gf;
       cycles_sum[size] += cycles;
       cycles_count[size]++;
     end
-    if (bits_seen[slot] != bits) begin
+    if (sizes_valid(index) && bits_seen[slot] != bits) begin
       fail($sformatf("codeword %0d: %0d bits of %0d", index, bits_seen[slot], bits));
+    end
+    if (!checked(index)) begin
+      faulty_done++;
+      $display(
+          "codeword %0d: faulty, n %0d, m %0d, limit %0d, %0d bits, %0d iterations, %0d cycles",
+          index, code_n[code], code_m[code], code_limit[code], bits_seen[slot], done_count[slot],
+          cycles);
+      return;
     end
     for (int bit_index = 0; bit_index < bits; bit_index++) begin
       if (bit_seen[slot][bit_index] &&
@@ -526,8 +552,9 @@ module tb_dec_gf;
         cycles);
   endtask
 
-  // reset in the middle of a decode, and a host access and a start in the first cycle after it
-  task automatic reset_in_decode();
+  // reset in the middle of a decode, with the codeword presented again through the reset, and a
+  // host access in the first cycle after it
+  task automatic reset_in_decode(input int index);
     logic [EntryBits-1:0] rdata;
     int entry = $urandom_range(DEC_CODE_ENTRIES - 1);
     wait_idle_host();
@@ -535,7 +562,7 @@ module tb_dec_gf;
     start_valid <= 1'b0;
     @(posedge clk);
     running_case = -1;
-    pending_case = -1;
+    present_start(index, -1);
     repeat (2) @(posedge clk);
     if (bit_valid || done_valid || code_resp_valid || buf_rd_en || code_read || code_want) begin
       fail("outputs active in reset");
@@ -576,9 +603,8 @@ module tb_dec_gf;
     for (int index = 0; index < case_count; index++) begin
       run_case(index, finished);
       if (!finished && index == reset_case) begin
-        reset_in_decode();
-        case_taken[index] = 1'b0;
         reset_case = -1;
+        reset_in_decode(index);
         resets_done++;
         run_case(index, finished);
       end
@@ -596,7 +622,8 @@ module tb_dec_gf;
     $display("%0d code memory reads, %0d of them stalled by a host write", code_reads, code_stalls);
     $display("%0d starts presented to a busy engine, refused for %0d cycles, %0d late starts",
              early_starts, refused_cycles, late_starts);
-    $display("%0d job buffer reads outside the codeword", stray_reads);
+    $display("%0d job buffer reads outside the codeword, %0d faulty codewords ended", stray_reads,
+             faulty_done);
     for (int size = 0; size < Sizes; size++) begin
       if (cycles_count[size] > 0) begin
         $display("%s codewords: %0d, longest %0d cycles, mean %0d cycles",
