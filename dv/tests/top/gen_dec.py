@@ -129,6 +129,7 @@ class Code:
     base: int = 0
     iter_limit: int = 0
     checks: list = None
+    gf: object = None
 
     def words(self):
         return [self.code_type | self.g0 << 2 | self.g1 << 9 | self.inv0 << 16 | self.inv1 << 17,
@@ -188,21 +189,63 @@ def ldpc_encode(info, code):
     return word
 
 
-def interleave(codeword_symbols, rows, columns, by_columns):
-    """Section symbols for codeword symbols given in read order."""
-    section = [0] * (rows * columns)
-    position = 0
-    if not by_columns:
-        for column in range(columns):
-            for row in range(rows):
-                section[row * columns + column] = codeword_symbols[position]
-                position += 1
+def gf64_model():
+    try:
+        from dv.model import gf64
+    except ImportError as problem:
+        raise SystemExit("the GF(64) code model is not available (%s)" % problem)
+    return gf64
+
+
+def gf_code(n, m, seed, base, iter_limit=20):
+    """A GF(64) code of row weight 4 and column weight 2 drawn by the model's construction."""
+    code = gf64_model().make_code(n, m, seed)
+    return Code(CODE_GF64, columns=n, rows=m, base=base, iter_limit=iter_limit, checks=code.rows,
+                gf=code)
+
+
+def codeword_shares(section):
+    """Section symbol indices of each codeword in the decoder's read order."""
+    rows, columns = section.rows, section.columns
+    if section.by_columns:
+        order = [column * rows + row for row in range(rows) for column in range(columns)]
     else:
-        for row in range(rows):
-            for column in range(columns):
-                section[column * rows + row] = codeword_symbols[position]
-                position += 1
-    return section
+        order = [row * columns + column for column in range(columns) for row in range(rows)]
+    if not section.two:
+        return [order]
+    shares = [[], []]
+    for position, symbol in enumerate(order):
+        if section.mask_split:
+            row = symbol % rows if section.by_columns else symbol // columns
+            shares[section.split >> row & 1].append(symbol)
+        else:
+            shares[int(position >= (section.split & 0xFFF))].append(symbol)
+    return shares
+
+
+def interleave(section, codewords):
+    """Section symbols in link order that give the codewords back in read order."""
+    placed = [0] * (section.rows * section.columns)
+    for share, word in zip(codeword_shares(section), codewords):
+        if len(share) != len(word):
+            raise ValueError("a codeword share differs from its code's length")
+        for symbol, bit in zip(share, word):
+            placed[symbol] = bit
+    return placed
+
+
+def part_positions(fmt):
+    """Frame symbol positions of each record part, in the part's order."""
+    parts, offset = [], 0
+    for section in fmt.sections:
+        if section.kind == SECTION_UNCODED:
+            parts.append(list(range(offset, offset + section.length)))
+            offset += section.length
+            continue
+        for share in codeword_shares(section):
+            parts.append([offset + symbol for symbol in share])
+        offset += section.rows * section.columns
+    return parts
 
 
 class DecCase:
@@ -271,8 +314,12 @@ class DecCase:
             entry = code.base
             for entries in code.checks:
                 for position, column in enumerate(entries):
+                    coefficient = 0
+                    if code.code_type == CODE_GF64:
+                        column, coefficient = column
                     self.write(CODE_WINDOW + 4 * entry,
-                               column | int(position == len(entries) - 1) << 11)
+                               column | int(position == len(entries) - 1) << 11
+                               | coefficient << 12)
                     entry += 1
 
     def set_format(self, number, fmt):
@@ -444,12 +491,16 @@ def block_frame(case, fmt, rng, info_bits=None):
             if code.code_type == CODE_CONV:
                 info = list(rng.integers(0, 2, code.columns)) if info_bits is None else info_bits
                 codewords.append(conv_encode(info, code))
+            elif code.code_type == CODE_GF64:
+                gf64 = gf64_model()
+                info = [int(value) for value in rng.integers(0, 64, code.gf.k)]
+                codewords.append(gf64.symbols_to_bits(gf64.encode(code.gf, info)))
+                info = gf64.symbols_to_bits(info)
             else:
                 info = list(rng.integers(0, 2, code.columns - code.rows))
                 codewords.append(ldpc_encode(info, code))
             parts.append(info)
-        read_order = [bit for word in codewords for bit in word]
-        symbols += interleave(read_order, section.rows, section.columns, section.by_columns)
+        symbols += interleave(section, codewords)
     return symbols + list(rng.integers(0, 2, fmt.frame_len - len(symbols))), parts
 
 
