@@ -1485,6 +1485,11 @@ module tb_top;
   int unsigned dec_mismatches = 0;
   int unsigned dec_jobs = 0;
   longint unsigned dec_last_written = 0;
+  longint unsigned dec_previous_written = 0;
+
+  // write cycle of each expected record and its distance from the record before it on the ring
+  longint unsigned dec_record_written[int unsigned];
+  longint unsigned dec_record_gap[int unsigned];
 
   // cycle of the write response that made each beat of the decoder ring visible
   longint unsigned dec_written[logic [35:0]];
@@ -1544,7 +1549,7 @@ module tb_top;
     end
   endfunction
 
-  task automatic check_dec(input logic [1023:0] record);
+  task automatic check_dec(input logic [1023:0] record, input longint unsigned written);
     int unsigned channel;
     int unsigned index;
     logic [1023:0] want;
@@ -1560,6 +1565,9 @@ module tb_top;
     end
     index = dec_pending[channel].pop_front();
     want  = dec_expected[index];
+    dec_record_written[index] = written;
+    dec_record_gap[index] = dec_previous_written == 0 ? 0 : written - dec_previous_written;
+    dec_previous_written = written;
     if (record !== want) begin
       dec_mismatches++;
       report($sformatf("decoder record %s differs from the model", record_key(record[37:8])));
@@ -1596,7 +1604,7 @@ module tb_top;
       end
       written = dec_written.exists(address) ? dec_written[address] : core_cycle;
       if (written > dec_last_written) dec_last_written = written;
-      check_dec(record);
+      check_dec(record, written);
       dec_read = (dec_read + 16 * beats) % (1 << dec_size_log2);
       moved++;
     end
@@ -1653,6 +1661,40 @@ module tb_top;
     if (worst > limit)
       report($sformatf("line %0d: decoder latency %0d cycles, limit %0d", line_number, worst, limit
              ));
+  endtask
+
+  // every record against the link item of its frame's last symbol, numbered per record in
+  // dec_record_items.hex; the gap to the record before shows an engine's time on its codeword
+  // when the queue is full
+  task automatic dec_frame_latency(input longint unsigned limit, input string dir,
+                                   input int line_number);
+    logic [31:0] items[MaxDecRecords];
+    logic [1023:0] record;
+    longint unsigned latency;
+    longint unsigned worst = 0;
+    items = '{default: '1};
+    $readmemh({dir, "/dec_record_items.hex"}, items);
+    for (int unsigned index = 0; index < dec_expected_count; index++) begin
+      record = dec_expected[index];
+      if (!dec_record_written.exists(index) || items[index] >= link_driver.count
+          || link_driver.sent_cycle[items[index]] == 0) begin
+        report($sformatf("line %0d: no write or link item for decoder record %0d", line_number,
+                         index));
+        continue;
+      end
+      latency = dec_record_written[index] - link_driver.sent_cycle[items[index]];
+      $display(
+          "decoder record %s frame %0d part %0d kind %0d, %0d iterations: +%0d cycles after the record before, %0d cycles (%0.3f ms) after link item %0d",
+          record_key(record[37:8]), record[127:112], record[109:106], record[111:110],
+          record[165:161], dec_record_gap[index], latency, real'(latency) / 409.2e3,
+          items[index]);
+      if (latency > worst) worst = latency;
+      if (latency > limit)
+        report($sformatf("line %0d: decoder record %0d written %0d cycles after its frame, limit %0d",
+                         line_number, index, latency, limit));
+    end
+    $display("decoder frame latency: worst %0d core cycles (%0.3f ms) over %0d records", worst,
+             real'(worst) / 409.2e3, dec_expected_count);
   endtask
 
   // host script
@@ -2100,6 +2142,10 @@ module tb_top;
         "dec_latency": begin
           fields = $sscanf(line, "%s %h %h", command, a, b);
           dec_latency_check(64'(a), b, line_number);
+        end
+        "dec_frame_latency": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          dec_frame_latency(64'(a), dir, line_number);
         end
         "link": begin
           fields = $sscanf(line, "%s %h", command, a);
