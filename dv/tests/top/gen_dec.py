@@ -33,6 +33,8 @@ DEC_RING_BASE = 0x12_3460_0000
 RECORD_TIMEOUT = 1_000_000
 # idle cycles ahead of a flush or commit, so that the stream's last job has finished its copy
 FLUSH_GAP = 0x4000
+# link index step of one symbol
+INDEX_STEP = 4092
 
 # decoder registers, by word
 DEC_UNIT, CODE_WINDOW = 0x06000, 0x50000
@@ -43,6 +45,7 @@ DEC_ERR_REGION, DEC_ERR_FORMAT, DEC_ERR_POLARITY = 1, 2, 3
 ALIGN_NONE, ALIGN_PATTERN, ALIGN_SECONDARY = 0, 1, 2
 SECTION_UNCODED, SECTION_INTERLEAVER, SECTION_CONTINUOUS = 0, 1, 2
 CODE_NONE, CODE_CONV, CODE_LDPC, CODE_GF64 = 0, 1, 2, 3
+KIND_GF64 = 3
 G0, G1 = 0x79, 0x5B
 TAIL = 6
 
@@ -265,7 +268,10 @@ class DecCase:
         self.sec_idx = {}
         self.gen = [0] * CHANNELS
         self.sent_bits = {}
+        self.gf_streams = {}
         self.held = False
+        self.latency_records = False
+        self.records_cache = None
 
     # host set-up
     def setup(self, four_quad=()):
@@ -343,7 +349,7 @@ class DecCase:
 
     def symbol(self, ch, lobe, value, polarity=1, gap=8, sec_len=0, sec_idx=None):
         key = (ch, lobe)
-        self.index[key] = self.index.get(key, 1000 * (ch + 1)) + 4092
+        self.index[key] = self.index.get(key, 1000 * (ch + 1)) + INDEX_STEP
         if sec_idx is None and sec_len:
             sec_idx = self.sec_idx.get(key, -1) + 1
             sec_idx %= sec_len
@@ -380,9 +386,32 @@ class DecCase:
         self.script.add("dec_final")
         self.script.rd(reg_ring(RING_DEC, RING_STATUS), 0, 0x7)
 
+    def frame_latency(self, limit):
+        """Print every record's write time and hold each to `limit` cycles after the link item
+        of its frame's last symbol."""
+        self.latency_records = True
+        self.script.add("dec_frame_latency", "%x" % limit)
+
     # expected records and files
     def expected(self):
-        return model_records(self)
+        if self.records_cache is None:
+            self.records_cache = model_records(self)
+        return self.records_cache
+
+    def record_items(self, records):
+        """Link item number of each record's last symbol, found by its channel, lobe and index."""
+        numbers = {}
+        for number, (_, item) in enumerate(self.items):
+            if not item["flush"]:
+                numbers[(item["ch"], item["lobe"], item["index"])] = number
+        found = []
+        for record in records:
+            fields = record_fields(record)
+            key = (fields["ch"], fields["flags"] & 1, fields["last_index"])
+            if key not in numbers:
+                raise SystemExit("%s: no link item for record %s" % (self.name, key))
+            found.append(numbers[key])
+        return found
 
     def write_files(self, directory, command):
         records = self.expected()
@@ -401,6 +430,11 @@ class DecCase:
             handle.write("// %s\n" % banner)
             for record in records:
                 handle.write("%0256x\n" % record)
+        if self.latency_records:
+            with open(os.path.join(directory, "dec_record_items.hex"), "w") as handle:
+                handle.write("// %s\n" % banner)
+                for number in self.record_items(records):
+                    handle.write("%08x\n" % number)
         return records
 
 
@@ -961,10 +995,305 @@ def case_events(seed=22):
     return case
 
 
+# GF(64) frames
+B1C_ROWS = sum(1 << row for row in range(2, 35, 3))
+B2A_PATTERN = [0xE24DE8 >> (23 - j) & 1 for j in range(24)]
+
+
+def b1c_codes(case, iter_limit=20):
+    case.set_code(2, gf_code(200, 100, 4011, base=6144, iter_limit=iter_limit))
+    case.set_code(3, gf_code(88, 44, 4012, base=6656, iter_limit=iter_limit))
+
+
+def b1c_format():
+    """B1C-like frame of 1,800 symbols on code 0's secondary index: 72 uncoded symbols, then a
+    36 by 48 interleaver written by columns with the (88, 44) codeword in every third row from
+    row 2 and the (200, 100) codeword in the other 25."""
+    return Format(align=ALIGN_SECONDARY, frame_len=1800, sec_start=0, sections=[
+        Section(SECTION_UNCODED, length=72),
+        Section(SECTION_INTERLEAVER, rows=36, columns=48, by_columns=1, two=1, mask_split=1,
+                code0=2, code1=3, split=B1C_ROWS)])
+
+
+def b2a_code(case, iter_limit=20):
+    case.set_code(4, gf_code(96, 48, 4013, base=7168, iter_limit=iter_limit))
+
+
+def b2a_format():
+    """B2a-like frame of 600 symbols found by its 24-symbol pattern, then one (96, 48)
+    codeword in a single-row interleaver."""
+    return Format(align=ALIGN_PATTERN, frame_len=600, pattern_len=24,
+                  pattern=pattern_value(B2A_PATTERN), miss_limit=3, sections=[
+                      Section(SECTION_UNCODED, length=24),
+                      Section(SECTION_INTERLEAVER, rows=1, columns=576, code0=4)])
+
+
+@dataclass
+class GfStream:
+    fmt: Format
+    built: list
+    symbols: list
+    values: list
+    skip: int
+    invert: bool
+    first_index: int
+
+    def frame_start(self, last_index):
+        """Built frame and position in `symbols` of the frame whose last symbol carried the link
+        index `last_index`."""
+        start = (last_index - self.first_index) // INDEX_STEP - self.fmt.frame_len + 1
+        built, offset = divmod(start + self.skip, self.fmt.frame_len)
+        if offset:
+            raise SystemExit("a frame starts %d symbols into a frame sent" % offset)
+        return built, start
+
+
+def gf_frames(case, ch, lobe, number, frames, esn0_db, skip, invert=False, spoiled=()):
+    """Link values of a stream of format `number`: the last symbols of one frame from `skip`,
+    then `frames` whole frames. The codeword parts named in `spoiled` as (frame, part) pairs
+    are sent as random symbols, so they cannot decode. The values must be the next symbols of
+    the stream on the link."""
+    fmt = case.formats[number]
+    built = [block_frame(case, fmt, case.rng) for _ in range(frames + 1)]
+    positions = part_positions(fmt)
+    for frame, part in spoiled:
+        symbols, _ = built[frame]
+        for position in positions[part]:
+            symbols[position] = int(case.rng.integers(0, 2))
+    symbols = [bit for frame, _ in built for bit in frame][skip:]
+    values = case.values(symbols, esn0_db=esn0_db, invert=invert)
+    first_index = case.index.get((ch, lobe), 1000 * (ch + 1)) + INDEX_STEP
+    case.gf_streams[(ch, lobe)] = GfStream(fmt, built, symbols, values, skip, invert,
+                                           first_index)
+    case.sent_bits.setdefault(ch, []).extend(built)
+    return values
+
+
+def gf_tally(case, records):
+    """Sort every GF(64) record of a tracked stream by outcome: decoded with no hard-decision
+    error in its share, decoded with errors corrected, failed, or decoded to other bits than
+    those sent."""
+    tally = dict(clean=[], corrected=[], failed=[], wrong=[])
+    for record in records:
+        fields = record_fields(record)
+        stream = case.gf_streams.get((fields["ch"], fields["flags"] & 1))
+        if fields["kind"] != KIND_GF64 or stream is None:
+            continue
+        built, start = stream.frame_start(fields["last_index"])
+        errors = 0
+        for position in part_positions(stream.fmt)[fields["part"]]:
+            hard = int(stream.values[start + position] < 0) ^ int(stream.invert)
+            errors += hard != stream.symbols[start + position]
+        key = (fields["ch"], fields["flags"] & 1, fields["frame"], fields["part"])
+        entry = (key, errors, fields["iterations"])
+        if not fields["syndrome_zero"]:
+            tally["failed"].append(entry)
+        elif record_data(record) != stream.built[built][1][fields["part"]]:
+            tally["wrong"].append(entry)
+        elif errors:
+            tally["corrected"].append(entry)
+        else:
+            tally["clean"].append(entry)
+    print("%s: GF(64) codewords %s" % (case.name, ", ".join(
+        "%d %s" % (len(entries), name) for name, entries in tally.items())))
+    return tally
+
+
+def gf_require(case, condition, message):
+    if not condition:
+        raise SystemExit("%s: %s" % (case.name, message))
+
+
+def gf_close(case, drops=0):
+    """Expected records now, so that DEC_FAILS is read against the model's count."""
+    records = case.expected()
+    case.records()
+    case.counters(drops=drops, fails=case.model.counters["fails"])
+    return records
+
+
+def case_b1c(seed=40):
+    """B1C-like frames on two L1 channels, aligned on code 0's secondary index and joined at
+    different points of a frame, with polarity known and moderate noise."""
+    case = DecCase("dec_b1c", seed)
+    case.setup(four_quad=(0, 1))
+    b1c_codes(case)
+    case.set_format(1, b1c_format())
+    case.stream(0, 1, 0, 128)
+    case.stream(1, 1, 128, 128)
+    skips = {0: 1500, 1: 620}
+    streams = {}
+    for ch, skip in skips.items():
+        case.flush(ch)
+        streams[ch] = gf_frames(case, ch, 0, 1, 3, 4.0, skip)
+    for position in range(max(len(values) for values in streams.values())):
+        for ch, values in streams.items():
+            if position < len(values):
+                case.symbol(ch, 0, values[position], gap=8,
+                            sec_idx=(skips[ch] + position) % 1800)
+    case.send()
+    records = gf_close(case)
+    tally = gf_tally(case, records)
+    gf_require(case, len(tally["clean"]) + len(tally["corrected"]) == 12
+               and len(tally["corrected"]) > 0, "want 12 codewords decoded, some with errors")
+    case.final()
+    return case
+
+
+def case_b2a(seed=41):
+    """B2a-like frames on lobe 0 of two E5 channels, each joined in mid-frame so that the
+    pattern search runs: channel 4 with polarity known, channel 5 with polarity unknown and
+    every symbol inverted."""
+    case = DecCase("dec_b2a", seed)
+    case.setup()
+    b2a_code(case)
+    case.set_format(0, b2a_format())
+    case.stream(stream_of(4, 0), 0, 0, 64)
+    case.stream(stream_of(5, 0), 0, 64, 64)
+    streams = {}
+    for ch, skip in ((4, 250), (5, 77)):
+        case.flush(ch)
+        streams[ch] = gf_frames(case, ch, 0, 0, 6, 4.0, skip, invert=ch == 5)
+    for position in range(max(len(values) for values in streams.values())):
+        for ch, values in streams.items():
+            if position < len(values):
+                case.symbol(ch, 0, values[position], polarity=int(ch == 4), gap=8)
+    case.send()
+    records = gf_close(case)
+    tally = gf_tally(case, records)
+    gf_require(case, len(tally["clean"]) + len(tally["corrected"]) == 12
+               and len(tally["corrected"]) > 0, "want 12 codewords decoded, some with errors")
+    case.counters(lost=0)
+    case.script.rd(stream_status_reg(stream_of(5, 0)), 0x3, 0x3)
+    case.final()
+    return case
+
+
+def case_gf_low_snr(seed=42):
+    """B1C-like frames on an L1 channel and B2a-like frames on an E5 channel at low symbol SNR,
+    where hard decisions err and the decoder corrects them."""
+    case = DecCase("dec_gf_low_snr", seed)
+    case.setup(four_quad=(2,))
+    b1c_codes(case)
+    b2a_code(case)
+    case.set_format(1, b1c_format())
+    case.set_format(0, b2a_format())
+    case.stream(2, 1, 0, 128)
+    case.stream(stream_of(6, 0), 0, 128, 128)
+    case.flush(2)
+    case.flush(6)
+    b1c = gf_frames(case, 2, 0, 1, 3, 1.0, 1200)
+    b2a = gf_frames(case, 6, 0, 0, 8, 1.0, 333)
+    for position in range(max(len(b1c), len(b2a))):
+        if position < len(b1c):
+            case.symbol(2, 0, b1c[position], gap=8, sec_idx=(1200 + position) % 1800)
+        if position < len(b2a):
+            case.symbol(6, 0, b2a[position], gap=8)
+    case.send()
+    records = gf_close(case)
+    tally = gf_tally(case, records)
+    gf_require(case, not tally["wrong"], "a codeword decoded to other bits than those sent")
+    gf_require(case, len(tally["corrected"]) >= 4,
+               "want at least four codewords decoded with hard-decision errors")
+    case.final()
+    return case
+
+
+def case_gf_fail(seed=43):
+    """GF(64) codewords that end at a low iteration limit with a nonzero syndrome, beside
+    codewords of the same frames or stream that decode: on an L1 channel the first codeword of
+    one frame and the second of another, on an E5 channel two frames of five."""
+    case = DecCase("dec_gf_fail", seed)
+    case.setup(four_quad=(0,))
+    b1c_codes(case, iter_limit=3)
+    b2a_code(case, iter_limit=5)
+    case.set_format(1, b1c_format())
+    case.set_format(0, b2a_format())
+    case.stream(0, 1, 0, 128)
+    case.stream(stream_of(4, 0), 0, 128, 64)
+    case.flush(0)
+    case.flush(4)
+    b1c = gf_frames(case, 0, 0, 1, 2, 8.0, 1000, spoiled=((1, 1), (2, 2)))
+    b2a = gf_frames(case, 4, 0, 0, 5, 8.0, 100, spoiled=((2, 1), (4, 1)))
+    for position in range(max(len(b1c), len(b2a))):
+        if position < len(b1c):
+            case.symbol(0, 0, b1c[position], gap=8, sec_idx=(1000 + position) % 1800)
+        if position < len(b2a):
+            case.symbol(4, 0, b2a[position], gap=8)
+    case.send()
+    records = gf_close(case)
+    tally = gf_tally(case, records)
+    failed = sorted(key for key, _, _ in tally["failed"])
+    gf_require(case, failed == [(0, 0, 0, 1), (0, 0, 1, 2), (4, 0, 1, 1), (4, 0, 3, 1)],
+               "want exactly the spoiled codewords to fail, not %s" % failed)
+    limits = {0: 3, 4: 5}
+    gf_require(case, all(iterations == limits[key[0]] for key, _, iterations in tally["failed"]),
+               "a failed codeword stopped before its limit")
+    gf_require(case, case.model.counters["fails"] == 4 and not tally["wrong"],
+               "want four fails and every other codeword decoded")
+    case.final()
+    return case
+
+
+def case_gf_burst(seed=44):
+    """The worst burst of the layout build on GF(64) codes: every L1 stream ends a B1C-like
+    frame and every E5 stream a B2a-like frame in one update, every codeword noise that runs to
+    the iteration limit of 20. Each record is held to 200 ms after its frame's last symbol, and
+    the gaps between records give the engine's time per codeword."""
+    case = DecCase("dec_gf_burst", seed)
+    case.setup(four_quad=tuple(range(L1_CHANNELS)))
+    b1c_codes(case)
+    b2a_code(case)
+    case.set_format(1, b1c_format())
+    case.set_format(0, b2a_format())
+    b1c = [stream_of(ch, 0) for ch in range(L1_CHANNELS)]
+    b2a = [stream_of(ch, lobe) for ch in range(L1_CHANNELS, CHANNELS) for lobe in (0, 1)]
+    for s in b1c:
+        case.stream(s, 1, 32 * s, 32)
+    for s in b2a:
+        case.stream(s, 0, 32 * s, 32)
+    for ch in range(CHANNELS):
+        case.flush(ch, gap=3)
+
+    # B2a-like streams: a clean frame that aligns the stream, then the burst frame, whose
+    # pattern confirms the first; the B1C-like frames are noise from their first symbol
+    fmt = case.formats[0]
+    values = {}
+    for s in b1c:
+        values[s] = case.values(np.zeros(1800, dtype=int), esn0_db=-20.0)
+    for s in b2a:
+        frames = [block_frame(case, fmt, case.rng)[0] for _ in range(2)]
+        values[s] = np.concatenate([case.values(frames[0] + frames[1][:24]),
+                                    case.values(np.zeros(576, dtype=int), esn0_db=-20.0)])
+    lead = 1800 - 1200
+    for position in range(1800):
+        # the first frames of the B2a-like streams are decoded before the burst
+        gap = 400_000 if position == lead + 624 else 3
+        for ch in range(CHANNELS):
+            for lobe in (0, 1) if ch >= L1_CHANNELS else (0,):
+                s = stream_of(ch, lobe)
+                if s in b2a and position < lead:
+                    continue
+                offset = position - lead if s in b2a else position
+                case.symbol(ch, lobe, values[s][offset], gap=gap, sec_idx=position)
+                gap = 3
+    case.send()
+    records = gf_close(case)
+    failed = sum(1 for record in records
+                 if record_fields(record)["kind"] == KIND_GF64
+                 and not record_fields(record)["syndrome_zero"])
+    gf_require(case, failed == 2 * len(b1c) + len(b2a),
+               "want every burst codeword at its limit, %d are" % failed)
+    case.frame_latency(int(0.2 * CORE_HZ))
+    case.final()
+    return case
+
+
 CASES = {"inav": case_inav, "e5": case_e5, "continuous": case_continuous, "l1c": case_l1c,
          "low_snr": case_low_snr, "restart": case_restart, "overrun": case_overrun,
          "refused": case_refused, "burst": case_burst, "link_rate": case_link_rate,
-         "events": case_events}
+         "events": case_events, "b1c": case_b1c, "b2a": case_b2a,
+         "gf_low_snr": case_gf_low_snr, "gf_fail": case_gf_fail, "gf_burst": case_gf_burst}
 
 
 def check_decoded(case, records):
