@@ -816,21 +816,25 @@ def case_overrun(seed=17):
 
 
 def case_refused(seed=18):
-    """Refused commits, one of each code, with the words kept and DEC_ERROR latched."""
+    """Refused commits, one of each code, with the words kept and DEC_ERROR latched, and GF(64)
+    code slots at and one step past each of their limits."""
     case = DecCase("dec_refused", seed)
     case.setup(four_quad=(0,))
     script = case.script
     case.set_code(0, Code(CODE_CONV, columns=114, inv1=1))
-    case.set_code(6, Code(CODE_GF64, columns=100, rows=50, iter_limit=4))
+    case.set_code(1, Code(CODE_GF64, columns=20, rows=10, iter_limit=4))
     case.set_code(2, Code(CODE_CONV, columns=100, inv1=1))
     case.set_format(0, inav_format())
     case.set_format(2, continuous_format(100, ALIGN_SECONDARY))
     bad = Format(align=ALIGN_PATTERN, frame_len=250, pattern_len=0, sections=[
         Section(SECTION_UNCODED, length=10)])
     case.set_format(3, bad)
-    gf64 = Format(align=ALIGN_NONE, frame_len=400, sections=[
-        Section(SECTION_INTERLEAVER, rows=10, columns=20, code0=6)])
-    case.set_format(4, gf64)
+    case.set_format(4, Format(align=ALIGN_NONE, frame_len=400, sections=[
+        Section(SECTION_INTERLEAVER, rows=6, columns=20, code0=6)]))
+    case.set_format(6, Format(align=ALIGN_NONE, frame_len=400, sections=[
+        Section(SECTION_UNCODED, length=16),
+        Section(SECTION_INTERLEAVER, rows=12, columns=20, two=1, split=120, code0=1,
+                code1=6)]))
     case.set_format(7, Format(align=3, frame_len=100, sections=[Section(length=10)]))
 
     def refused(s, address, value, code, keep_cfg, keep_region):
@@ -850,7 +854,7 @@ def case_refused(seed=18):
     case.write(stream_region_reg(5), 0 | 12 << 16)
     case.write(stream_cfg_reg(5), 1)
     refused(5, stream_region_reg(5), 0 | 6 << 16, DEC_ERR_REGION, 1, 12 << 16)
-    for number in (3, 4, 7):
+    for number in (3, 7):
         refused(5, stream_cfg_reg(5), 1 | number << 1, DEC_ERR_FORMAT, 1, 12 << 16)
     case.set_code(7, Code(CODE_LDPC, columns=300, rows=300, iter_limit=4))
     invalid = [
@@ -882,6 +886,21 @@ def case_refused(seed=18):
     case.write(stream_cfg_reg(0), 1 | 2 << 1)
     script.rd(stream_cfg_reg(0), 1 | 2 << 1)
     script.rd(dec_reg(DEC_ERROR), DEC_ERR_POLARITY | 1 << 8, 0x7F0F)
+
+    # GF(64) slots: refused past each limit, in either codeword of a section
+    gf_invalid = [(201, 100, 20), (200, 71, 20), (200, 100, 0), (200, 101, 20), (60, 60, 20),
+                  (20, 0, 4), (0, 0, 4)]
+    for columns, rows, iter_limit in gf_invalid:
+        case.set_code(6, Code(CODE_GF64, columns=columns, rows=rows, iter_limit=iter_limit))
+        for number in (4, 6):
+            refused(5, stream_cfg_reg(5), 1 | number << 1, DEC_ERR_FORMAT, 1, 12 << 16)
+    for columns, rows, iter_limit in ((200, 72, 1), (200, 100, 31), (20, 10, 4)):
+        case.set_code(6, Code(CODE_GF64, columns=columns, rows=rows, iter_limit=iter_limit))
+        for number in (4, 6, 0):
+            case.write(stream_cfg_reg(5), 1 | number << 1)
+            script.rd(stream_cfg_reg(5), 1 | number << 1)
+    script.rd(dec_reg(DEC_ERROR), DEC_ERR_FORMAT | 5 << 8, 0x7F0F)
+    script.rd(REG_IRQ_RAW, 0, IRQ_CFG_ERROR)
     script.wr(0x06FFC, 0, 2)
     case.final()
     return case
