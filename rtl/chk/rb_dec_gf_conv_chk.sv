@@ -27,12 +27,15 @@ module rb_dec_gf_conv_chk
   assert property (load_x |-> !issuing || step >= StepLast - 1'b1);
   a_load_y_free :
   assert property (load_y || chain |-> !issuing || step == StepLast);
+  a_x_before_start :
+  assert property (!(load_x && start));
   a_one_y_source :
   assert property (!(load_y && chain));
 
-  // one result a walk, at a fixed distance
+  // one result a walk, at a fixed distance. The antecedents take the sampled reset, because a
+  // start seen at the edge that ends a reset was cleared by it.
   a_done_after_start :
-  assert property (start |-> ##PassCycles done);
+  assert property (rst_n && start |-> ##PassCycles done);
   a_done_pulse :
   assert property (done |=> !done);
 
