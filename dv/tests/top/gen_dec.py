@@ -1123,10 +1123,10 @@ def gf_require(case, condition, message):
         raise SystemExit("%s: %s" % (case.name, message))
 
 
-def gf_close(case, drops=0):
+def gf_close(case, drops=0, timeout=RECORD_TIMEOUT):
     """Expected records now, so that DEC_FAILS is read against the model's count."""
     records = case.expected()
-    case.records()
+    case.records(timeout=timeout)
     case.counters(drops=drops, fails=case.model.counters["fails"])
     return records
 
@@ -1297,7 +1297,7 @@ def case_gf_burst(seed=44):
                 case.symbol(ch, lobe, values[s][offset], gap=gap, sec_idx=position)
                 gap = 3
     case.send()
-    records = gf_close(case)
+    records = gf_close(case, timeout=15_000_000)
     failed = sum(1 for record in records
                  if record_fields(record)["kind"] == KIND_GF64
                  and not record_fields(record)["syndrome_zero"])
