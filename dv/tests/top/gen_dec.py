@@ -1221,35 +1221,52 @@ def case_gf_low_snr(seed=42):
 def case_gf_fail(seed=43):
     """GF(64) codewords that end at a low iteration limit with a nonzero syndrome, beside
     codewords of the same frames or stream that decode: on an L1 channel the first codeword of
-    one frame and the second of another, on an E5 channel two frames of five."""
+    one frame and the second of another, on an E5 channel two frames of five. A second E5
+    channel at low SNR and a limit of 2 has codewords that decode in their last iteration,
+    which are not counted as fails."""
     case = DecCase("dec_gf_fail", seed)
     case.setup(four_quad=(0,))
     b1c_codes(case, iter_limit=3)
     b2a_code(case, iter_limit=5)
+    # slot 5 shares slot 4's list with a limit of 2
+    case.set_code(5, Code(CODE_GF64, columns=96, rows=48, base=7168, iter_limit=2,
+                          gf=case.codes[4].gf))
     case.set_format(1, b1c_format())
     case.set_format(0, b2a_format())
+    fmt = b2a_format()
+    fmt.align, fmt.pattern_len, fmt.pattern = ALIGN_NONE, 0, 0
+    fmt.sections[1].code0 = 5
+    case.set_format(2, fmt)
     case.stream(0, 1, 0, 128)
     case.stream(stream_of(4, 0), 0, 128, 64)
-    case.flush(0)
-    case.flush(4)
+    case.stream(stream_of(5, 0), 2, 192, 64)
+    for ch in (0, 4, 5):
+        case.flush(ch)
     b1c = gf_frames(case, 0, 0, 1, 2, 8.0, 1000, spoiled=((1, 1), (2, 2)))
     b2a = gf_frames(case, 4, 0, 0, 5, 8.0, 100, spoiled=((2, 1), (4, 1)))
-    for position in range(max(len(b1c), len(b2a))):
+    low = gf_frames(case, 5, 0, 2, 6, 0.0, 0)
+    for position in range(max(len(b1c), len(b2a), len(low))):
         if position < len(b1c):
             case.symbol(0, 0, b1c[position], gap=8, sec_idx=(1000 + position) % 1800)
         if position < len(b2a):
             case.symbol(4, 0, b2a[position], gap=8)
+        if position < len(low):
+            case.symbol(5, 0, low[position], gap=8)
     case.send()
     records = gf_close(case)
     tally = gf_tally(case, records)
-    failed = sorted(key for key, _, _ in tally["failed"])
+    failed = sorted(key for key, _, _ in tally["failed"] if key[0] != 5)
     gf_require(case, failed == [(0, 0, 0, 1), (0, 0, 1, 2), (4, 0, 1, 1), (4, 0, 3, 1)],
                "want exactly the spoiled codewords to fail, not %s" % failed)
-    limits = {0: 3, 4: 5}
+    limits = {0: 3, 4: 5, 5: 2}
     gf_require(case, all(iterations == limits[key[0]] for key, _, iterations in tally["failed"]),
                "a failed codeword stopped before its limit")
-    gf_require(case, case.model.counters["fails"] == 4 and not tally["wrong"],
-               "want four fails and every other codeword decoded")
+    last = [key for key, _, iterations in tally["corrected"] if key[0] == 5 and iterations == 2]
+    gf_require(case, last and len(tally["failed"]) > 4,
+               "want codewords at the limit of 2 that decode in their last iteration and some "
+               "that fail")
+    gf_require(case, case.model.counters["fails"] == len(tally["failed"]) and not tally["wrong"],
+               "want a fail counted for each failed codeword and no codeword decoded wrong")
     case.final()
     return case
 
