@@ -4,6 +4,7 @@ algorithms, on BPSK in white Gaussian noise."""
 
 import argparse
 import math
+import multiprocessing
 import sys
 import time
 from pathlib import Path
@@ -14,6 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT))
 
 from dv.model import dec  # noqa: E402
+from dv.model import gf64  # noqa: E402
 
 AMPLITUDE = 1 << 16
 VALUE_MAX = (1 << 23) - 1
@@ -22,6 +24,9 @@ GAP_LIMIT_DB = 0.5
 CONV_BITS = 500
 LDPC_ITERATIONS = 20
 LDPC_FACTOR = 0.75
+
+GF_ITERATIONS = 20
+GF_CODES = {"gf200": (200, 100), "gf88": (88, 44), "gf96": (96, 48)}
 
 # interpolation needs this many errors at both points around the target
 BRACKET_ERRORS = 10
@@ -107,6 +112,177 @@ class Ldpc:
         return errors, self.batch
 
 
+class Gf64:
+    """GF(64) codes, decoded in batches by a pool of worker processes. A batch's noise comes
+    from its own generator, so the figures do not depend on the order in which the workers
+    return."""
+
+    target = 1e-2
+    batch = 250
+    min_errors = 100
+    cap_frames = 6000
+    start_db = {"gf200": 1.25, "gf88": 1.5, "gf96": 1.5}
+
+    def __init__(self, key, seed):
+        self.key = key
+        self.n, self.m = GF_CODES[key]
+        self.code_seed = [seed, 100 + list(GF_CODES).index(key)]
+        self.name = f"GF(64) LDPC ({self.n}, {self.n - self.m}), {GF_ITERATIONS} iterations, FER"
+
+
+CODE_CACHE = {}
+
+
+def gf64_trial(n, m, code_seed, batch_seed, eb_n0_db, frames, decoders):
+    """Frame errors of each decoder on one batch of random codewords."""
+    key = (n, m, tuple(code_seed))
+    if key not in CODE_CACHE:
+        CODE_CACHE[key] = gf64.make_code(n, m, code_seed)
+    code = CODE_CACHE[key]
+    rng = np.random.default_rng(batch_seed)
+    info = rng.integers(0, gf64.GF_SIZE, (frames, code.k))
+    bits = gf64.symbols_to_bits_batch(gf64.encode_batch(code, info))
+    es_n0_db = eb_n0_db + 10 * math.log10(code.k / code.n)
+    inputs = dict(zip(DECODERS, link_and_llr(bits, es_n0_db, rng)))
+    errors = {}
+    for name in decoders:
+        decode = gf64.decode_fixed_batch if name == "fixed" else gf64.decode_double_batch
+        decisions, _, _ = decode(code, inputs[name], GF_ITERATIONS)
+        errors[name] = int((decisions[:, :code.k] != info).any(axis=1).sum())
+    return errors
+
+
+class Sweep:
+    """Points of one GF(64) case from its start, each decoder up to its first point below the
+    target. A point takes its batches in order up to the first at which every decoder still
+    measured has its errors or the frame cap is reached, and later batches are dropped."""
+
+    def __init__(self, case, seed, step_db, stop_db):
+        self.case, self.seed, self.step_db, self.stop_db = case, seed, step_db, stop_db
+        self.points = {name: [] for name in DECODERS}
+        self.running = list(DECODERS)
+        self.index = 0
+        self.eb_n0_db = case.start_db[case.key]
+        self.last_rate = None
+        self.start_point()
+
+    def start_point(self):
+        self.results = {}
+        self.submitted = 0
+        self.started = time.monotonic()
+
+    @property
+    def done(self):
+        return not self.running or self.eb_n0_db > self.stop_db
+
+    def wanted(self):
+        """Batches worth having in flight for the current point."""
+        counted = self.counted()
+        frames = counted[1]
+        if frames >= self.case.cap_frames:
+            return 0
+        rate = counted[2] if counted[1] else self.last_rate
+        if not rate:
+            return 1
+        short = max(self.case.min_errors - counted[0], 0)
+        needed = min(self.case.cap_frames - frames, short / rate)
+        return max(1, math.ceil(needed / self.case.batch))
+
+    def counted(self):
+        """Fewest errors of a running decoder, frames and that decoder's rate over the batches
+        returned in order."""
+        errors = dict.fromkeys(self.running, 0)
+        frames = 0
+        for index in range(self.submitted):
+            if index not in self.results:
+                break
+            for name in self.running:
+                errors[name] += self.results[index][name]
+            frames += self.case.batch
+        fewest = min(errors.values())
+        return fewest, frames, fewest / frames if frames else None
+
+    def next_task(self):
+        seed = [self.seed, 100 + list(GF_CODES).index(self.case.key), self.index,
+                self.submitted]
+        task = (self.case.n, self.case.m, self.case.code_seed, seed, self.eb_n0_db,
+                self.case.batch, tuple(self.running))
+        self.submitted += 1
+        return self.submitted - 1, task
+
+    def finished_point(self):
+        """Errors of each running decoder and the frames when the point is complete."""
+        errors = dict.fromkeys(self.running, 0)
+        frames = 0
+        for index in range(self.submitted):
+            if index not in self.results:
+                return None
+            for name in self.running:
+                errors[name] += self.results[index][name]
+            frames += self.case.batch
+            if frames >= self.case.cap_frames or min(errors.values()) >= self.case.min_errors:
+                return errors, frames
+        return None
+
+    def advance(self, errors, frames):
+        line = []
+        for name in self.running:
+            self.points[name].append((self.eb_n0_db, errors[name], frames))
+            line.append(f"{name} {errors[name]:5d} errors, rate {errors[name] / frames:9.2e}")
+        print(f"  {self.case.key:6s} {self.eb_n0_db:5.2f} dB  {frames:6d} frames  "
+              + "  ".join(line) + f"  ({time.monotonic() - self.started:.0f} s)", flush=True)
+        self.last_rate = min(errors.values()) / frames
+        self.running = [name for name in self.running if errors[name] / frames >= self.case.target]
+        self.index += 1
+        self.eb_n0_db = round(self.eb_n0_db + self.step_db, 3)
+        self.start_point()
+
+    def crossings(self):
+        return [crossing(self.points[name], self.case.target) for name in DECODERS]
+
+
+def run_gf64(keys, seed, step_db, stop_db, workers):
+    """Every GF(64) case at once, batches spread over the workers."""
+    sweeps = [Sweep(Gf64(key, seed), seed, step_db, stop_db) for key in keys]
+    for sweep in sweeps:
+        print(f"{sweep.case.name} target {sweep.case.target:g}, {sweep.case.batch} frames a "
+              f"batch, a point stops at {sweep.case.min_errors} errors or "
+              f"{sweep.case.cap_frames} frames", flush=True)
+    pending = {}
+    with multiprocessing.Pool(workers) as pool:
+        while True:
+            # keep every worker busy with the sweeps that have the least in flight
+            def in_flight(sweep):
+                return sum(1 for owner, (point, _), _ in pending.values()
+                           if owner is sweep and point == sweep.index)
+
+            while len(pending) < workers + 1:
+                ready = [sweep for sweep in sweeps
+                         if not sweep.done and in_flight(sweep) < sweep.wanted()]
+                if not ready:
+                    break
+                sweep = min(ready, key=in_flight)
+                index, task = sweep.next_task()
+                pending[id(task)] = (sweep, (sweep.index, index),
+                                     pool.apply_async(gf64_trial, task))
+            if not pending:
+                break
+
+            # collect what has returned
+            time.sleep(0.05)
+            for key, (sweep, (point, index), result) in list(pending.items()):
+                if not result.ready():
+                    continue
+                del pending[key]
+                if point != sweep.index:
+                    continue
+                sweep.results[index] = result.get()
+                finished = sweep.finished_point()
+                if finished:
+                    sweep.advance(*finished)
+    return [(sweep.case.name, sweep.case.target) + tuple(sweep.crossings()) for sweep in sweeps]
+
+
 def measure_point(case, eb_n0_db, rng, cap, decoders):
     errors = dict.fromkeys(decoders, 0)
     units = 0
@@ -159,36 +335,43 @@ def main():
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--step", type=float, default=0.25, help="Eb/N0 step in dB")
     parser.add_argument("--stop", type=float, default=8.0, help="highest Eb/N0 tried in dB")
-    parser.add_argument("--only", choices=("conv", "ldpc1200", "ldpc548"), action="append")
+    parser.add_argument("--only", choices=("conv", "ldpc1200", "ldpc548") + tuple(GF_CODES),
+                        action="append")
+    parser.add_argument("--workers", type=int, default=3,
+                        help="worker processes of the GF(64) cases")
     arguments = parser.parse_args()
 
     cases = {"conv": lambda rng: Conv(rng), "ldpc1200": lambda rng: Ldpc(1200, 600, rng),
              "ldpc548": lambda rng: Ldpc(548, 274, rng)}
-    chosen = arguments.only or list(cases)
+    chosen = arguments.only or list(cases) + list(GF_CODES)
     print(f"seed {arguments.seed}, step {arguments.step} dB, scaling warm-up {WARMUP} symbols, "
           f"interpolation needs {BRACKET_ERRORS} errors at both points around the target",
           flush=True)
 
     results = []
-    for name in chosen:
+    for name in [name for name in chosen if name in cases]:
         # each case has its own generator, so a case gives the same figures run alone
         rng = np.random.default_rng([arguments.seed, list(cases).index(name)])
         case = cases[name](rng)
         fixed, double = run_case(case, rng, arguments.step, arguments.stop)
         results.append((case.name, case.target, fixed, double))
+    gf_keys = [name for name in GF_CODES if name in chosen]
+    if gf_keys:
+        results += run_gf64(gf_keys, arguments.seed, arguments.step, arguments.stop,
+                            arguments.workers)
 
     print()
-    print(f"{'case':<44} {'target':>7} {'fixed dB':>9} {'double dB':>10} {'gap dB':>7}")
+    print(f"{'case':<54} {'target':>7} {'fixed dB':>9} {'double dB':>10} {'gap dB':>7}")
     failed = False
     for name, target, fixed, double in results:
         if fixed is None or double is None:
             failed = True
-            print(f"{name:<44} {target:7g} {'-':>9} {'-':>10} {'-':>7}  not measured")
+            print(f"{name:<54} {target:7g} {'-':>9} {'-':>10} {'-':>7}  FAIL, not measured")
             continue
         gap = fixed - double
-        verdict = "ok" if gap <= GAP_LIMIT_DB else f"above {GAP_LIMIT_DB} dB"
+        verdict = "PASS" if gap <= GAP_LIMIT_DB else f"FAIL, above {GAP_LIMIT_DB} dB"
         failed |= gap > GAP_LIMIT_DB
-        print(f"{name:<44} {target:7g} {fixed:9.2f} {double:10.2f} {gap:7.2f}  {verdict}")
+        print(f"{name:<54} {target:7g} {fixed:9.2f} {double:10.2f} {gap:7.2f}  {verdict}")
     return 1 if failed else 0
 
 

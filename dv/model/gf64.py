@@ -378,8 +378,12 @@ class DecodePlan:
         self.row_starts = np.cumsum([0] + [len(row) for row in code.rows[:-1]])
 
 
-BIT_AXES = (1, 2, 3, 4, 5, 6)
 CHUNK_BYTES = 1 << 21
+
+# index of y(a xor c) over c: y with the bit axes of a's set bits reversed, so no gather is needed
+XOR_VIEWS = [(slice(None),) + tuple(slice(None, None, -1) if a >> (GF_BITS - 1 - axis) & 1
+                                    else slice(None) for axis in range(GF_BITS))
+             for a in range(GF_SIZE)]
 
 
 def minmax(x, y):
@@ -393,18 +397,13 @@ def minmax(x, y):
         return np.concatenate([minmax(x[:, :, first:first + chunk], y[:, :, first:first + chunk])
                                for first in range(0, y.shape[2], chunk)], axis=2)
 
-    # y(a xor c) over c is y with the axes of a's set bits reversed, so no gather is needed
-    y = np.ascontiguousarray(y)
     rows, frames = y.shape[0], y.shape[2]
-    shape = (rows,) + (2,) * GF_BITS + (frames,)
-    y_bits = y.reshape(shape)
-    z = np.maximum(y_bits, x[:, 0].reshape((rows,) + (1,) * GF_BITS + (frames,)))
+    y_bits = np.ascontiguousarray(y).reshape((rows,) + (2,) * GF_BITS + (frames,))
+    x_wide = x.reshape((rows, GF_SIZE) + (1,) * (GF_BITS - 1) + (frames,))
+    z = np.maximum(y_bits, x_wide[:, :1])
     term = np.empty_like(z)
     for a in range(1, GF_SIZE):
-        index = tuple(slice(None, None, -1) if a >> (GF_BITS - axis) & 1 else slice(None)
-                      for axis in BIT_AXES)
-        np.maximum(y_bits[(slice(None),) + index],
-                   x[:, a].reshape((rows,) + (1,) * GF_BITS + (frames,)), out=term)
+        np.maximum(y_bits[XOR_VIEWS[a]], x_wide[:, a:a + 1], out=term)
         np.minimum(z, term, out=z)
     return z.reshape(y.shape)
 
