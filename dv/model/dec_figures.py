@@ -121,7 +121,7 @@ class Gf64:
     batch = 250
     min_errors = 100
     cap_frames = 6000
-    start_db = {"gf200": 1.25, "gf88": 1.5, "gf96": 1.5}
+    start_db = {"gf200": 1.5, "gf88": 1.75, "gf96": 1.75}
 
     def __init__(self, key, seed):
         self.key = key

@@ -222,7 +222,6 @@ def _finish_code(n, m, columns_of, rng, attempts):
         rows = [sorted((position[column], int(matrix[r, column])) for column in columns)
                 for r, columns in enumerate(columns_of)]
         code = GfCode(n, m, rows)
-        code.parity_map
         return code
     return None
 
