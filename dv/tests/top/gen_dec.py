@@ -887,7 +887,7 @@ def case_refused(seed=18):
     script.rd(stream_cfg_reg(0), 1 | 2 << 1)
     script.rd(dec_reg(DEC_ERROR), DEC_ERR_POLARITY | 1 << 8, 0x7F0F)
 
-    # GF(64) slots: refused past each limit, in either codeword of a section
+    # GF(64) slots past each limit, in either codeword of a section
     gf_invalid = [(201, 100, 20), (200, 71, 20), (200, 100, 0), (200, 101, 20), (60, 60, 20),
                   (20, 0, 4), (0, 0, 4)]
     for columns, rows, iter_limit in gf_invalid:
@@ -1291,8 +1291,8 @@ def case_gf_burst(seed=44):
     for ch in range(CHANNELS):
         case.flush(ch, gap=3)
 
-    # B2a-like streams: a clean frame that aligns the stream, then the burst frame, whose
-    # pattern confirms the first; the B1C-like frames are noise from their first symbol
+    # a B2a-like stream is aligned by a clean frame ahead of its burst frame, whose pattern
+    # confirms the clean one
     fmt = case.formats[0]
     values = {}
     for s in b1c:
