@@ -3,6 +3,7 @@
 algorithms, on BPSK in white Gaussian noise."""
 
 import argparse
+import itertools
 import math
 import multiprocessing
 import sys
@@ -249,6 +250,7 @@ def run_gf64(keys, seed, step_db, stop_db, workers):
               f"batch, a point stops at {sweep.case.min_errors} errors or "
               f"{sweep.case.cap_frames} frames", flush=True)
     pending = {}
+    keys = itertools.count()
     with multiprocessing.Pool(workers) as pool:
         while True:
             # keep every worker busy with the sweeps that have the least in flight
@@ -263,8 +265,8 @@ def run_gf64(keys, seed, step_db, stop_db, workers):
                     break
                 sweep = min(ready, key=in_flight)
                 index, task = sweep.next_task()
-                pending[id(task)] = (sweep, (sweep.index, index),
-                                     pool.apply_async(gf64_trial, task))
+                pending[next(keys)] = (sweep, (sweep.index, index),
+                                       pool.apply_async(gf64_trial, task))
             if not pending:
                 break
 
