@@ -1564,7 +1564,7 @@ module tb_top;
       return;
     end
     index = dec_pending[channel].pop_front();
-    want  = dec_expected[index];
+    want = dec_expected[index];
     dec_record_written[index] = written;
     dec_record_gap[index] = dec_previous_written == 0 ? 0 : written - dec_previous_written;
     dec_previous_written = written;
@@ -1672,26 +1672,31 @@ module tb_top;
     logic [1023:0] record;
     longint unsigned latency;
     longint unsigned worst = 0;
+    bit written;
+    bit sent;
     items = '{default: '1};
     $readmemh({dir, "/dec_record_items.hex"}, items);
     for (int unsigned index = 0; index < dec_expected_count; index++) begin
-      record = dec_expected[index];
-      if (!dec_record_written.exists(index) || items[index] >= link_driver.count
-          || link_driver.sent_cycle[items[index]] == 0) begin
-        report($sformatf("line %0d: no write or link item for decoder record %0d", line_number,
-                         index));
+      record  = dec_expected[index];
+      written = dec_record_written.exists(index);
+      sent    = items[index] < link_driver.count && link_driver.sent_cycle[items[index]] != 0;
+      if (!written || !sent) begin
+        report($sformatf(
+               "line %0d: no write or link item for decoder record %0d", line_number, index));
         continue;
       end
       latency = dec_record_written[index] - link_driver.sent_cycle[items[index]];
-      $display(
-          "decoder record %s frame %0d part %0d kind %0d, %0d iterations: +%0d cycles after the record before, %0d cycles (%0.3f ms) after link item %0d",
-          record_key(record[37:8]), record[127:112], record[109:106], record[111:110],
-          record[165:161], dec_record_gap[index], latency, real'(latency) / 409.2e3,
-          items[index]);
+      $display("decoder record %s frame %0d part %0d kind %0d, %0d iterations: %0d cycles %s",
+               record_key(record[37:8]), record[127:112], record[109:106], record[111:110],
+               record[165:161], latency,
+               $sformatf("(%0.3f ms) after link item %0d, %0d after the record before",
+                         real'(latency) / 409.2e3, items[index], dec_record_gap[index]));
       if (latency > worst) worst = latency;
-      if (latency > limit)
-        report($sformatf("line %0d: decoder record %0d written %0d cycles after its frame, limit %0d",
-                         line_number, index, latency, limit));
+      if (latency > limit) begin
+        report($sformatf(
+               "line %0d: decoder record %0d %0d cycles late", line_number, index, latency - limit
+               ));
+      end
     end
     $display("decoder frame latency: worst %0d core cycles (%0.3f ms) over %0d records", worst,
              real'(worst) / 409.2e3, dec_expected_count);
