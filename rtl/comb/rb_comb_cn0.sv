@@ -118,21 +118,29 @@ module rb_comb_cn0
   end
 
   // squared sum
-  logic [HalfW-1:0] sum_low;
-  logic [HalfW-1:0] sum_high;
+  // Both candidate sums are squared and the block decision only selects the products, because
+  // the decision and a 16 x 16 product do not fit one cycle together.
+  logic [CN0_SUM_W-1:0] short_sum;
+  logic [HalfW-1:0] long_low;
+  logic [HalfW-1:0] long_high;
+  logic [HalfW-1:0] short_low;
+  logic [HalfW-1:0] short_high;
   logic [2*HalfW-1:0] square_low_q;
   logic [2*HalfW-1:0] square_cross_q;
   logic [2*HalfW-1:0] square_high_q;
   logic [WideW-1:0] scaled_q;
   logic [CN0_SUM_W-1:0] sum_q[1:StepWide];
 
-  assign sum_low  = estimate_total[HalfW-1:0];
-  assign sum_high = estimate_total[CN0_SUM_W-1:HalfW];
+  assign short_sum  = CN0_SUM_W'(block_prev.short_total);
+  assign long_low   = block_prev.total[HalfW-1:0];
+  assign long_high  = block_prev.total[CN0_SUM_W-1:HalfW];
+  assign short_low  = short_sum[HalfW-1:0];
+  assign short_high = short_sum[CN0_SUM_W-1:HalfW];
 
   always_ff @(posedge clk) begin
-    square_low_q   <= sum_low * sum_low;
-    square_cross_q <= sum_low * sum_high;
-    square_high_q  <= sum_high * sum_high;
+    square_low_q   <= full ? long_low * long_low : short_low * short_low;
+    square_cross_q <= full ? long_low * long_high : short_low * short_high;
+    square_high_q  <= full ? long_high * long_high : short_high * short_high;
     scaled_q       <= WideW'(estimate_square_total) << estimate_log2;
     sum_q[1]       <= estimate_total;
     for (int step = 2; step <= StepWide; step++) sum_q[step] <= sum_q[step-1];
