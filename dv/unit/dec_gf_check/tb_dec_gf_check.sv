@@ -106,9 +106,13 @@ module tb_dec_gf_check;
     end
   endtask
 
+  // a clocked block, so that every simulator shows it the values before the edge
+  always @(posedge clk) begin
+    if (rst_n) monitor();
+  end
+
   task automatic step();
     @(posedge clk);
-    if (rst_n) monitor();
   endtask
 
   // case file
