@@ -122,6 +122,7 @@ class Gf64:
     batch = 250
     min_errors = 100
     cap_frames = 6000
+    long_cap_frames = 40000
     start_db = {"gf200": 1.5, "gf88": 1.75, "gf96": 1.75}
 
     def __init__(self, key, seed):
@@ -156,7 +157,9 @@ def gf64_trial(n, m, code_seed, batch_seed, eb_n0_db, frames, decoders):
 class Sweep:
     """Points of one GF(64) case from its start, each decoder up to its first point below the
     target. A point takes its batches in order up to the first at which every decoder still
-    measured has its errors or the frame cap is reached, and later batches are dropped."""
+    measured has its errors or the frame cap is reached, and later batches are dropped. A
+    decoder below the target with too few errors to interpolate extends the point to a
+    longer cap."""
 
     def __init__(self, case, seed, step_db, stop_db):
         self.case, self.seed, self.step_db, self.stop_db = case, seed, step_db, stop_db
@@ -178,20 +181,37 @@ class Sweep:
 
     def wanted(self):
         """Batches worth having in flight for the current point."""
-        counted = self.counted()
-        frames = counted[1]
-        if frames >= self.case.cap_frames:
+        errors, frames = self.counted(stop=False)
+        if self.complete(errors, frames):
             return 0
-        rate = counted[2] if counted[1] else self.last_rate
+        extended = frames >= self.case.cap_frames
+        if extended:
+            goal, limit = BRACKET_ERRORS, self.case.long_cap_frames
+            fewest = min(errors[name] for name in self.short(errors, frames))
+        else:
+            goal, limit = self.case.min_errors, self.case.cap_frames
+            fewest = min(errors.values())
+        rate = max(fewest, 1) / frames if frames else self.last_rate
         if not rate:
             return 1
-        short = max(self.case.min_errors - counted[0], 0)
-        needed = min(self.case.cap_frames - frames, short / rate)
+        needed = min(limit - frames, (goal - fewest) / rate)
         return max(1, math.ceil(needed / self.case.batch))
 
-    def counted(self):
-        """Fewest errors of a running decoder, frames and that decoder's rate over the batches
-        returned in order."""
+    def short(self, errors, frames):
+        """Decoders below the target with too few errors to interpolate."""
+        return [name for name in self.running
+                if errors[name] < BRACKET_ERRORS and errors[name] / frames < self.case.target]
+
+    def complete(self, errors, frames):
+        if min(errors.values()) >= self.case.min_errors:
+            return True
+        if frames < self.case.cap_frames:
+            return False
+        return frames >= self.case.long_cap_frames or not self.short(errors, frames)
+
+    def counted(self, stop=True):
+        """Errors of each running decoder and the frames over the batches returned in order,
+        up to the first batch that completes the point when `stop`."""
         errors = dict.fromkeys(self.running, 0)
         frames = 0
         for index in range(self.submitted):
@@ -200,8 +220,9 @@ class Sweep:
             for name in self.running:
                 errors[name] += self.results[index][name]
             frames += self.case.batch
-        fewest = min(errors.values())
-        return fewest, frames, fewest / frames if frames else None
+            if stop and self.complete(errors, frames):
+                break
+        return errors, frames
 
     def next_task(self):
         seed = [self.seed, 100 + list(GF_CODES).index(self.case.key), self.index,
@@ -213,17 +234,8 @@ class Sweep:
 
     def finished_point(self):
         """Errors of each running decoder and the frames when the point is complete."""
-        errors = dict.fromkeys(self.running, 0)
-        frames = 0
-        for index in range(self.submitted):
-            if index not in self.results:
-                return None
-            for name in self.running:
-                errors[name] += self.results[index][name]
-            frames += self.case.batch
-            if frames >= self.case.cap_frames or min(errors.values()) >= self.case.min_errors:
-                return errors, frames
-        return None
+        errors, frames = self.counted()
+        return (errors, frames) if frames and self.complete(errors, frames) else None
 
     def advance(self, errors, frames):
         line = []
@@ -248,7 +260,8 @@ def run_gf64(keys, seed, step_db, stop_db, workers):
     for sweep in sweeps:
         print(f"{sweep.case.name} target {sweep.case.target:g}, {sweep.case.batch} frames a "
               f"batch, a point stops at {sweep.case.min_errors} errors or "
-              f"{sweep.case.cap_frames} frames", flush=True)
+              f"{sweep.case.cap_frames} frames, below the target at {BRACKET_ERRORS} errors or "
+              f"{sweep.case.long_cap_frames} frames", flush=True)
     pending = {}
     keys = itertools.count()
     with multiprocessing.Pool(workers) as pool:
