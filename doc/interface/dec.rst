@@ -218,7 +218,7 @@ Symbols after the last section are not used.
    ``split`` is 1 and codeword 0 those of the other rows, each in read
    order (``rows`` at most 64). Codeword ``j`` is decoded with code
    ``code0`` or ``code1``. The host sets each codeword's share equal to its
-   code's length in symbols. The decoder does not check this, and a
+   code's length in symbols (``6n`` for a GF(64) code). The decoder does not check this, and a
    codeword with another share decodes unspecified values.
 
 ``SECTION_CONTINUOUS``
@@ -334,7 +334,9 @@ below ``n``, at most 100), and ``k = n - m`` information symbols (at most
 code, each entry holding a column and a non-zero coefficient ``c(e)``. A row
 has 2 to 8 entries and names no column twice, and a list has at most 512
 entries. Row ``r`` requires the sum of ``c(e) * x(j(e))`` over its entries to
-be 0.
+be 0. A list outside these rules decodes unspecified values, and the
+codeword still ends after at most ``iter_limit`` iterations. A binary code
+ignores the coefficient field.
 
 The codeword is ``6n`` soft values in its share's order. Symbol ``j`` takes
 soft values ``6j`` to ``6j + 5``, the first being its bit 5 and the last its
@@ -360,8 +362,10 @@ with entries ``e`` on columns ``j(e)``:
 4. ``R(e, x) = V(e, c(e) * x)``, and with ``S(x) = Q(e, x) + R(e, x)`` and
    ``s`` the smallest ``S(x)``, ``P(j(e), x) = min(S(x) - s, 63)``.
 
-Step 4 of an entry uses the ``Q`` of step 1 of the same entry, and steps 1
-to 4 take every entry of the row before the next row starts. The minimum and
+Differences and sums are exact before the limit of 63 is applied, so
+``T(x)`` is -63 to 63 and ``T(x) - t`` and ``S(x) - s`` reach 126. Step 4 of
+an entry uses the ``Q`` of step 1 of the same entry, and steps 1 to 4 take
+every entry of the row before the next row starts. The minimum and
 maximum are exact, so ``V`` does not depend on the order in which the other
 entries are combined.
 
