@@ -853,6 +853,11 @@ convolutional code count as overhead.
      - team-made random code, iteration limit 20
      - 2,000 codewords
      - codeword with any information bit wrong
+   * - GF(64) LDPC (200, 100), (88, 44) and (96, 48)
+     - team-made random codes of row weight 4 and column weight 2,
+       iteration limit 20
+     - batches of 250 codewords
+     - codeword with any information symbol wrong
 
 Points are taken every 0.25 dB from 2.5 dB (convolutional) and 1.0 dB
 (LDPC). A point runs trials until every decoder still measured has 500 bit
@@ -887,10 +892,36 @@ must hold at least 10 errors, or the case fails as not measured. The seed is
      - 2.56 dB
      - 2.34 dB
      - 0.23 dB
+   * - GF(64) LDPC (200, 100), FER
+     - 10^-2
+     - 2.03 dB
+     - 1.86 dB
+     - 0.17 dB
+   * - GF(64) LDPC (88, 44), FER
+     - 10^-2
+     - 2.36 dB
+     - 2.17 dB
+     - 0.19 dB
+   * - GF(64) LDPC (96, 48), FER
+     - 10^-2
+     - 2.32 dB
+     - 2.16 dB
+     - 0.16 dB
 
 The points took 12.5 minutes on the shared machine. The double-precision
 (1200, 600) crossing rests on 24 errors at 2.25 dB, the fewest of any point
 around a target.
+
+The GF(64) cases use the model's min-max decoder (``dv/model/gf64.py``)
+with the channel costs of the specification. The double-precision decoder
+runs the same rule on costs summed from the exact LLRs, without the limit
+of 63. The GF(64) points start at 1.5 dB for (200, 100) and 1.75 dB for the
+others and are spread over three worker processes. A point stops at 100
+codeword errors of every decoder still measured or at 6,000 codewords, and
+a point below the target runs on to 10 errors or 40,000 codewords so that
+the crossing can be interpolated. The three GF(64) cases took 12.5 minutes
+on the shared machine, and the fixed-point (200, 100) crossing rests on 10
+errors in 10,500 codewords at 2.25 dB.
 
 Secondary-code search figures
 -----------------------------
