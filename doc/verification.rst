@@ -678,8 +678,16 @@ continuous windows with pair phase and slips, the job queue, the sections,
 the deinterleaving and the records. It has no clock and decodes a job as
 soon as it is made, unless a test takes the jobs one by one
 (``decode_next``) to fill the queue or to overwrite a queued frame.
+``dv/model/gf64.py`` holds the GF(64) field, team-made random
+parity-check matrices of the standard sizes (row weight 4 and column weight
+2, random non-zero coefficients, columns ordered so that the parity part is
+invertible), the systematic encoder, and the fixed-point min-max decoder of
+the specification with a double-precision decoder of the same rule, each
+with a batch version checked against a plain rendering of the
+specification's steps (``model_gf64_*``).
 ``dv/model/dec_signals.py`` builds the team-made frame layouts (I/NAV-like,
-F/NAV-like, L1C-like, CNAV-like) and noisy 24-bit link values. No code table
+F/NAV-like, L1C-like, B1C-like, B2a-like, CNAV-like) and noisy 24-bit link
+values. No code table
 of a real signal is in the repository. ``model_dec_engines`` and
 ``model_dec_stream`` test the model against cases worked by hand from the
 specification and against frames built apart from it.
@@ -707,6 +715,21 @@ the testbench.
        shuffled order, noise up to codewords that fail at the limit, the
        host port held busy, resets during the load and mid-iteration; bits,
        syndrome flag and iterations against the model
+   * - ``dv/unit/dec_gf``
+     - ``dec_gf_*`` (11)
+     - team-made (200, 100), (88, 44) and (96, 48) codes and random codes
+       of 2 to 8 entries a row up to 200 by 100, loaded through the host
+       port, noise up to codewords that fail at the limit, lists at the end
+       of the code memory with an odd base, the host port held busy, faulty
+       lists and sizes (ending and bit count only), resets in the load, an
+       iteration and the output; bits, syndrome flag and iterations against
+       the model and a second decoder written from the specification
+   * - ``dv/unit/dec_gf_check``
+     - ``dec_gf_check_*`` (3)
+     - the check-node unit alone: random rows of 1 to 8 entries with and
+       without a zero in every vector, input gaps, back-to-back rows,
+       resets in mid-row; every output value against a reference of the
+       min-max rule checked by enumeration, and the latency of a 4-entry row
    * - ``dv/unit/dec_front``
      - ``dec_front_*`` (7)
      - link items and commits with every alignment, continuous windows,
@@ -732,6 +755,12 @@ the testbench.
      - the whole unit with every checker bound: uncoded frames, a commit
        that restarts the frame numbers, a core reset in mid-frame, and a
        link at one item a cycle (an expected failure, see the known issues)
+   * - ``dv/unit/dec_burst``
+     - ``dec_burst_full``
+     - the whole unit at full size: every L1 stream ends a B1C-like frame
+       and lobe 0 of every E5 channel a B2a-like frame in the same 10 ms,
+       every GF(64) codeword at its limit of 20 iterations; record count,
+       order, fields, counters and each frame's latency against 200 ms
 
 Decoder at the top level
 ------------------------
@@ -791,22 +820,53 @@ burst.
        LDPC job at its iteration limit holds the queue: five frames dropped,
        ``DEC_DROPS`` and ``IRQ_DEC_DROP``
    * - ``dec_refused``
-     - refused commits of every code (region, each invalid-format rule,
-       secondary alignment on a Costas channel), with ``DEC_ERROR``,
-       ``IRQ_CFG_ERROR`` and the kept words checked
+     - refused commits of every code (region, each invalid-format rule
+       including GF(64) slots outside the limits, secondary alignment on a
+       Costas channel), with ``DEC_ERROR``, ``IRQ_CFG_ERROR`` and the kept
+       words checked, and GF(64) slots at the limits accepted
    * - ``dec_burst``
      - every stream of the layout build (12) ends an LDPC frame in the same
        update, each codeword running to its iteration limit, and the worst
        latency is held to 200 ms
+   * - ``dec_b1c``
+     - B1C-like frames of 1,800 symbols on two L1 channels aligned on code
+       0's secondary index: 72 uncoded decisions, then a 36 by 48
+       interleaver written by columns holding a (200, 100) and an (88, 44)
+       GF(64) codeword split by a row mask, at an Es/N0 of 4 dB
+   * - ``dec_b2a``
+     - B2a-like frames of 600 symbols on lobe 0 of two E5 channels, found by
+       a 24-symbol pattern, then a (96, 48) GF(64) codeword, one channel with
+       polarity known and one inverted with polarity unknown
+   * - ``dec_gf_low_snr``
+     - B1C-like frames at an Es/N0 of 1.0 dB and B2a-like frames; the
+       generator checks that every codeword had hard-decision errors and
+       that every one with a zero syndrome equals the bits sent
+   * - ``dec_gf_fail``
+     - GF(64) codewords spoiled so that they fail at their limit next to
+       clean ones, and a stream at 0 dB with a limit of 2; ``DEC_FAILS``
+       against the model
+   * - ``dec_gf_burst``
+     - every L1 stream of the layout build ends a B1C-like frame and every
+       E5 stream a B2a-like frame in one update, every GF(64) codeword at
+       its limit of 20 iterations; every record's latency after its frame's
+       last symbol against 200 ms
    * - ``dec_link_rate``
      - link items in consecutive cycles, an L1C-like frame and then
        I/NAV-like pages on both lobes of an E5 channel, with no region run
        past
 
 In ``dec_burst`` the twelve frames end within 48 cycles, and the ring's last
-record is written 3,419,215 core cycles (8.36 ms) after the first frame's
+record is written 3,419,288 core cycles (8.36 ms) after the first frame's
 last link item, against the limit of 200 ms. Each (1040, 520) codeword at
 its limit of 31 iterations takes about 285,000 cycles.
+
+``dec_gf_burst`` holds every record to 200 ms after its own frame's last
+link item. Its worst record is written 4,370,640 cycles (10.68 ms) after
+its frame. At the limit of 20 iterations a (200, 100) codeword takes
+452,975 cycles, an (88, 44) codeword 199,519 and a (96, 48) codeword
+217,623, measured as the gaps between record writes. The full-size
+``dec_burst_full`` (48 B1C-like and 32 B2a-like frames) writes its last
+record 38,479,829 cycles (94.04 ms) after its frame's last symbol.
 
 Decoding figures
 ----------------
