@@ -408,9 +408,9 @@ same way before its design work began.
      - The link and every job carry code 0's secondary index, and frames
        and symbol pairs align on it (``ALIGN_SECONDARY`` with
        ``sec_start``).
-     - ``dec_l1c`` (L1C-like frames aligned on an 1,800-chip code 0's
-       index, the decisions and both LDPC codewords checked bit for bit
-       against the model), ``dec_continuous`` (CNAV-like streams whose pair
+     - ``dec_l1c`` and ``dec_b1c`` (L1C-like and B1C-like frames aligned
+       on an 1,800-chip code 0's index, the decisions and both LDPC
+       codewords checked bit for bit against the model), ``dec_continuous`` (CNAV-like streams whose pair
        phase comes from ``sec_start``), ``dec_front_none`` and the model's
        stream tests
    * - DR17
@@ -459,9 +459,11 @@ same way before its design work began.
      - The region holds the next frame's pattern as well, and a commit is
        refused whose region is smaller than the frame and 192 symbols.
      - ``dec_regs_commits`` and ``dec_refused`` (a region below
-       the frame and 192 symbols refused), and ``dec_burst`` (every stream
-       of the layout build ending a frame in one update, with regions of
-       that size, no frame dropped)
+       the frame and 192 symbols refused), ``dec_burst`` and
+       ``dec_gf_burst`` (every stream of the layout build ending a frame in
+       one update, with regions of that size, no frame dropped), and
+       ``dec_burst_full`` (the same at full size with B1C-like and
+       B2a-like frames, every record within 200 ms)
    * - DR23
      - A Costas-tracked L1C or B1C pilot has no pattern to fix polarity,
        and an inverted frame is generally no codeword, so every frame of
