@@ -7,16 +7,7 @@ weakness, with its reason. A release has none of the first two kinds.
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-   * - GF(64) LDPC decoding (BeiDou B-CNAV1 and B-CNAV2)
-     - the decoder has no GF(64) engine yet. A code slot may be written with
-       ``code_type`` 3 and the code memory holds a coefficient per entry,
-       but a stream commit whose format names such a slot is refused with
-       ``DEC_ERR_FORMAT``
+None.
 
 Failing tests
 -------------
@@ -73,15 +64,31 @@ Weaknesses
        order of a flush and the end of a copy within the front's latency is
        left open by the specification and not tested
    * - decoder burst latency
-     - ``dec_burst`` (layout build, 12 streams) bounds every frame's latency
-       by the time from the first frame's last item to the ring's last
-       record (8.36 ms against 200 ms); its items are spaced 4 cycles
-       apart. No full-build burst (48 L1C-like frames) was run
+     - ``dec_burst`` and ``dec_gf_burst`` (layout build) measure the
+       latency of every record with the symbol link driven from the
+       testbench. The full-size burst ``dec_burst_full`` (94.04 ms against
+       200 ms) runs the decoder alone, not the top, with GF(64) frames on
+       the 48 L1 streams and on lobe 0 of the 32 E5 channels, because
+       regions for both lobes would need more than the 2,048 words of the
+       symbol memory. A full-size burst of binary LDPC (L1C-like) frames
+       was not run
+   * - GF(64) codes of the tests
+     - the top-level GF(64) cases use regular codes (4 entries a row, 2 a
+       column) made by the model, and rows of 2 to 8 entries are reached
+       only in the engine's unit testbench. ``dec_gf_faulty_sizes`` runs
+       without the engine's checker, whose start and bit-count properties
+       hold only for sizes within the specification's limits, and checks
+       only that every faulty codeword ends with each bit given once
+   * - GF(64) code memory reads stalled by a host write
+     - the engine drops its read in a cycle in which a host write takes
+       the code memory and repeats it, and the results of
+       ``dec_gf_host_busy`` are compared bit for bit, but no test counts
+       how many reads were repeated
    * - decoder cases not reached at the top level
-     - a full job queue and a row-mask split are reached only in the unit
-       testbenches (``dec_front_stalled``, ``dec_job_random``), and a record
-       dropped at a full ring only for the rings in general (the host's ring
-       tests and ``top_ring_full``)
+     - a full job queue is reached only in the unit testbench
+       (``dec_front_stalled``), and a record dropped at a full ring only
+       for the rings in general (the host's ring tests and
+       ``top_ring_full``)
    * - decoder ordering proof
      - ``make formal`` proves the job queue alone (order, nothing lost or
        duplicated beyond the counted drops, depth 24 with four entries).
@@ -106,7 +113,8 @@ Weaknesses
        cycles), the job path's ``dec_job_*`` (its behavioural engines use
        threads forked and disabled in always blocks) and the register
        file's ``dec_regs_*`` (its coverage build did not finish compiling
-       in 40 minutes). ``dec_burst`` is left out for its run time
+       in 40 minutes). ``dec_burst``, ``dec_gf_burst`` and
+       ``dec_burst_full`` are left out for their run time
    * - band limit of the model's test signals
      - the signals are sampled from ideal chips with no front-end filter, so
        at four or eight samples a chip the correlation against code delay
