@@ -106,13 +106,12 @@ module tb_dec_gf_check;
     end
   endtask
 
-  // a clocked block, so that every simulator shows it the values before the edge
-  always @(posedge clk) begin
-    if (rst_n) monitor();
-  end
-
+  // The monitor runs in the driver's process, right after the edge. In a block of its own it
+  // would race the driver for the row state at out_last, and the next row's start would depend
+  // on the simulator's process order.
   task automatic step();
     @(posedge clk);
+    if (rst_n) monitor();
   endtask
 
   // case file
@@ -157,6 +156,9 @@ module tb_dec_gf_check;
 
   // Send the row, with gaps, and wait for its outputs. A reset at a random cycle drops it. With
   // release set, the reset ends at the clock edge that presents the first vector.
+  // Every input is written at most once a cycle, and the row ends with the inputs idle from the
+  // loop's last pass. Verilator keeps the first of two non-blocking writes to one variable in a
+  // time step when the writing process waits on the clock, so a second write would be lost.
   task automatic run_row(input bit release_reset, output bit was_reset);
     int next = 0;
     int elapsed = 0;
@@ -203,7 +205,6 @@ module tb_dec_gf_check;
         return;
       end
     end
-    drive_idle();
   endtask
 
   initial begin
