@@ -57,3 +57,12 @@ bind rb_dec_gf_load rb_dec_gf_load_chk u_load_chk (
     .write_column (write_column),
     .done         (done)
 );
+
+bind rb_dec_gf_syndrome rb_dec_gf_syndrome_chk u_syndrome_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .word_valid(word_valid_q),
+    .used      (used),
+    .ends      (ends)
+);

@@ -227,6 +227,9 @@ module tb_dec_gf;
   int host_waits = 0;
   int longest_wait = 0;
 
+  // far beyond the longest pass that holds the code memory
+  localparam int HostWaitMax = 100000;
+
   task automatic host_access(input bit write, input int entry, input logic [EntryBits-1:0] wdata,
                              output logic [EntryBits-1:0] rdata);
     int waited = 0;
@@ -239,6 +242,9 @@ module tb_dec_gf;
     while (!code_req_ready) begin
       host_waits++;
       waited++;
+      if (waited > HostWaitMax) begin
+        $fatal(1, "TEST FAILED: a host access waited %0d cycles for the code memory", waited);
+      end
       @(posedge clk);
     end
     if (waited > longest_wait) longest_wait = waited;
@@ -364,7 +370,18 @@ module tb_dec_gf;
               running_case
           ) - 1) / 8) begin
         stray_reads++;
+        if (sizes_valid(running_case)) fail("job buffer read outside the codeword");
       end
+    end
+  end
+
+  // a codeword that runs past the longest decode of the specification's limits hangs
+  localparam longint CodewordCyclesMax = 4000000;
+
+  always @(posedge clk) begin
+    if (rst_n && running_case >= 0 && cycle - taken_at[running_case] > CodewordCyclesMax) begin
+      $fatal(1, "TEST FAILED: codeword %0d still running after %0d cycles", running_case,
+             CodewordCyclesMax);
     end
   end
 
