@@ -1581,69 +1581,69 @@ generator were named.
      - Control rows
    * - intake
      - 155
-     - 4.0
+     - 3.7
      - 6
      - 3
    * - ring
      - 61
-     - 1.6
+     - 1.5
      - 4
      - 2
    * - sched
      - 228
-     - 5.9
+     - 5.4
      - 9
      - 5
    * - lane
      - 276
-     - 7.2
+     - 6.6
      - 11
      - 6
    * - code
      - 212
-     - 5.5
+     - 5.1
      - 8
      - 4
    * - comb
-     - 210
-     - 5.5
+     - 213
+     - 5.1
      - 11
      - 6
    * - loop
      - 172
-     - 4.5
+     - 4.1
      - 9
      - 5
    * - host
      - 332
-     - 8.6
+     - 7.9
      - 13
      - 7
    * - acq
      - 326
-     - 8.5
+     - 7.8
      - 12
      - 6
    * - meas
      - 214
-     - 5.6
+     - 5.1
      - 8
      - 4
    * - sync
-     - 216
-     - 5.6
+     - 215
+     - 5.1
      - 8
      - 4
    * - dec
-     - 675
-     - 17.5
-     - 18
-     - 9
+     - 947
+     - 22.6
+     - 31
+     - 15
    * - total
-     - 3,077
+     - 3,351
      - 80
-     - 117
-     - 61
+     - 130
+     - 67
 
 The candidate lines are counted in the present RTL. Every unit holds at
 least its share. The ring, combiner and loop hold more, because rows are
@@ -1676,7 +1676,17 @@ killed by ``dec_front_none``.
 
 The decoder's share, 18 rows, was drawn from all of its candidate lines
 (M109 to M126, nine control rows), and each row names the unit testbench of
-the sub-unit that holds its line. Its row M119, in the scaling, left with
+the sub-unit that holds its line. Fourteen rows were drawn from the lines
+of the GF(64) engine (M128 to M141, seven control rows), each run against
+``dec_gf_random`` but M140, whose line cuts a row of a faulty list and
+which runs against ``dec_gf_faulty_list``. M134 removed the reset of the
+engine's output bit address, which the decide state clears before every
+output, so no test could tell it apart and the proof script cannot build
+a module with memory macros. The reset was taken out of the RTL as
+redundant, and the row left with its line. The draw made the engine's
+testbench fail on a job-buffer read outside the codeword (M141) and on a
+host access or a codeword that hangs (M130), and added a checker of the
+syndrome pass's row cut (M140). Its row M119, in the scaling, left with
 its line when the scaling was changed to round, and M127 was drawn from the
 new scaling lines in its place.
 
