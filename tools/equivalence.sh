@@ -101,10 +101,13 @@ run_check() {
 }
 
 # An x of the reference may take any value only where the findings name
-# one, and only after the stricter check has found a difference.
+# one, and only after the stricter check has found a difference or no
+# answer. Storage that no path writes is such an x: the netlist drops it,
+# and the stricter check then finds no partner for its registers.
 golden_x=free
 run_check $golden_x
-if [ $status -eq 1 ] && grep -Eq "^(x|undriven|full_case|parallel_case) " "$work/in/ref.found"; then
+if [ $status -ne 0 ] && [ $status -le 2 ] &&
+  grep -Eq "^(x|undriven|full_case|parallel_case) " "$work/in/ref.found"; then
   mv "$work/eqcheck.log" "$work/eqcheck.free.log"
   golden_x=dont_care
   run_check $golden_x
