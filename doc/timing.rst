@@ -93,9 +93,9 @@ build. The unit rows and the full-build row of this table come from earlier
 runs (the full build then met the clock with 150 ps held back by 1 ps), and
 the layout-build row from a run before the layout build gained the
 acquisition engine. On the present RTL, ``make synth`` meets the core clock
-on the full build with 150 ps held back and 5 ps to spare (see the end of
+on the full build with 150 ps held back and 12 ps to spare (see the end of
 the layout section), ``make gate-synth`` meets it on the layout build with
-150 ps held back and 20 ps to spare (612,199 cells, 142,830 registers), and
+150 ps held back and 10 ps to spare (818,352 cells, 192,630 registers), and
 the synthesis estimate of each unit alone is given beside its routed slack
 in the layout section.
 
@@ -317,7 +317,10 @@ Instance                                           Macro                Count
 ``u_dec.u_job.u_buffer``                           fakeram7_256x32      1
 ``u_dec.u_job.u_window.u_metrics``                 fakeram7_64x256      4
 ``u_dec.u_vit.u_survivors``                        fakeram7_256x32      4
-``u_dec.u_ldpc`` code, messages, posteriors        fakeram7_2048x39     4
+``u_dec.u_code``                                    fakeram7_2048x39     2
+``u_dec.u_ldpc`` messages, posteriors              fakeram7_2048x39     2
+``u_dec.u_gf.u_posterior_ram``                     fakeram7_256x256     2
+``u_dec.u_gf.u_message_ram``                       fakeram7_256x256     4
 ``u_acq.u_snap.u_samples``                         fakeram7_256x256     8
 ``u_acq.u_spectrum`` (signal, sum, power)          fakeram7_256x256     10
 ``u_acq.u_fft.g_stage[*].u_stage.u_delay``         fakeram7_256x256     3
@@ -329,12 +332,20 @@ Instance                                           Macro                Count
 Remaining margins
 -----------------
 
-On the present RTL, with the decoder, the full build meets the core clock
-with 150 ps of setup uncertainty held back and 5 ps to spare
-(``make synth``, 1,218,421 cells, 302,597 of them registers), so every
-core-clock path has at least 150 ps to spare by the estimate. The latest
-path then runs in the synchronization unit's histogram step. The run before
-the change of the loop's aiding step missed by 6 ps at that step. A run
+On the present RTL, with the GF(64) engine of the decoder, the full build
+meets the core clock with 150 ps of setup uncertainty held back and 12 ps
+to spare (``make synth``, 1,299,456 cells, 327,128 of them registers), so
+every core-clock path has at least 150 ps to spare by the estimate. The
+latest path then runs in the synchronization unit's histogram step. The
+first run with the GF(64) engine missed by 26 ps, from the C/N0 settings of
+the combiner's context through the choice of the block sum into the cross
+product of its square (a 16 x 16 multiply), and by up to 5 ps in the
+measurement unit's epoch register, a lane's first stage and the first
+stage of the acquisition transform, paths the engine does not touch. The
+combiner now squares both candidate sums and chooses between the products,
+which keeps the block decision off the multipliers. The run before the
+GF(64) engine met the clock with 5 ps to spare, and the run before the
+change of the loop's aiding step missed by 6 ps at the histogram step. A run
 before the decoder met the clock with 0 ps to spare, with its latest path
 through the epoch register of the measurement unit. The run
 before the present search engine missed by 0 ps, within the estimate's
