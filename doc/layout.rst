@@ -168,9 +168,9 @@ Gate level
 
 ``make gate-synth`` synthesizes the whole layout build against
 ``syn/rb_top.sdc``, with its 150 ps of setup uncertainty. On the present
-RTL, with the decoder, the netlist holds 719,613 cells, 168,100 of them
-registers, in 266,889 square microns, and meets the core clock with 62 ps to
-spare by the estimate of the layout.
+RTL, with the GF(64) engine of the decoder, the netlist holds 818,352
+cells, 192,630 of them registers, in 297,982 square microns, and meets the
+core clock with 10 ps to spare by the estimate of the layout.
 
 ``make gate-xreset`` runs ``dv/gate/tb_gate_xreset.sv`` against that
 netlist with the ASAP7 cell models, every register starting unknown. Both
@@ -209,17 +209,18 @@ on the netlist of the RTL before the synchronization rework, when
 ====================  ===================================  ======  ========
 Target                Run                                  Result  Time
 ====================  ===================================  ======  ========
-``make gate-synth``   layout build, 719,613 cells          met     not timed
-``make gate-xreset``  2,000 core cycles after reset        passed  not timed
-``make gate-test``    ``gate_two_lane``, 8 dump records    passed  not timed
+``make gate-synth``   layout build, 818,352 cells          met     303 s
+``make gate-xreset``  2,000 core cycles after reset        passed  20 s
+``make gate-test``    ``gate_two_lane``, 8 dump records    passed  700 s
 ``make gate-test``    ``top_two_lane``, 57 dump records    passed  1,299 s
 ====================  ===================================  ======  ========
 
-The first three rows are of the present RTL with the decoder, except that
-``rb_sync_out`` has since named its link item for the link checker, a change
-with no logic, and their wall times were not recorded. The ``top_two_lane`` row is of
-the netlist before the synchronization rework. The times given are wall times on a
-machine shared with other jobs.
+The first three rows are of the present RTL with the GF(64) engine. The
+``top_two_lane`` row is of the netlist before the synchronization rework.
+The times given are wall times on a machine shared with other jobs. No
+decoder case was run on the netlist: the decoder's top-level cases drive
+the symbol link by a force on the top's hierarchy, which the flat netlist
+does not have, so the testbench refuses them there.
 
 Run time
 --------
