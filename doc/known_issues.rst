@@ -103,8 +103,8 @@ Weaknesses
      - ``rb_acq``, ``rb_comb`` and ``rb_meas`` were not laid out again after
        the ring number of their record ports grew to three bits (a constant
        output bit), and ``rb_comb`` not after its C/N0 estimate came to
-       square both candidate block sums (the same results, two more
-       multipliers, for the full build's clock); their layout rows are of
+       square both candidate block sums (the same results, three more and
+       narrower multipliers, for the full build's clock); their layout rows are of
        the RTL before these changes, and ``make pnr`` was not run as one
        command
    * - decoder coverage list
