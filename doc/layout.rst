@@ -96,9 +96,11 @@ Results
 
 Every figure below was measured on the present RTL, each row by the unit's
 own ``make layout-UNIT`` target, which ``make pnr`` calls, and the
-equivalence by ``make equivalence-UNIT``. The rows of ``rb_dec`` (new),
-``rb_host`` (five rings, the decoder's register ranges), ``rb_loop`` and
-``rb_sync`` come from one run of ``make pnr-UNIT`` each on the present RTL.
+equivalence by ``make equivalence-UNIT``. The ``rb_dec`` row comes from one
+run of ``make pnr-dec`` with the GF(64) engine, which took 1,830 s with its
+equivalence proof. The rows of ``rb_host`` (five rings, the decoder's
+register ranges), ``rb_loop`` and ``rb_sync`` come from one run of
+``make pnr-UNIT`` each on the present RTL.
 The rows of ``rb_lane``, ``rb_code`` and ``rb_comb`` come from one run of
 ``make pnr-UNIT`` each after the reworked symbol synchronization, and the
 other five rows from the earlier ``make pnr`` run. The RTL of those eight
@@ -124,7 +126,7 @@ rb_sync    CHANNELS=8                                              54,852   0   
 rb_acq     none                                                    129,769  27      80,898      46%          ``make layout-acq``
 rb_meas    LANES=2, CHANNELS=8                                     33,768   0       5,183       49%          ``make layout-meas``
 rb_host    L1_CHANNELS=4, E5_CHANNELS=4, LANES=2, RECORD_INPUTS=5  45,596   21      13,904      49%          ``make layout-host``
-rb_dec     L1_CHANNELS=4, E5_CHANNELS=4, MEM_WORDS=256, JOBS=16    115,965  12      36,381      47%          ``make layout-dec``
+rb_dec     L1_CHANNELS=4, E5_CHANNELS=4, MEM_WORDS=256, JOBS=16    228,774  18      68,667      46%          ``make layout-dec``
 =========  ======================================================  =======  ======  ==========  ===========  ======================
 
 The worst setup slack is given at the slow corner and the worst hold slack
@@ -146,7 +148,7 @@ rb_sync    +242.7               +25.1               0    53,786 of 53,786    pro
 rb_acq     +160.2               +18.1               0    129,360 of 129,360  proved       ``make equivalence-acq``
 rb_meas    +105.3               +20.1               0    34,540 of 34,540    proved       ``make equivalence-meas``
 rb_host    +437.3               +28.2               0    45,763 of 45,763    proved       ``make equivalence-host``
-rb_dec     +750.2               +14.6               0    108,083 of 108,083  proved       ``make equivalence-dec``
+rb_dec     +635.6               +13.4               0    217,059 of 217,059  proved       ``make equivalence-dec``
 =========  ===================  ==================  ===  ==================  ===========  ===========================
 
 Every unit routes every net with no DRC violation, meets setup and hold at
