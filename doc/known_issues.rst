@@ -91,10 +91,16 @@ Weaknesses
        ``top_ring_full``)
    * - decoder ordering proof
      - ``make formal`` proves the job queue alone (order, nothing lost or
-       duplicated beyond the counted drops, depth 24 with four entries).
-       Record order per stream and the end of every job in exactly one set
-       of records or one count are checked by assertions in simulation
-       (``rb_dec_chk``, ``rb_dec_job_chk``), not proved
+       duplicated beyond the counted drops, depth 24 with four entries),
+       which holds the jobs of every engine alike. The proof was not
+       extended to the job path: a bounded proof of ``rb_dec_job`` with
+       free engines (parts in order, a record's kind from its code slot,
+       one engine at a time, GF(64) parts waiting for their engine) was
+       written but did not pass, and it is not part of ``make formal``.
+       Record order per stream, the GF(64) engine port and the end of
+       every job in exactly one set of records or one count are checked by
+       assertions in simulation (``rb_dec_chk``, ``rb_dec_job_chk``), not
+       proved
    * - decoder region protection
      - the overwrite check compares a symbol write with the first address
        of every undecoded frame of the stream, which the simulation tests
