@@ -37,9 +37,10 @@ Missed targets
    * - Target
      - Best figure and reason
    * - CI on a clean clone in about half an hour
-     - 2,229 s (``.ci/run`` on 8 cores). The coverage step is bound by the
-       coverage build of the host unit testbench (about 900 s), and the test
-       step grew with the decoder's 47 tests
+     - 3,071 s (``.ci/run`` on 8 cores, with other jobs on the machine
+       for part of the run). The coverage step took 1,158 s, bound by the
+       coverage build of the host unit testbench, and the test step grew
+       with the decoder's 71 tests (of 318)
 
 Weaknesses
 ----------

@@ -1218,23 +1218,25 @@ again.
 
 The decoder's tests were added to the counted list by hand, without a
 ranking run: every decoder unit and top-level test that runs in the coverage
-build, 28 in all, with ``dec_events`` written to reach the cover points of a
-lost alignment, a flush during a copy and a row-mask split in a counted
-test. Four groups are left out with their reasons in the list: ``dec_e5``,
+build, 46 in all with the 18 tests of the GF(64) engine, with
+``dec_events`` written to reach the cover points of a lost alignment, a
+flush during a copy and a row-mask split in a counted test. Five groups are
+left out with their reasons in the list: ``dec_e5``,
 whose forced symbol link loses one of two items sent in consecutive cycles
 in the coverage build; the job path testbench (``dec_job_*``), whose
 behavioural engines use threads forked and disabled in always blocks that
 the coverage build does not run; the register testbench (``dec_regs_*``),
-whose coverage build did not finish compiling in 40 minutes; and
+whose coverage build did not finish compiling in 40 minutes;
 ``dec_burst``, which added one line and one branch to the others at 559 s
-in the coverage build.
+in the coverage build; and the GF(64) bursts ``dec_gf_burst`` and
+``dec_burst_full`` for their run time.
 
 .. list-table::
    :header-rows: 1
 
    * - Tests
      - Names
-   * - Counted (76)
+   * - Counted (94)
      - ``acq_search_abort_search``, ``acq_search_abort_snapshot``,
        ``acq_search_l1_small``, ``acq_search_lost``,
        ``acq_search_random_1``, ``acq_search_saturate``,
@@ -1253,21 +1255,28 @@ in the coverage build.
        ``sched_random_small_sideband``, ``sync_reset_traffic``,
        ``sync_search_directed``, ``sync_secondary_bits``,
        ``sync_secondary_streams``, ``sync_symbols_off``, ``top_fe_reset``,
-       ``top_intake_sideband``, ``top_reset_core_dma``, and 28 decoder
+       ``top_intake_sideband``, ``top_reset_core_dma``, and 46 decoder
        tests: ``dec_front_*``, ``dec_ldpc_*``, ``dec_vit_*``,
-       ``dec_unit_uncoded``, ``dec_unit_core_reset`` and the top-level
-       ``dec_*`` tests but ``dec_e5``, ``dec_burst`` and ``dec_link_rate``
+       ``dec_gf_*`` but ``dec_gf_burst``, ``dec_unit_uncoded``,
+       ``dec_unit_core_reset`` and the top-level ``dec_*`` tests but
+       ``dec_e5``, ``dec_burst`` and ``dec_link_rate``
    * - Left out, decoder tests that fail or do not build in the coverage
-       build, the burst for its run time, and the two expected failures (18)
+       build, the bursts for their run time, and the two expected failures
+       (20)
      - ``dec_e5``, ``dec_job_*``, ``dec_regs_*``, ``dec_burst``,
-       ``dec_link_rate`` and ``dec_unit_link_rate``, each with its reason in
+       ``dec_gf_burst``, ``dec_burst_full``, ``dec_link_rate`` and
+       ``dec_unit_link_rate``, each with its reason in
        ``dv/coverage_tests.yaml``
+   * - Left out, not yet ranked (5)
+     - ``top_gate_two_lane``, ``host_four_quad``,
+       ``host_cfg_check_reset``, ``sync_search_score_settings`` and
+       ``sync_search_score_window``
    * - Left out, adding under 0.1 lines and branches a processor second to
        the tests above them (179)
      - every other test with a testbench top, each named with its reason in
        ``dv/coverage_tests.yaml``
-   * - Left out, no testbench top (the generator is the test) (10)
-     - the ``dumplevel_*`` runs and ``model_selftest``
+   * - Left out, no testbench top (the generator is the test) (15)
+     - the ``dumplevel_*`` runs and the ``model_*`` tests
    * - Left out, the full-size build, which compiles for over ten minutes.
        Its units are the same modules as in the one-lane build at other
        sizes, and the scheduler runs at full size in its own testbench (5)
@@ -1333,17 +1342,17 @@ there.
    * - Figure (``make coverage``)
      - Result
    * - tests counted
-     - 76, every one passing
+     - 94, every one passing
    * - RTL lines
-     - 8,148 of 8,272 (98.5%), of them ``rb_dec`` 1,703 of 1,727 (98.6%)
+     - 8,934 of 9,076 (98.4%), of them ``rb_dec`` 2,489 of 2,531 (98.3%)
    * - RTL branches
-     - 3,492 of 3,642 (95.9%), of them ``rb_dec`` 747 of 781 (95.6%)
+     - 3,833 of 3,982 (96.3%), of them ``rb_dec`` 1,082 of 1,115 (97.0%)
    * - cover points
-     - all 65 hit
+     - all 68 hit
    * - processor time
-     - 3,501 s
+     - 4,577 s
    * - wall time, eight cores
-     - 940 s
+     - 1,158 s
 
 Every test with a testbench top that passes in the coverage build reached
 98.6% of the lines and 96.1% of the branches together in the ranking run
