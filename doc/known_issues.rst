@@ -97,7 +97,8 @@ Weaknesses
        extended to the job path: a bounded proof of ``rb_dec_job`` with
        free engines (parts in order, a record's kind from its code slot,
        one engine at a time, GF(64) parts waiting for their engine) was
-       written but did not pass, and it is not part of ``make formal``.
+       begun, but its harness did not pass in time and is not in the
+       repository.
        Record order per stream, the GF(64) engine port and the end of
        every job in exactly one set of records or one count are checked by
        assertions in simulation (``rb_dec_chk``, ``rb_dec_job_chk``), not
