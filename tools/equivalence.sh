@@ -102,8 +102,8 @@ run_check() {
 
 # An x of the reference may take any value only where the findings name
 # one, and only after the stricter check has found a difference or no
-# answer. Storage that no path writes is such an x: the netlist drops it,
-# and the stricter check then finds no partner for its registers.
+# answer. A read past the end of an array is such an x, and with it the
+# stricter check can find no partner for many registers and give up.
 golden_x=free
 run_check $golden_x
 if [ $status -ne 0 ] && [ $status -le 2 ] &&
