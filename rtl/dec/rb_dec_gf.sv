@@ -493,23 +493,17 @@ module rb_dec_gf
   // bits 6j to 6j + 5 of symbol j, its bit 5 first
   logic [DEC_PART_BITS_W-1:0] output_addr_q;
 
-  // the bit address is cleared before every output and needs no reset
-  always_ff @(posedge clk) begin
-    if (state_q == GF_DECIDE) begin
-      output_addr_q <= '0;
-    end else if (state_q == GF_OUTPUT) begin
-      output_addr_q <= output_addr_q + 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       output_symbol_q <= '0;
       output_bit_q    <= '0;
+      output_addr_q   <= '0;
     end else if (state_q == GF_DECIDE) begin
       output_symbol_q <= '0;
       output_bit_q    <= '0;
+      output_addr_q   <= '0;
     end else if (state_q == GF_OUTPUT) begin
+      output_addr_q <= output_addr_q + 1'b1;
       if (output_bit_q == BitWidth'(GF_BITS - 1)) begin
         output_symbol_q <= output_symbol_q + 1'b1;
         output_bit_q    <= '0;
