@@ -12,6 +12,11 @@ VARIANT = "base"
 CORNER_LINE = re.compile(
     r"^(\w+) (setup|hold) worst (-?[\d.]+) tns (-?[\d.]+) failing (\d+)$"
 )
+CROSSING_LINE = re.compile(
+    r"^(\w+) crossing (\w+) (\w+) (setup|hold) "
+    r"(?:none|worst (-?[\d.]+) paths (\d+) failing (\d+))$"
+)
+CLOCKS = ("core_clk", "fe_clk")
 
 
 class Miss(Exception):
@@ -39,20 +44,39 @@ def metric(metrics, key, path):
     return metrics[key]
 
 
-def read_corners(path):
+def read_corners(path, two_clocks):
+    """Corner lines, and for a unit with both clocks the lines of the paths between them."""
     if not path.is_file():
         raise Miss(f"missing report {path}")
     corners = {}
+    crossings = {}
     for line in path.read_text().splitlines():
         found = CORNER_LINE.match(line.strip())
+        if found:
+            corner, check, worst, tns, failing = found.groups()
+            corners[(corner, check)] = (float(worst), float(tns), int(failing))
+            continue
+        found = CROSSING_LINE.match(line.strip())
         if not found:
             raise Miss(f"{path}: line not understood: {line!r}")
-        corner, check, worst, tns, failing = found.groups()
-        corners[(corner, check)] = (float(worst), float(tns), int(failing))
+        corner, source, destination, check, worst, paths, failing = found.groups()
+        if worst is None:
+            raise Miss(f"{path}: no {check} path from {source} to {destination} at {corner}")
+        crossings[(corner, source, destination, check)] = (float(worst), int(paths), int(failing))
     for key in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")):
         if key not in corners:
             raise Miss(f"{path} has no {key[0]} {key[1]} line")
-    return corners
+    expected = set()
+    if two_clocks:
+        for corner in ("WC", "BC"):
+            for source, destination in (CLOCKS, CLOCKS[::-1]):
+                for check in ("setup", "hold"):
+                    expected.add((corner, source, destination, check))
+    if set(crossings) != expected:
+        missing = sorted(expected - set(crossings))
+        extra = sorted(set(crossings) - expected)
+        raise Miss(f"{path}: crossing lines missing {missing} or not expected {extra}")
+    return corners, crossings
 
 
 def net_counts(path):
@@ -98,7 +122,9 @@ def check(work):
 
     nets, unrouted = net_counts(results / "6_final.def")
 
-    corners = read_corners(reports / "6_corners.rpt")
+    netlist = results / "6_final.v"
+    two_clocks = netlist.is_file() and re.search(r"\binput\s+fe_clk\b", netlist.read_text()) is not None
+    corners, crossings = read_corners(reports / "6_corners.rpt", two_clocks)
     for output in ("6_final.v", "6_final.def", "6_final.gds"):
         if not (results / output).is_file():
             misses.append(f"no {output}")
@@ -110,6 +136,9 @@ def check(work):
     for (corner, kind), (worst, tns, failing) in sorted(corners.items()):
         if failing or worst < 0:
             misses.append(f"{kind} slack {worst:.1f} ps at {corner} ({failing} ends, TNS {tns:.1f} ps)")
+    for (corner, source, destination, kind), (worst, paths, failing) in sorted(crossings.items()):
+        if failing or worst < 0:
+            misses.append(f"{kind} slack {worst:.1f} ps from {source} to {destination} at {corner}")
 
     figures = {
         "unit": name,
@@ -124,6 +153,8 @@ def check(work):
         "drc": drc,
         "nets": nets,
         "wired": nets - unrouted,
+        "crossing": min((worst for (corner, _, _, kind), (worst, _, _) in crossings.items()
+                         if corner == "WC" and kind == "setup"), default=None),
         "routed": unrouted == 0 and not any(m.startswith("no 6_final") for m in misses),
     }
     return figures, misses
@@ -149,6 +180,8 @@ def main():
                 state="routed" if figures["routed"] else "not routed", **figures
             )
         )
+        if figures["crossing"] is not None:
+            print(f"layout: {figures['unit']}: crossings WC setup worst {figures['crossing']:.1f} ps")
         for miss in misses:
             print(f"layout: {figures['unit']}: miss: {miss}")
         failed = failed or bool(misses)

@@ -14,9 +14,12 @@ set fe_port [get_ports -quiet fe_clk]
 if {[llength $fe_port]} {
   create_clock -name fe_clk -period $fe_period $fe_port
 
-  # Every path between the two clocks passes through an asynchronous FIFO,
-  # a handshake crossing or a bit synchronizer, as in the block constraints.
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks fe_clk]
+  # paths between the clocks held to one core period, as in the block
+  # constraints
+  foreach {from to} {core_clk fe_clk fe_clk core_clk} {
+    set_max_delay $core_period -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+    set_min_delay 0 -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # port budgets, as shares of the period of the port's clock
@@ -71,6 +74,21 @@ if {[llength $fe_port]} {
   set_input_delay -clock fe_clk -min $fe_input_min $fe_inputs
   set_output_delay -clock fe_clk -max $fe_output_max $fe_outputs
   set_output_delay -clock fe_clk -min $fe_output_min $fe_outputs
+}
+
+# A unit's reset reaches the logic of the other clock only at the
+# asynchronous clear of a reset synchronizer, which retimes both of its
+# edges, so no path from it into the other clock is timed. In the block the
+# same paths start at the top's reset synchronizers and are held to the
+# crossing bound.
+if {[llength $fe_port]} {
+  set_false_path -from [get_ports fe_rst_n] -to [get_clocks core_clk]
+  foreach name {core_rst_n rst_n} {
+    set port [get_ports -quiet $name]
+    if {[llength $port]} {
+      set_false_path -from $port -to [get_clocks fe_clk]
+    }
+  }
 }
 
 # The raw reset pin that gates the host's valid outputs and the time mark

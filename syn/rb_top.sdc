@@ -10,10 +10,16 @@ create_clock -name fe_clk -period $fe_period [get_ports fe_clk]
 # The layout of each unit is timed without it.
 set_clock_uncertainty -setup 150 [get_clocks core_clk]
 
-# The two clocks come from unrelated sources. Every path between them passes
-# through the asynchronous FIFOs, handshake crossings or bit synchronizers,
-# which are built not to depend on the timing of that path.
-set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks fe_clk]
+# The two clocks come from unrelated sources, so every path between them is
+# held to one core period from its launch flop, without the latency of either
+# clock, and to no minimum. A FIFO entry and a hold register are taken one
+# core or destination period after their synchronized pointer or toggle shows
+# them, and the follower of a core-led flush must see the cleared pointers
+# within one core period of the release, so that skew is the bound.
+foreach {from to} {core_clk fe_clk fe_clk core_clk} {
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+  set_min_delay 0 -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+}
 
 # port budgets
 set core_input_max [expr {0.30 * $core_period}]
