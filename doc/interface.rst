@@ -73,8 +73,10 @@ Clocks and resets
        both AXI interfaces
 
 The clocks are asynchronous to each other. Each reset pin is synchronized
-into its own domain, and the logic uses it as a synchronous reset. A reset
-must be held for at least four cycles of its clock.
+into its own domain, and the logic uses it as a synchronous reset. The
+synchronized reset falls at the second rising edge of the domain's clock
+after the pin falls and rises at the fourth rising edge after the pin rises,
+in both domains. A reset must be held for at least four cycles of its clock.
 
 Ports
 -----
@@ -227,7 +229,11 @@ Channels
 A channel belongs to the band given by its number. A channel is single-lobe
 (BPSK or direct BOC) or split-lobe (BOC or AltBOC tracked as two BPSK lobe
 streams). Its configuration is written into shadow registers and takes effect
-through a commit at a chunk boundary. A start names the chunk at which the
+through a commit at a chunk boundary. A commit must not lower a running
+channel's ``int_len`` or change the length of a secondary code that the
+channel uses, because the lane counts epochs and secondary chips up to the
+new value and would run on to the wrap of the field (up to 255 epochs
+without a dump). Software stops the channel first. A start names the chunk at which the
 channel begins and the NCO state at that chunk's first sample. A stop takes
 effect at the next chunk boundary.
 
@@ -393,6 +399,9 @@ written as zero and read back as written.
 
 Code ``j`` is 0 for lobe 0's pilot, 1 for lobe 0's data, 2 for lobe 1's pilot
 and 3 for lobe 1's data, in registers CFG4, CFG5, CFG6 and CFG7.
+
+A channel's pilot and data slots must have a ``length`` equal to ``code_len``.
+Other lengths give unspecified sums.
 
 Lane arithmetic
 ---------------

@@ -26,6 +26,9 @@
 #define RB_CMD_STATUS_OUTSTANDING       0x00000001u
 #define RB_CMD_STATUS_OP_SHIFT          1
 #define RB_CMD_STATUS_OP_MASK           0x00000006u
+#define RB_CMD_OP_COMMIT                0u
+#define RB_CMD_OP_START                 1u
+#define RB_CMD_OP_STOP                  2u
 #define RB_CMD_STATUS_CHANNEL_SHIFT     4
 #define RB_CMD_STATUS_CHANNEL_MASK      0x000007F0u
 #define RB_CMD_STATUS_ERROR_SHIFT       12
@@ -512,6 +515,35 @@
 #define RB_SECONDARY(c)         (0x40000u + 0x100u * (c))
 #define RB_CODE_SLOT(s)         (0x48000u + 0x20u * (s))
 #define RB_STAGE_WORDS          8u
+
+/* code slot fields: first bit and width in the 256-bit slot word, whose
+   bit b is bit (b & 31) of window register b >> 5 */
+#define RB_SLOT_SOURCE_LSB        140u
+#define RB_SLOT_SOURCE_WIDTH      1u
+#define RB_SLOT_RAM_BASE_LSB      120u
+#define RB_SLOT_RAM_BASE_WIDTH    20u
+#define RB_SLOT_LENGTH_LSB        106u
+#define RB_SLOT_LENGTH_WIDTH      14u
+#define RB_SLOT_LFSR_LEN_A_LSB    102u
+#define RB_SLOT_LFSR_LEN_A_WIDTH  4u
+#define RB_SLOT_LFSR_LEN_B_LSB    98u
+#define RB_SLOT_LFSR_LEN_B_WIDTH  4u
+#define RB_SLOT_TAPS_A_LSB        84u
+#define RB_SLOT_TAPS_A_WIDTH      14u
+#define RB_SLOT_TAPS_B_LSB        70u
+#define RB_SLOT_TAPS_B_WIDTH      14u
+#define RB_SLOT_INIT_A_LSB        56u
+#define RB_SLOT_INIT_A_WIDTH      14u
+#define RB_SLOT_INIT_B_LSB        42u
+#define RB_SLOT_INIT_B_WIDTH      14u
+#define RB_SLOT_OUT_A_LSB         28u
+#define RB_SLOT_OUT_A_WIDTH       14u
+#define RB_SLOT_OUT_B_LSB         14u
+#define RB_SLOT_OUT_B_WIDTH       14u
+#define RB_SLOT_SHORT_LEN_A_LSB   0u
+#define RB_SLOT_SHORT_LEN_A_WIDTH 14u
+#define RB_SLOT_SOURCE_RAM        0u
+#define RB_SLOT_SOURCE_LFSR       1u
 
 /* decoder registers, in the unit range RB_UNIT_BASE(RB_UNIT_DEC) */
 #define RB_DEC_REG(w)               (RB_UNIT_BASE(RB_UNIT_DEC) + 4u * (w))

@@ -173,8 +173,11 @@ inverted when it equals their complement.
       At ``t = c + F + L - 1`` the history must match in the candidate's
       sense. Then frame ``c`` (symbols ``c`` to ``c + F - 1``) is complete
       and the stream is aligned with its next frame starting at ``c + F``,
-      whose pattern was just seen. Otherwise the stream searches again, and
-      the same symbol is evaluated as in step 1.
+      whose pattern was just seen. When ``pattern_len`` equals
+      ``frame_len`` the confirming symbol also completes frame ``c + F``
+      (step 3), whose job follows that of frame ``c``. Otherwise the
+      stream searches again, and the same symbol is evaluated as in
+      step 1.
    3. Aligned with a frame starting at ``S``: at ``t = S + L - 1`` (except
       for the frame whose pattern confirmed the alignment) the history is
       checked in the alignment's sense. A match clears the miss count. A
@@ -482,6 +485,7 @@ Registers
 The decoder answers byte offsets ``0x06000`` to ``0x06FFF`` (word address
 ``w`` below) and the code memory window ``0x50000`` to ``0x57FFF``, which the
 host passes as word addresses ``0x8000 + entry``. Registers reset to zero.
+The code memory is not cleared by a reset.
 Reserved bits read as zero. A write to a read-only register is ignored. An
 address not listed is answered with an error.
 

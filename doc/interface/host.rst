@@ -185,7 +185,7 @@ BUILD             23:20      RECORD_INPUTS
 CTRL              0          ENABLE, the block enable sent to the other units
 E5_MODE           0          MODE (e5_mode_t)
 CMD_STATUS        0          OUTSTANDING, a channel command awaits its answer
-CMD_STATUS        2:1        OP of the last command (ctl_op_t)
+CMD_STATUS        2:1        OP of the last command (ctl_op_t: 0 commit, 1 start, 2 stop)
 CMD_STATUS        10:4       CHANNEL of the last command
 CMD_STATUS        15:12      ERROR of the last command or E5 mode write
 IF_RATE_LO(s)     31:0       IF offset rate bits 31:0
@@ -467,6 +467,26 @@ Range              Memory             Target     256-bit word address
 0x48000-0x487FF    code slots         2          slot s at 0x48000 + 0x20s, word s,
                                                  code_slot_t in bits 140:0
 =================  =================  =========  ====================================
+
+A slot word holds one ``code_slot_t``, whose fields are defined in the
+code generation section of the interface specification:
+
+========  ===============
+Bits      Field
+========  ===============
+140       ``source``
+139:120   ``ram_base``
+119:106   ``length``
+105:102   ``lfsr_len_a``
+101:98    ``lfsr_len_b``
+97:84     ``taps_a``
+83:70     ``taps_b``
+69:56     ``init_a``
+55:42     ``init_b``
+41:28     ``out_a``
+27:14     ``out_b``
+13:0      ``short_len_a``
+========  ===============
 
 The three windows are written through one staging register of eight 32-bit
 words, a target and a word address. A window write whose target and word

@@ -137,7 +137,10 @@ Reset                  Effect on the intake
 ``fe_rst_n`` alone     fe_tick, packers, holding registers and drop counts
                        clear, the front end is closed until the core's next
                        pair arrives, and every stream's next group carries
-                       ``restart``
+                       ``restart``. The core's status copy, and so
+                       ``fe_configured`` and FE_STATUS.CONFIGURED, keep the
+                       last status until the front end's first status
+                       after its reset arrives
 ``core_rst_n`` alone   mode register and tag return to their reset values,
                        the status copies clear and the group outputs stay
                        closed until ``fe_configured`` is 1. The front end

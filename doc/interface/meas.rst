@@ -299,8 +299,11 @@ Where requests meet
    * - Requests
      - Outcome
    * - epoch instant ``T`` on a member's integration boundary (a dump)
-     - the channel record belongs to the new integration: ``W`` = 1 and the
-       epoch count at ``T`` is 0. The dump itself is unaffected
+     - the channel record belongs to the new integration: the epoch count
+       at ``T`` is 0, and ``W`` is 1 except for a boundary at the chunk's
+       epoch wrap at its end (reported as sample 0 of the next chunk),
+       whose job already holds the wrapped phase, so ``W`` is 0. The dump
+       itself is unaffected
    * - epoch due while the previous epoch is open
      - the new epoch is skipped and counted; a periodic epoch still
        advances NEXT
