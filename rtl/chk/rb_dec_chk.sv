@@ -4,43 +4,41 @@ module rb_dec_chk
 #(
     parameter int unsigned L1_CHANNELS = 48,
     parameter int unsigned E5_CHANNELS = 32,
-    parameter int unsigned JOBS = 128
+    parameter int unsigned JOBS = 128,
+    parameter int unsigned FLUSH_PORTS = 3
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        req_valid,
-    input logic                        req_ready,
-    input logic                        resp_valid,
-    input logic                        link_valid,
-    input logic                        link_flush,
-    input logic     [        CH_W-1:0] link_ch,
-    input logic                        commit_valid,
-    input logic     [DEC_STREAM_W-1:0] commit_stream,
-    input logic                        job_made,
-    input logic                        queue_empty,
-    input logic                        job_valid,
-    input logic                        job_ready,
-    input dec_job_t                    job,
-    input logic                        job_abort,
-    input logic                        job_copied,
-    input logic                        vit_start_valid,
-    input logic                        vit_start_ready,
-    input logic                        vit_done_valid,
-    input logic                        ldpc_start_valid,
-    input logic                        ldpc_start_ready,
-    input logic                        ldpc_done_valid,
-    input logic                        gf_start_valid,
-    input logic                        gf_start_ready,
-    input logic                        gf_done_valid,
-    input logic                        record_valid,
-    input logic                        record_ready,
-    input logic                        record_last,
-    input ring_id_t                    record_ring,
-    input logic     [      BEAT_W-1:0] record_data,
-    input logic                        ev_drop,
-    input logic                        ev_flushed,
-    input logic                        ev_frame,
-    input logic                        irq_drop
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         req_valid,
+    input logic                                         req_ready,
+    input logic                                         resp_valid,
+    input logic     [FLUSH_PORTS-1:0]                   flush_valid,
+    input logic     [FLUSH_PORTS-1:0][DEC_STREAM_W-1:0] flush_stream,
+    input logic                                         job_made,
+    input logic                                         queue_empty,
+    input logic                                         job_valid,
+    input logic                                         job_ready,
+    input dec_job_t                                     job,
+    input logic                                         job_abort,
+    input logic                                         job_copied,
+    input logic                                         vit_start_valid,
+    input logic                                         vit_start_ready,
+    input logic                                         vit_done_valid,
+    input logic                                         ldpc_start_valid,
+    input logic                                         ldpc_start_ready,
+    input logic                                         ldpc_done_valid,
+    input logic                                         gf_start_valid,
+    input logic                                         gf_start_ready,
+    input logic                                         gf_done_valid,
+    input logic                                         record_valid,
+    input logic                                         record_ready,
+    input logic                                         record_last,
+    input ring_id_t                                     record_ring,
+    input logic     [     BEAT_W-1:0]                   record_data,
+    input logic                                         ev_drop,
+    input logic                                         ev_flushed,
+    input logic                                         ev_frame,
+    input logic                                         irq_drop
 );
 
   localparam int unsigned Channels = L1_CHANNELS + E5_CHANNELS;
@@ -163,20 +161,43 @@ module rb_dec_chk
   a_every_job_ends :
   assert property (quiet_q == ($bits(quiet_q))'(QuietCycles) |-> made_q == ends_q);
 
-  // flushes of each stream, by a commit or a flush item of its channel
-  logic [Slots-1:0] flush;
-  logic [CH_W:0] commit_slot;
+  // flushes of each stream as the front applies them, because a copy is ordered against a
+  // flush only there
+  function automatic logic [CH_W:0] slot_of(input logic [DEC_STREAM_W-1:0] stream);
+    if (stream < DEC_STREAM_W'(Channels)) return {CH_W'(stream), 1'b0};
+    return {CH_W'(stream - DEC_STREAM_W'(Channels) + DEC_STREAM_W'(L1_CHANNELS)), 1'b1};
+  endfunction
 
-  assign commit_slot = commit_stream < DEC_STREAM_W'(Channels) ? {CH_W'(commit_stream), 1'b0}
-      : {CH_W'(commit_stream - DEC_STREAM_W'(Channels) + DEC_STREAM_W'(L1_CHANNELS)), 1'b1};
+  logic [Slots-1:0] flush;
 
   always_comb begin
     flush = '0;
-    if (commit_valid) flush[commit_slot] = 1'b1;
-    if (link_valid && link_flush) begin
-      flush[{link_ch, 1'b0}] = 1'b1;
-      flush[{link_ch, 1'b1}] = 1'b1;
+    for (int port = 0; port < FLUSH_PORTS; port++) begin
+      if (flush_valid[port]) flush[slot_of(flush_stream[port])] = 1'b1;
     end
+  end
+
+  // the first job copied after a flush of its stream may restart the frame numbers, and the
+  // mark stays with that job until its records have left
+  logic [CH_W:0] job_slot_q;
+  logic [Slots-1:0] copied;
+  logic [Slots-1:0] flushed_q;
+  logic job_restart_q;
+
+  always_comb begin
+    copied = '0;
+    if (job_copied) copied[job_slot_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+      job_restart_q <= 1'b0;
+    end else begin
+      flushed_q <= flushed_q & ~copied | flush;
+      if (job_copied) job_restart_q <= flushed_q[job_slot_q];
+    end
+    if (job_valid && job_ready) job_slot_q <= {job.ch, job.lobe};
   end
 
   // records of a stream in frame and part order
@@ -190,7 +211,6 @@ module rb_dec_chk
   logic [CH_W:0] slot;
   logic [Slots-1:0] seen_q;
   logic [Slots-1:0] open_q;
-  logic [Slots-1:0] restart_q;
   logic [DEC_FRAME_NUM_W-1:0] frame_q[Slots];
   logic [DEC_PART_W-1:0] part_q[Slots];
   logic [DEC_FRAME_NUM_W-1:0] frame_step;
@@ -208,7 +228,7 @@ module rb_dec_chk
       in_order = time_fields.frame == frame_q[slot] && time_fields.part == part_q[slot] + 1'b1;
     else
       in_order = time_fields.part == '0 && (frame_step != '0
-        && frame_step < DEC_FRAME_NUM_W'(HalfFrames) || restart_q[slot]);
+        && frame_step < DEC_FRAME_NUM_W'(HalfFrames) || job_restart_q);
   end
 
   always_ff @(posedge clk) begin
@@ -216,15 +236,11 @@ module rb_dec_chk
       in_record_q <= 1'b0;
       seen_q <= '0;
       open_q <= '0;
-      restart_q <= '0;
     end else begin
       if (record_valid && record_ready) in_record_q <= !record_last;
-      restart_q <= restart_q | flush;
       if (header_beat) begin
         seen_q[slot] <= 1'b1;
         open_q[slot] <= !header.flags[FlagLast];
-        if (!open_q[slot] && !(frame_step != '0 && frame_step < DEC_FRAME_NUM_W'(HalfFrames)))
-          restart_q[slot] <= flush[slot];
       end
     end
     if (header_beat) begin
@@ -233,6 +249,9 @@ module rb_dec_chk
     end
   end
 
+  // the job path decodes one job at a time, so a record belongs to the job copied last
+  a_record_of_job :
+  assert property (header_beat |-> decoding_q == CountW'(1) && slot == job_slot_q);
   a_record_order :
   assert property (header_beat |-> in_order);
 
