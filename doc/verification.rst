@@ -751,10 +751,12 @@ the testbench.
        model, in both build sizes
    * - ``dv/unit/dec_unit``
      - ``dec_unit_uncoded``, ``dec_unit_core_reset``,
-       ``dec_unit_link_rate``
+       ``dec_unit_flush_late_record``, ``dec_unit_link_rate``
      - the whole unit with every checker bound: uncoded frames, a commit
-       that restarts the frame numbers, a core reset in mid-frame, and a
-       link at one item a cycle (an expected failure, see the known issues)
+       that restarts the frame numbers, a second commit while the record of
+       the new run's frame 0 is held after its copy, a core reset in
+       mid-frame, and a link at one item a cycle (an expected failure, see
+       the known issues)
    * - ``dv/unit/dec_burst``
      - ``dec_burst_full``
      - the whole unit at full size: every L1 stream ends a B1C-like frame

@@ -14,9 +14,12 @@ module tb_dec_unit;
   localparam int RecordBeats = MAX_RECORD_BEATS;
   localparam int AnswerLimit = 200;
   localparam int DrainLimit = 20000;
+  localparam int HoldLimit = 5000;
+  localparam int FlushSettle = 100;
 
   // word addresses
   localparam int WordFrames = 'h002;
+  localparam int WordFlushed = 'h004;
   localparam int FormatBase = 'h040;
   localparam int StreamBase = 'h100;
 
@@ -26,6 +29,8 @@ module tb_dec_unit;
   int     errors = 0;
   int     symbol_gap = 8;
   bit     core_reset = 0;
+  bit     late_record = 0;
+  bit     hold_records = 0;
 
   always #1.222 clk = !clk;
 
@@ -98,21 +103,22 @@ module tb_dec_unit;
     access (1, addr, data, rdata);
   endtask
 
-  // expected hard decisions, by frame
+  // expected hard decisions and frame numbers, by frame, numbered when sent
   logic [FrameLen-1:0] expected[$];
+  int expected_frame[$];
   int frames_sent = 0;
+  int run_frame = 0;
 
   // records: one frame per record, padded to the ring's record length
   int records = 0;
   int beat = 0;
-  int next_frame = 0;
   logic [FrameLen-1:0] record_bits;
   rec_header_t header;
   dec_rec_time_t time_fields;
   dec_rec_part_t part_fields;
 
   always @(posedge clk) begin
-    record.ready <= $urandom_range(99, 0) < 70;
+    record.ready <= !hold_records && $urandom_range(99, 0) < 70;
   end
 
   always @(posedge clk) begin
@@ -130,9 +136,10 @@ module tb_dec_unit;
             errors++;
             $error("record %0d: unexpected header 0x%016h", records, record.data[63:0]);
           end
-          if (time_fields.frame != 16'(next_frame)) begin
+          if (expected_frame.size() != 0 && time_fields.frame != 16'(expected_frame[0])) begin
             errors++;
-            $error("record %0d: frame %0d, expected %0d", records, time_fields.frame, next_frame);
+            $error("record %0d: frame %0d, expected %0d", records, time_fields.frame,
+                   expected_frame[0]);
           end
         end
         1: begin
@@ -152,6 +159,7 @@ module tb_dec_unit;
             $error("record %0d: bits 0x%016h, expected 0x%016h", records, record_bits, expected[0]);
           end
           if (expected.size() != 0) void'(expected.pop_front());
+          if (expected_frame.size() != 0) void'(expected_frame.pop_front());
         end
         default: begin
           if (record.data != '0) begin
@@ -167,7 +175,6 @@ module tb_dec_unit;
       if (record.last) begin
         beat = 0;
         records++;
-        next_frame++;
       end else begin
         beat++;
       end
@@ -193,12 +200,15 @@ module tb_dec_unit;
         repeat (symbol_gap - 1) @(posedge clk);
       end
       expected.push_back(bits);
+      expected_frame.push_back(run_frame);
       frames_sent++;
+      run_frame++;
     end
   endtask
 
   initial begin
     logic [31:0] count;
+    logic [31:0] flushed;
     regs.req_valid = 1'b0;
     regs.req_write = 1'b0;
     regs.req_addr  = '0;
@@ -207,7 +217,8 @@ module tb_dec_unit;
     symbols.valid  = 1'b0;
     symbols.item   = '0;
     void'($value$plusargs("SYMBOL_GAP=%d", symbol_gap));
-    core_reset = $test$plusargs("CORE_RESET");
+    core_reset  = $test$plusargs("CORE_RESET");
+    late_record = $test$plusargs("LATE_RECORD");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -235,10 +246,11 @@ module tb_dec_unit;
       join
       repeat (1000) @(posedge clk);
       expected.delete();
+      expected_frame.delete();
       records = 0;
       beat = 0;
-      next_frame = 0;
       frames_sent = 0;
+      run_frame = 0;
       write_word(FormatBase + 4, FrameLen << 12);
       write_word(StreamBase + 1, 8 << 16);
       write_word(StreamBase, 1);
@@ -252,17 +264,46 @@ module tb_dec_unit;
       $error("%0d frames not decoded before the flush", expected.size());
     end
     write_word(StreamBase, 1);
-    next_frame = 0;
-    send_frames(Frames - FlushAfter);
+    run_frame = 0;
+
+    // the record of frame 0 is held at the port after its copy while a second commit flushes
+    // the stream, and it still leaves ahead of a run that counts from 0 again
+    if (late_record) begin
+      hold_records = 1;
+      send_frames(1);
+      for (int wait_cycles = 0; !record.valid && wait_cycles < HoldLimit; wait_cycles++) begin
+        @(posedge clk);
+      end
+      if (!record.valid) begin
+        errors++;
+        $error("no record offered for frame 0 of the run");
+      end
+      write_word(StreamBase + 1, 8 << 16);
+      run_frame = 0;
+      repeat (FlushSettle) @(posedge clk);
+      if (records != FlushAfter) begin
+        errors++;
+        $error("%0d records before the held one was released", records);
+      end
+      hold_records = 0;
+      send_frames(Frames - FlushAfter - 1);
+    end else begin
+      send_frames(Frames - FlushAfter);
+    end
 
     for (int wait_cycles = 0; expected.size() != 0 && wait_cycles < DrainLimit; wait_cycles++) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
     access (0, WordFrames, '0, count);
+    access (0, WordFlushed, '0, flushed);
     if (records != Frames || count != Frames) begin
       errors++;
       $error("%0d records and DEC_FRAMES %0d for %0d frames", records, count, Frames);
+    end
+    if (flushed != 0) begin
+      errors++;
+      $error("DEC_FLUSHED %0d with no frame queued at a flush", flushed);
     end
     $display("%0d frames, %0d records", frames_sent, records);
     if (errors == 0) $display("TEST PASSED");
