@@ -852,6 +852,13 @@ burst.
        E5 stream a B2a-like frame in one update, every GF(64) codeword at
        its limit of 20 iterations; every record's latency after its frame's
        last symbol against 200 ms
+   * - ``dec_reflush``
+     - two ``STREAM_REGION`` writes of the same value to lobe 1 of an E5
+       channel, the second while the (128, 64) LDPC codeword of noise
+       completed between them decodes to its limit, then a frame of the run
+       after it, queued once during that decode and once after its record.
+       The testbench checks that this record is written after the second
+       write
    * - ``dec_link_rate``
      - link items in consecutive cycles, an L1C-like frame and then
        I/NAV-like pages on both lobes of an E5 channel, with no region run

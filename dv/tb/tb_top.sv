@@ -1702,6 +1702,30 @@ module tb_top;
              real'(worst) / 409.2e3, dec_expected_count);
   endtask
 
+  // script marks, and records that must reach memory after one
+  longint unsigned dec_marks[int unsigned];
+
+  task automatic dec_after_check(input int unsigned index, input int unsigned mark,
+                                 input int line_number);
+    drain_dec();
+    if (!dec_marks.exists(mark) || !dec_record_written.exists(index)) begin
+      report($sformatf("line %0d: no mark %0d or no write of decoder record %0d", line_number,
+                       mark, index));
+      return;
+    end
+    if (dec_record_written[index] <= dec_marks[mark])
+      report($sformatf(
+             "line %0d: decoder record %0d written %0d cycles before or at mark %0d",
+             line_number,
+             index,
+             dec_marks[mark] - dec_record_written[index],
+             mark
+             ));
+    else
+      $display("decoder record %0d written %0d cycles after mark %0d", index,
+               dec_record_written[index] - dec_marks[mark], mark);
+  endtask
+
   // host script
   task automatic run_script(input string dir);
     int handle;
@@ -2151,6 +2175,14 @@ module tb_top;
         "dec_frame_latency": begin
           fields = $sscanf(line, "%s %h", command, a);
           dec_frame_latency(64'(a), dir, line_number);
+        end
+        "dec_mark": begin
+          fields = $sscanf(line, "%s %h", command, a);
+          dec_marks[a] = core_cycle;
+        end
+        "dec_after": begin
+          fields = $sscanf(line, "%s %h %h", command, a, b);
+          dec_after_check(a, b, line_number);
         end
         "link": begin
           fields = $sscanf(line, "%s %h", command, a);

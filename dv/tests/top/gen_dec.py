@@ -373,8 +373,22 @@ class DecCase:
         self.script.add("link", "%x" % len(self.items))
 
     # closing checks
-    def records(self, timeout=RECORD_TIMEOUT):
-        self.script.add("dec_records", "%x" % timeout, "%x" % 0xFFFFFFFF)
+    def records(self, timeout=RECORD_TIMEOUT, limit=0xFFFFFFFF):
+        """Wait for the expected records numbered below `limit`, or for all of them."""
+        self.script.add("dec_records", "%x" % timeout, "%x" % limit)
+
+    def records_so_far(self, timeout=RECORD_TIMEOUT):
+        """Wait for every record that the writes and items so far give."""
+        count = len(replay(self, self.events).records)
+        self.records(timeout=timeout, limit=count)
+        return count
+
+    def mark(self, number):
+        self.script.add("dec_mark", "%x" % number)
+
+    def written_after(self, record, mark):
+        """Expected record `record` must reach memory after mark `mark` of the script."""
+        self.script.add("dec_after", "%x" % record, "%x" % mark)
 
     def counters(self, **counts):
         names = dict(frames=DEC_FRAMES, drops=DEC_DROPS, flushed=DEC_FLUSHED, lost=DEC_LOST,
@@ -454,16 +468,16 @@ def record_data(record):
     return [(record >> (256 + i)) & 1 for i in range(bits)]
 
 
-def model_records(case):
-    """Replay the case's decoder writes and link items into the decoder model and return its
-    records. A case that holds the queue decodes only where it says so."""
+def replay(case, events):
+    """The decoder model after the given writes and link items. A case that holds the queue
+    decodes only where it says so."""
     try:
         from dv.model.dec_stream import DecoderModel
     except ImportError as problem:
         raise SystemExit("%s: the decoder model is not available (%s)" % (case.name, problem))
     model = DecoderModel(l1_channels=L1_CHANNELS, e5_channels=E5_CHANNELS, mem_words=MEM_WORDS,
                          jobs=JOBS, auto_decode=not case.held)
-    for event in case.events:
+    for event in events:
         if event[0] == "wr":
             model.reg_write(event[1], event[2])
         elif event[0] == "four_quad":
@@ -473,6 +487,12 @@ def model_records(case):
         else:
             model.link(event[1])
     model.drain()
+    return model
+
+
+def model_records(case):
+    """Every record the model gives for the case, in order."""
+    model = replay(case, case.events)
     case.model = model
     return [sum(beat << (128 * position) for position, beat in enumerate(beats))
             for beats in model.records]
@@ -1014,6 +1034,93 @@ def case_events(seed=22):
     return case
 
 
+def case_reflush(seed=45):
+    """Two STREAM_REGION writes of the same value to lobe 1 of E5 channel 4, the second while
+    the frame completed between them is decoding, then a frame of the run after it: once queued
+    during that decode, once completed after its record. Lobe 0 ends a frame of two one-symbol
+    parts every third update throughout."""
+    case = DecCase("dec_reflush", seed)
+    case.setup()
+    limit = 20
+    case.set_code(3, ldpc_code(128, 64, 304, base=0, iter_limit=limit))
+    case.set_format(0, Format(align=ALIGN_NONE, frame_len=3, sections=[
+        Section(SECTION_UNCODED, length=1), Section(SECTION_UNCODED, length=1)]))
+    case.set_format(1, Format(align=ALIGN_NONE, frame_len=128, sections=[
+        Section(SECTION_INTERLEAVER, rows=1, columns=128, code0=3)]))
+    ch = 4
+    lobe1 = stream_of(ch, 1)
+    region = 16 | 5 << 16
+    case.stream(stream_of(ch, 0), 0, 0, 8)
+    case.stream(lobe1, 1, 16, 5)
+    case.flush(ch)
+    case.sent_bits[ch] = []
+
+    def updates(values):
+        for value in values:
+            case.symbol(ch, 0, case.values(case.rng.integers(0, 2, 1))[0], gap=24)
+            case.symbol(ch, 1, value, gap=0)
+
+    def clean_frame():
+        frame = block_frame(case, case.formats[1], case.rng)
+        case.sent_bits[ch].append(frame)
+        return case.values(frame[0])
+
+    def flushes(mark):
+        # first flush and the frame between
+        case.write(stream_region_reg(lobe1), region)
+        updates(case.values(np.zeros(128, dtype=int), esn0_db=-20.0))
+        last_index = case.index[(ch, 1)]
+        case.send()
+
+        # The second flush waits 2,000 cycles, so it lands well after the copy of the
+        # 128-symbol frame and long before the record of its codeword of noise, which runs to
+        # its limit of 20 iterations. The host never holds a record back, so only the decode
+        # can keep it in the decoder, and a flush within the front's latency of the end of a
+        # copy may go either way.
+        case.script.wait(2000)
+        case.script.rd(stream_status_reg(lobe1), 1 << 16, 0xFFFF0000)
+        case.write(stream_region_reg(lobe1), region)
+        case.mark(mark)
+        case.script.rd(stream_status_reg(lobe1), 0, 0xFFFF0000)
+        return last_index
+
+    # run 0
+    updates(clean_frame())
+    case.send()
+    case.records_so_far()
+
+    # run after flush B sent at once, its frame 0 queued behind the decode
+    between = [flushes(0)]
+    updates(np.concatenate([clean_frame(), case.values(case.rng.integers(0, 2, 40))]))
+    case.send()
+    case.records_so_far()
+
+    # run after flush B sent once the record of the frame between has been written
+    between.append(flushes(1))
+    case.records_so_far()
+    updates(clean_frame())
+    case.send()
+
+    records = case.expected()
+    fields = [record_fields(record) for record in records]
+    lobe1_frames = [entry["frame"] for entry in fields if entry["ch"] == ch and entry["flags"] & 1]
+    gf_require(case, lobe1_frames == [0] * 5, "want five lobe 1 records, each of frame 0, not %s"
+               % lobe1_frames)
+    case.records()
+    for mark, last_index in enumerate(between):
+        found = [number for number, entry in enumerate(fields)
+                 if entry["ch"] == ch and entry["flags"] & 1 and entry["last_index"] == last_index]
+        gf_require(case, len(found) == 1, "no single record of the frame between the flushes")
+        entry = fields[found[0]]
+        gf_require(case, not entry["syndrome_zero"] and entry["iterations"] == limit,
+                   "the frame between the flushes must run to its iteration limit")
+        case.written_after(found[0], mark)
+    case.counters(frames=case.model.counters["frames"], flushed=0, drops=0, fails=2)
+    case.final()
+    case.check_decoded = True
+    return case
+
+
 # GF(64) frames
 B1C_ROWS = sum(1 << row for row in range(2, 35, 3))
 B2A_PATTERN = [0xE24DE8 >> (23 - j) & 1 for j in range(24)]
@@ -1329,7 +1436,8 @@ CASES = {"inav": case_inav, "e5": case_e5, "continuous": case_continuous, "l1c":
          "low_snr": case_low_snr, "restart": case_restart, "overrun": case_overrun,
          "refused": case_refused, "burst": case_burst, "link_rate": case_link_rate,
          "events": case_events, "b1c": case_b1c, "b2a": case_b2a,
-         "gf_low_snr": case_gf_low_snr, "gf_fail": case_gf_fail, "gf_burst": case_gf_burst}
+         "gf_low_snr": case_gf_low_snr, "gf_fail": case_gf_fail, "gf_burst": case_gf_burst,
+         "reflush": case_reflush}
 
 
 def check_decoded(case, records):
