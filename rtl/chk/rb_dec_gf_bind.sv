@@ -26,7 +26,18 @@ bind rb_dec_gf rb_dec_gf_chk u_gf_chk (
     .row_done       (row_done),
     .syndrome_start (syndrome_start),
     .syndrome_done  (syndrome_done),
-    .limit          (limit_q)
+    .limit          (limit_q),
+    .state_idle     (state_q == GF_IDLE),
+    .fetch_active   (fetch_active_q),
+    .row_closed     (row_closed_q),
+    .fetch_valid    (f1_valid_q),
+    .entry_valid    (b_valid_q),
+    .iteration      (iteration_q),
+    .first_iteration(first_iteration_q),
+    .row            (row_q),
+    .output_symbol  (output_symbol_q),
+    .output_bit     (output_bit_q),
+    .output_addr    (output_addr_q)
 );
 
 bind rb_dec_gf_row rb_dec_gf_row_chk u_row_chk (

@@ -1,7 +1,9 @@
 module rb_dec_gf_chk
   import rb_dec_pkg::*;
 #(
-    localparam int unsigned PositionWidth = $clog2(GF_DEGREE_MAX)
+    localparam int unsigned PositionWidth = $clog2(GF_DEGREE_MAX),
+    localparam int unsigned SymbolWidth = $clog2(GF_INFO_MAX),
+    localparam int unsigned BitWidth = $clog2(GF_BITS)
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -30,7 +32,18 @@ module rb_dec_gf_chk
     input logic                             row_done,
     input logic                             syndrome_start,
     input logic                             syndrome_done,
-    input logic       [    LDPC_ITER_W-1:0] limit
+    input logic       [    LDPC_ITER_W-1:0] limit,
+    input logic                             state_idle,
+    input logic                             fetch_active,
+    input logic                             row_closed,
+    input logic                             fetch_valid,
+    input logic                             entry_valid,
+    input logic       [    LDPC_ITER_W-1:0] iteration,
+    input logic                             first_iteration,
+    input logic       [       GF_ROW_W-1:0] row,
+    input logic       [    SymbolWidth-1:0] output_symbol,
+    input logic       [       BitWidth-1:0] output_bit,
+    input logic       [DEC_PART_BITS_W-1:0] output_addr
 );
 
   // 31 iterations of 100 rows of 8 entries, each row well under 1,000 cycles
@@ -40,6 +53,19 @@ module rb_dec_gf_chk
   endclocking
 
   default disable iff (!rst_n);
+
+  // control state after a cycle in reset, the first cycle out of reset included
+  // tests start the design from a random state, so a register that the reset misses fails here
+  // even where the logic clears it before use
+  logic control_cleared;
+
+  assign control_cleared = state_idle && !fetch_active && !row_closed && !fetch_valid &&
+      !posterior_read && !entry_valid && iteration == '0 && !first_iteration && row == '0 &&
+      output_symbol == '0 && output_bit == '0 && output_addr == '0 && !bit_valid && !done_valid;
+
+  // not disabled in reset, and no $past, which reads as a reset cycle before the first edge
+  a_control_reset :
+  assert property (disable iff (1'b0) !rst_n |=> control_cleared);
 
   // codeword tracking
   logic        open_q;
