@@ -1655,13 +1655,13 @@ generator were named.
    * - dec
      - 947
      - 22.6
-     - 31
-     - 15
+     - 32
+     - 16
    * - total
      - 3,351
      - 80
-     - 130
-     - 67
+     - 131
+     - 68
 
 The candidate lines are counted in the present RTL. Every unit holds at
 least its share. The ring, combiner and loop hold more, because rows are
@@ -1697,16 +1697,27 @@ The decoder's share, 18 rows, was drawn from all of its candidate lines
 the sub-unit that holds its line. Fourteen rows were drawn from the lines
 of the GF(64) engine (M128 to M141, seven control rows), each run against
 ``dec_gf_random`` but M140, whose line cuts a row of a faulty list and
-which runs against ``dec_gf_faulty_list``. M134 removed the reset of the
-engine's output bit address, which the decide state clears before every
-output, so no test could tell it apart and the proof script cannot build
-a module with memory macros. The reset was taken out of the RTL as
-redundant, and the row left with its line. The draw made the engine's
-testbench fail on a job-buffer read outside the codeword (M141) and on a
-host access or a codeword that hangs (M130), and added a checker of the
-syndrome pass's row cut (M140). Its row M119, in the scaling, left with
-its line when the scaling was changed to round, and M127 was drawn from the
-new scaling lines in its place.
+which runs against ``dec_gf_faulty_list``. M134 drops the reset of the
+engine's output bit address (``output_addr_q``). The decide state clears
+the address before every output, so its reset value never reaches the
+ports. The engine's checker therefore asserts (``a_control_reset``) that
+every control register of ``rb_dec_gf`` that has a reset holds its reset
+value in each cycle that follows a cycle in reset, the first cycle after
+reset included. These registers are the state, the fetch flags
+(``fetch_active_q``, ``row_closed_q``), the valids of the fetch and read
+stages (``f1_valid_q``, ``a_valid_q``, ``b_valid_q``), the iteration and
+row counters (``iteration_q``, ``first_iteration_q``, ``row_q``), the
+output counters (``output_symbol_q``, ``output_bit_q``,
+``output_addr_q``) and the result valids (``bit_valid_q``,
+``done_valid_q``). The registers of the engine's sub-units are not
+covered by it. Every test starts the design from a random state, so
+``dec_gf_random`` fails the assertion on M134. The fourteen engine rows
+were run again with the assertion in place, and each is killed by its
+test. The draw made the engine's testbench fail on a job-buffer read
+outside the codeword (M141) and on a host access or a codeword that hangs
+(M130), and added a checker of the syndrome pass's row cut (M140). Its row
+M119, in the scaling, left with its line when the scaling was changed to
+round, and M127 was drawn from the new scaling lines in its place.
 
 Every row is killed by its test except five survivors. Three are proved
 equal to the unchanged RTL and listed in ``dv/mutants/proved.txt``.
