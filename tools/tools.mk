@@ -71,6 +71,30 @@ define EQUIVALENCE_RECIPE
 	  $(PNR_PARAMETERS_$(1))
 endef
 
+# block-timing: the top's own logic with every unit as a box, the boxes fitted
+# to the units' routed netlists, then the timing script and its check
+BLOCK_LIBRARIES = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*)
+
+define BLOCK_TIMING_RECIPE
+	@rm -rf $(BLOCK_DIR) && mkdir -p $(BLOCK_DIR)
+	@start=$$(date +%s); status=0; \
+	$(GATESYN) --top $(TOP_layout) $(addprefix --lib ,$(BLOCK_LIBRARIES)) --sdc $(SYNTH_SDC) \
+	  $(foreach unit,$(PNR_UNITS),--blackbox $(PNR_TOP_$(unit))) \
+	  $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --threads $(PNR_THREADS) \
+	  -F $(LIST_layout) -o $(BLOCK_DIR)/boxes.v > $(BLOCK_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(BLOCK_DIR)/synth.log; echo "block-timing: synthesis of the top failed"; status=1; }; \
+	[ $$status -ne 0 ] || python3 syn/block_netlist.py $(BLOCK_DIR)/boxes.v $(BLOCK_DIR)/$(TOP_layout).v \
+	  $(BLOCK_NETLISTS) || status=1; \
+	[ $$status -ne 0 ] || BLOCK_TOP=$(TOP_layout) \
+	  BLOCK_NETLISTS='$(BLOCK_DIR)/$(TOP_layout).v $(BLOCK_NETLISTS)' \
+	  BLOCK_PARASITICS='$(BLOCK_PARASITICS)' BLOCK_SDC=$(SYNTH_SDC) REPORTS_DIR=$(BLOCK_DIR) \
+	  $(LAYPNR) -no_init -threads $(PNR_THREADS) -exit syn/block_timing.tcl > $(BLOCK_DIR)/timing.log 2>&1 \
+	  || { tail -n 20 $(BLOCK_DIR)/timing.log; echo "block-timing: the timing run failed"; status=1; }; \
+	python3 syn/check_layout.py --block $(BLOCK_DIR)/6_corners.rpt \
+	  --inputs $(BLOCK_NETLISTS) $(filter %.spef,$(BLOCK_PARASITICS)) || status=1; \
+	echo "block-timing: $$(( $$(date +%s) - start )) s"; exit $$status
+endef
+
 # gate-synth: the layout build's netlist for the gate-level runs
 define GATE_SYNTH_RECIPE
 	NUM_CORES=$(PNR_THREADS) SYNTH_DONT_USE='$(PNR_DONT_USE)' \
