@@ -11,7 +11,7 @@ LINT_WAIVERS := $(wildcard rtl/lint_waivers.vlt)
 
 include tools/tools.mk
 
-.PHONY: all lint format-check elab test coverage formal synth pnr equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
+.PHONY: all lint format-check elab test coverage formal synth pnr block-timing equivalence gate-synth gate-test gate-xreset intake fullload mutants mutants-ci print-sim-wrapper versions clean \
         dumplevel-scurves dumplevel-bpsk dumplevel-jitter dumplevel-pullin dumplevel-outage dumplevel-lobes dumplevel-cn0 sync-search dec-figures \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -128,6 +128,19 @@ equivalence: $(addprefix equivalence-,$(PNR_UNITS))
 
 $(addprefix equivalence-,$(PNR_UNITS)): equivalence-%:
 	$(call EQUIVALENCE_RECIPE,$*)
+
+# block-timing: the assembled layout build timed flat at both corners, its own
+# logic synthesized with the units as boxes, over the routed netlist and
+# extracted parasitics of every unit that make pnr left in BLOCK_LAYOUTS;
+# recipe in tools/tools.mk
+BLOCK_LAYOUTS ?= $(BUILD)/pnr
+BLOCK_DIR ?= $(BUILD)/block
+BLOCK_RESULT = $(BLOCK_LAYOUTS)/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base
+BLOCK_NETLISTS = $(foreach unit,$(PNR_UNITS),$(call BLOCK_RESULT,$(unit))/6_final.v)
+BLOCK_PARASITICS = $(foreach unit,$(PNR_UNITS),$(PNR_TOP_$(unit)) $(call BLOCK_RESULT,$(unit))/6_final.spef)
+
+block-timing:
+	$(BLOCK_TIMING_RECIPE)
 
 # gate-test: the layout build's netlist in one top-level test; gate-xreset: the
 # same netlist started from unknown state through reset. The gate-level case

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Read the reports of one or more layout runs and fail on any miss."""
+"""Read the reports of layout runs, or of the assembled block, and fail on any miss."""
 
 import argparse
 import json
@@ -101,6 +101,34 @@ def net_counts(path):
     return connecting, unrouted
 
 
+def slack_misses(corners, crossings):
+    misses = []
+    for (corner, kind), (worst, tns, failing) in sorted(corners.items()):
+        if failing or worst < 0:
+            misses.append(f"{kind} slack {worst:.1f} ps at {corner} ({failing} ends, TNS {tns:.1f} ps)")
+    for (corner, source, destination, kind), (worst, paths, failing) in sorted(crossings.items()):
+        if failing or worst < 0:
+            misses.append(f"{kind} slack {worst:.1f} ps from {source} to {destination} at {corner}")
+    return misses
+
+
+def check_block(report, inputs):
+    """Corner and crossing lines of the assembled block, after every input was there."""
+    missing = [str(path) for path in inputs if not path.is_file()]
+    if missing:
+        raise Miss(f"missing input {', '.join(missing)}")
+    for path in (report, report.parent / "block_paths.rpt"):
+        if not path.is_file() or path.stat().st_size == 0:
+            raise Miss(f"missing report {path}")
+    corners, crossings = read_corners(report, True)
+    for (corner, kind), (worst, tns, failing) in sorted(corners.items()):
+        print(f"block: {corner} {kind} worst {worst:.1f} ps, TNS {tns:.1f} ps, {failing} failing ends")
+    for (corner, source, destination, kind), (worst, paths, failing) in sorted(crossings.items()):
+        print(f"block: {corner} {kind} from {source} to {destination} worst {worst:.1f} ps, "
+              f"{paths} paths, {failing} failing")
+    return slack_misses(corners, crossings)
+
+
 def check(work):
     name, reports, logs, results = design_dirs(work)
     misses = []
@@ -133,12 +161,7 @@ def check(work):
         misses.append(f"{unrouted} nets not routed")
     if drc:
         misses.append(f"{drc} router DRC violations")
-    for (corner, kind), (worst, tns, failing) in sorted(corners.items()):
-        if failing or worst < 0:
-            misses.append(f"{kind} slack {worst:.1f} ps at {corner} ({failing} ends, TNS {tns:.1f} ps)")
-    for (corner, source, destination, kind), (worst, paths, failing) in sorted(crossings.items()):
-        if failing or worst < 0:
-            misses.append(f"{kind} slack {worst:.1f} ps from {source} to {destination} at {corner}")
+    misses += slack_misses(corners, crossings)
 
     figures = {
         "unit": name,
@@ -162,10 +185,22 @@ def check(work):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", nargs="+", type=Path, help="WORK_HOME of a layout run")
+    parser.add_argument("work", nargs="*", type=Path, help="WORK_HOME of a layout run")
+    parser.add_argument("--block", type=Path, metavar="REPORT", help="corner report of the assembled block")
+    parser.add_argument("--inputs", nargs="+", type=Path, default=[], help="files that the block timing read")
     arguments = parser.parse_args()
+    if not arguments.work and not arguments.block:
+        parser.error("give a layout run or --block")
 
     failed = False
+    if arguments.block:
+        try:
+            misses = check_block(arguments.block, arguments.inputs)
+        except (Miss, OSError, ValueError) as problem:
+            misses = [str(problem)]
+        for miss in misses:
+            print(f"block: miss: {miss}")
+        failed = bool(misses)
     for work in arguments.work:
         try:
             figures, misses = check(work)
