@@ -165,6 +165,102 @@ within ``make pnr``, on a machine loaded with other jobs, and gave no answer.
 ``make equivalence-acq``, run again on one thread, proved it in 1,406 s, and
 the default budget is now 5,400 s.
 
+Assembled timing
+----------------
+
+The units pass their own checks against port budgets, so a path from one
+unit into another may spend up to 70% of the core period in each and still
+pass both. ``make block-timing`` closes that gap by timing the assembled
+layout build flat across its hierarchy, at both corners, after every unit is
+laid out. It reads the layouts that ``make pnr`` left in ``BLOCK_LAYOUTS``
+(``$(BUILD)/pnr`` by default) and writes its reports into ``BLOCK_DIR``
+(``$(BUILD)/block``).
+
+The top's own logic (the two reset synchronizers, the gathering of the
+interrupts and the wiring) is synthesized from ``rtl/rb_layout.f`` against
+``syn/rb_top.sdc`` with every unit as a black box. ``syn/block_netlist.py``
+then fits each box to the unit's routed netlist. It removes the parameters
+of the instances, and it fails on any pin that is not a port of the unit
+with the same width and on any port of the unit left unconnected.
+``syn/block_timing.tcl`` reads the RVT libraries of each corner (SS for WC,
+FF for BC, and the fakeram Liberty files for both, as the flow does), the
+top netlist and every unit's ``6_final.v``. It links ``rb_top_layout``,
+reads each unit's ``6_final.spef`` under every instance of the unit, so both
+lanes take the one lane layout, reads ``syn/rb_top.sdc`` and propagates the
+clocks. ``syn/corner_report.tcl`` then writes the same corner and crossing
+lines as for a unit into ``6_corners.rpt``, and ``syn/check_layout.py
+--block`` fails on a missing input, a missing or unreadable line, any
+negative slack and any failing endpoint. ``block_paths.rpt`` lists the clock
+arrival at the registers of each unit, the worst paths into each unit from
+other units and from the top's logic, every failing endpoint, and the worst
+paths between the two clocks.
+
+The wires between the units and a clock tree of the top are not laid out,
+so the timing rests on these assumptions:
+
+* the nets of the top carry no parasitics of their own, only the port wires
+  that each unit's extraction holds on its side;
+* each clock reaches the clock pin of every unit, and the top's own
+  registers, with no delay;
+* the clock tree of each unit is timed as routed;
+* the setup uncertainty of 150 ps on ``core_clk`` stays in and stands for
+  the wires and tree of the top.
+
+The uncertainty applies to the paths inside the units as well, so a unit
+needs 150 ps of its own setup slack to pass here.
+
+=====================================  ==========  =======  ========  =======
+Paths (worst slack in ps)              WC setup    WC hold  BC setup  BC hold
+=====================================  ==========  =======  ========  =======
+all                                    -84.9       +44.8    +1,030.3  +8.4
+from unit to unit                      -80.8       +205.8   +1,147.5  +87.1
+from the top's reset synchronizers     -84.9       +53.4    +1,249.2  +9.9
+``core_clk`` to ``fe_clk`` (647)       +1,594.2    +85.2    +2,112.5  +39.2
+``fe_clk`` to ``core_clk`` (2,729)     +1,322.8    +76.3    +1,903.9  +34.9
+intake FIFO storage to ring writer     +1,322.8    +207.9   +1,903.9  +96.5
+=====================================  ==========  =======  ========  =======
+
+The figures come from one run of ``make block-timing`` on the layouts of
+one ``make pnr`` run of the present RTL, which took 55 s of wall time and
+9 GB of memory. The counts in brackets are the paths between the clocks.
+The worst hold slack of the block at either corner is that of a path inside
+a unit (``rb_ring`` at BC, ``rb_comb`` at WC), and no hold check fails. The
+paths between the clocks are held to one core period without clock latency.
+The last row is the intake's FIFO storage, which leaves ``rb_intake`` with
+no register on the way as the group data and is taken by the ring writer in
+``rb_ring``.
+
+Setup fails at WC on six ends, with a total of -323.3 ps. All six are ring
+pointers of the DMA in ``rb_host``, reached from the record port of another
+unit.
+
+==============================  ======================================  ==========================  ==========
+Start                           Through                                 End                         Slack (ps)
+==============================  ======================================  ==========================  ==========
+core reset synchronizer         ``rb_dec`` ``rst_n`` to                 ring 4 ``read_ptr_q[8]``    -84.9
+                                ``record.valid``, ``rb_host``
+                                ``records[4].valid``
+``rb_comb`` ``read_ptr_q[1]``   ``record.data[18]``, ``rb_host``        ring 0 ``read_ptr_q[7]``    -80.8
+                                ``records[0].data[18]``
+core reset synchronizer         as the first row                        ring 4 ``read_ptr_q[7]``    -69.0
+``rb_comb`` ``read_ptr_q[1]``   as the second row                       ring 0 ``read_ptr_q[8]``    -62.9
+core reset synchronizer         as the first row                        ring 4 ``read_ptr_q[6]``    -18.9
+core reset synchronizer         as the first row                        ring 4 ``read_ptr_q[5]``    -6.8
+==============================  ======================================  ==========================  ==========
+
+On the first path the top's inverter after the synchronizer (``INVx1``,
+sized by synthesis against boxes whose pins carry no load) drives the reset
+pins of all 13 unit instances, 81 fF with the units' port wires, and takes
+534 ps. ``rb_dec`` then takes 634 ps from ``rst_n``, through hold buffers
+and the reset term of ``record.valid``, to its output, and ``rb_host``
+takes 1,438 ps from ``records[4].valid`` to the pointer. On the second path
+the record data leaves ``rb_comb`` 906 ps after the clock reaches the
+FIFO pointer there, and ``rb_host`` takes 1,514 ps from its pin to the
+pointer. Each side stays within its unit's port budget, but the two sides
+together leave less than the 150 ps of uncertainty, and both paths would
+pass without it (the worst by 65 ps). Nothing was changed to pass, and the target exits
+with 1 until these paths are shortened.
+
 Gate level
 ----------
 
