@@ -66,9 +66,10 @@ Each ring writer has three parts:
 
 * Admission and storage. The beat FIFO is two rb_ram_sp banks of
   FIFO_BEATS/2 x 128 bits, even beats in one bank and odd beats in the
-  other. An input beat is written in the cycle it arrives, because producers
-  never wait, so a write always wins its bank and the read side retries the
-  next cycle. Sequential reads and writes then settle into opposite banks,
+  other. An input beat is registered at the ring's input, so the admission
+  logic starts from a flop rather than from another unit's output, and it
+  is written in the next cycle, because producers never wait. A write
+  therefore always wins its bank and the read side retries the next cycle. Sequential reads and writes then settle into opposite banks,
   and both run at one beat a cycle. A small flop FIFO of FIFO_BEATS/4
   entries holds the length of each whole record.
 * Burst builder. It pops one record length a cycle into a pending burst

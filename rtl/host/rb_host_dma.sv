@@ -91,10 +91,28 @@ module rb_host_dma
   // ring writers
   for (genvar ring = 0; ring < N_HOST_RINGS; ring++) begin : g_ring
     if (ring < Rings) begin : g_used
-      logic in_valid;
+      logic              in_valid_q;
+      logic              in_last_q;
+      logic              in_match_q;
+      logic [BEAT_W-1:0] in_data_q;
 
+      // every beat is registered before admission, because a record's
+      // producer may spend most of the period on its way out of its own unit
       assign records[ring].ready = rst_n;
-      assign in_valid = records[ring].valid && rst_n;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          in_valid_q <= 1'b0;
+        end else begin
+          in_valid_q <= records[ring].valid;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        in_last_q  <= records[ring].last;
+        in_match_q <= records[ring].ring == ring_id_t'(ring);
+        in_data_q  <= records[ring].data;
+      end
 
       rb_host_ring #(
           .FIFO_BEATS (FIFO_BEATS),
@@ -103,10 +121,10 @@ module rb_host_dma
       ) u_ring (
           .clk          (clk),
           .rst_n        (rst_n),
-          .in_valid     (in_valid),
-          .in_last      (records[ring].last),
-          .in_ring_match(records[ring].ring == ring_id_t'(ring)),
-          .in_data      (records[ring].data),
+          .in_valid     (in_valid_q),
+          .in_last      (in_last_q),
+          .in_ring_match(in_match_q),
+          .in_data      (in_data_q),
           .cfg_enable   (ring_enable[ring]),
           .cfg_base     (ring_base[ring]),
           .cfg_size_log2(ring_size_log2[ring]),
