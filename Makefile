@@ -74,9 +74,9 @@ synth:
 # placed and routed by the flow from syn/config.mk and syn/layout.sdc, checked
 # against its reports, and proved equal to its RTL. rb_lane stands for both
 # lanes, which differ in no logic.
-PNR_UNITS := acq lane code sched intake comb host meas ring loop sync dec
+PNR_UNITS := dec acq comb lane code sched intake host sync meas loop ring
 PNR_THREADS ?= 2
-PNR_JOBS ?= 2
+PNR_JOBS ?= 3
 
 PNR_TOP_intake := rb_intake
 PNR_TOP_ring   := rb_ring
