@@ -48,6 +48,7 @@ module rb_meas_latch
   localparam int unsigned ProductW = RATE_W + SAMPLE_OFFSET_W;
   localparam int unsigned WholeW = ProductW - PHASE_W;
   localparam int unsigned FineIdxW = CHIP_IDX_W + 2;
+  localparam int unsigned FineHalfW = CHIP_FRAC_W / 2;
 
   // job fields for the extrapolation
   typedef struct packed {
@@ -261,12 +262,13 @@ module rb_meas_latch
     end
   end
 
-  // stage 7: epoch wrap
+  // stage 7: epoch wrap, low half of the fine delay
   entry_t s7_q;
   logic [TICK_W-1:0] s7_carrier_q;
   logic [CHIP_FRAC_W-1:0] s7_frac_q;
   logic [CHIP_IDX_W-1:0] s7_idx_q;
   logic s7_wrap_q;
+  logic [FineHalfW:0] s7_fine_half_q;
   logic wrap;
   logic [EPOCH_W:0] epoch_next;
   logic [SEC_IDX_W:0] sec_next;
@@ -281,6 +283,7 @@ module rb_meas_latch
       s7_carrier_q <= s6_carrier_q;
       s7_frac_q <= s6_frac_q;
       s7_wrap_q <= wrap;
+      s7_fine_half_q <= {1'b0, s6_frac_q[FineHalfW-1:0]} + {1'b0, s6_q.sc_offset[FineHalfW-1:0]};
       s7_idx_q <= wrap ? CHIP_IDX_W'(s6_idx_q - (CHIP_IDX_W + 1)'(s6_q.code_len)) :
           CHIP_IDX_W'(s6_idx_q);
       if (wrap) begin
@@ -291,7 +294,7 @@ module rb_meas_latch
     end
   end
 
-  // stage 8: fine delay
+  // stage 8: fine delay, high half
   entry_t s8_q;
   logic [TICK_W-1:0] s8_carrier_q;
   logic [CHIP_FRAC_W-1:0] s8_frac_q;
@@ -306,7 +309,12 @@ module rb_meas_latch
       s8_frac_q <= s7_frac_q;
       s8_idx_q <= s7_idx_q;
       s8_wrap_q <= s7_wrap_q;
-      s8_fine_low_q <= {1'b0, s7_frac_q} + {1'b0, s7_q.sc_offset};
+      s8_fine_low_q <= {
+        (FineHalfW + 1)'(s7_frac_q[CHIP_FRAC_W-1:FineHalfW]) +
+            (FineHalfW + 1)'(s7_q.sc_offset[CHIP_FRAC_W-1:FineHalfW]) +
+            (FineHalfW + 1)'(s7_fine_half_q[FineHalfW]),
+        s7_fine_half_q[FineHalfW-1:0]
+      };
     end
   end
 
