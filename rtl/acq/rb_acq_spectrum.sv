@@ -400,32 +400,46 @@ module rb_acq_spectrum
   end
 
   // power sum, split carry
-  logic [POWER_W:0] low_sum;
-  logic [POWER_W-1:0] sum_low_q;
+  // the low word is added in two halves, each carry a cycle later, so no add spans more
+  // than half the word; the sum is whole once busy falls
+  localparam int unsigned PowerHalfW = POWER_W / 2;
+
+  logic [PowerHalfW:0] half_sum;
+  logic [PowerHalfW:0] upper_sum;
+  logic [PowerHalfW-1:0] sum_half_q;
+  logic [PowerHalfW-1:0] sum_upper_q;
   logic [POWER_SUM_W-POWER_W-1:0] sum_high_q;
+  logic half_carry_q;
   logic carry_q;
 
-  assign low_sum = (POWER_W + 1)'(sum_low_q) + (POWER_W + 1)'(offer.power);
+  assign half_sum = (PowerHalfW + 1)'(sum_half_q) + (PowerHalfW + 1)'(offer.power[PowerHalfW-1:0]);
+  assign upper_sum = (PowerHalfW + 1)'(sum_upper_q) +
+      (PowerHalfW + 1)'(offer_valid ? offer.power[POWER_W-1:PowerHalfW] : '0) +
+      (PowerHalfW + 1)'(half_carry_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      sum_low_q <= '0;
+      sum_half_q <= '0;
+      sum_upper_q <= '0;
       sum_high_q <= '0;
+      half_carry_q <= 1'b0;
       carry_q <= 1'b0;
       cell_count <= '0;
     end else begin
-      carry_q <= offer_valid && low_sum[POWER_W];
+      half_carry_q <= offer_valid && half_sum[PowerHalfW];
+      carry_q <= upper_sum[PowerHalfW];
+      sum_upper_q <= upper_sum[PowerHalfW-1:0];
       if (offer_valid) begin
-        sum_low_q  <= low_sum[POWER_W-1:0];
+        sum_half_q <= half_sum[PowerHalfW-1:0];
         cell_count <= cell_count + 1'b1;
       end
       if (carry_q) sum_high_q <= sum_high_q + 1'b1;
     end
   end
 
-  assign power_sum = {sum_high_q, sum_low_q};
+  assign power_sum = {sum_high_q, sum_upper_q, sum_half_q};
 
   assign busy = valid_1_q || valid_1b_q || valid_2_q || valid_3_q || valid_4_q || valid_5_q || sum_write_q ||
-      power_valid_1_q || power_valid_2_q || power_write_q || offer_valid || carry_q;
+      power_valid_1_q || power_valid_2_q || power_write_q || offer_valid || half_carry_q || carry_q;
 
 endmodule
