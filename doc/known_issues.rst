@@ -107,14 +107,6 @@ Weaknesses
      - the overwrite check compares a symbol write with the first address
        of every undecoded frame of the stream, which the simulation tests
        check; it is not proved
-   * - layouts after the fifth ring
-     - ``rb_acq``, ``rb_comb`` and ``rb_meas`` were not laid out again after
-       the ring number of their record ports grew to three bits (a constant
-       output bit), and ``rb_comb`` not after its C/N0 estimate came to
-       square both candidate block sums (the same results, three more and
-       narrower multipliers, for the full build's clock); their layout rows are of
-       the RTL before these changes, and ``make pnr`` was not run as one
-       command
    * - decoder coverage list
      - the decoder's tests were added to ``dv/coverage_tests.yaml`` without
        a ranking run. Three testbenches run in the simulator but not in the
@@ -278,12 +270,15 @@ Weaknesses
        mixes channels and padding, ``pick:prove`` proves the whole tree at
        16 channels, and the formal section of the verification document
        gives the argument for the rest (``make formal``)
-   * - setup uncertainty for the whole die
-     - the 150 ps that ``make synth`` holds back was checked against the
-       layouts of the units alone (``make pnr``), where the routed slack
-       exceeds the estimate in every unit. Wires between units, budgeted as
-       30% of the period at each port, and the clock tree of a whole die
-       are not laid out
+   * - timing between units
+     - ``make block-timing`` times the assembled layout build over the
+       units' routed netlists and extracted parasitics, but the top level is
+       not laid out. The nets between units carry only the port wires of
+       each unit's own extraction, and the clock reaches every unit's clock
+       pin with no delay of a top-level tree, so the 150 ps of setup
+       uncertainty stands for both, and hold between units is timed with the
+       units' own trees as they are. The full build is synthesized
+       (``make synth``) but not laid out
    * - gate-level checks
      - the netlist has no unit modules, so no checker or probe is bound in
        ``make gate-test``, and the testbench's comparison with the model and
@@ -297,6 +292,16 @@ Weaknesses
        coverage points and is not in the figures. A test added after the
        list was ranked is printed as not yet ranked and is not counted until
        the list is written again
+   * - reset check of the GF(64) engine
+     - ``a_control_reset`` in ``rb_dec_gf_chk`` checks that every control
+       register of ``rb_dec_gf`` itself holds its reset value after a cycle
+       in reset, which kills mutant M134. The registers of the engine's
+       sub-units (load, row, syndrome, check-node and convolution units) are
+       not in it
+   * - dump order check across a restart
+     - ``a_dump_order`` in ``rb_host_chk`` forgets a channel's last dump
+       record at a start, so it checks the order of dump records within one
+       generation only
    * - mutant M086 waived
      - the row that resets the scheduler's ``read_valid_q`` to 1 survives
        every test and is not proved equal. Only a core reset of one cycle
@@ -307,11 +312,9 @@ Weaknesses
 Checks not yet run
 ------------------
 
-``make pnr`` did not run as one command on the present RTL. The six units
-whose RTL or port types changed with the synchronization rework were laid
-out and proved again one by one (``make pnr-UNIT``), and the other five keep
-the results of the earlier run. ``top_two_lane`` was not run again on the
-present netlist (``gate_two_lane`` was). ``make pnr``, ``make
-equivalence``, ``make gate-synth``, ``make gate-test`` and ``make
-gate-xreset`` stay outside CI, and their latest results are in the layout
-document.
+``make pnr``, ``make block-timing``, ``make equivalence``, ``make synth``,
+``make gate-synth``, ``make gate-test`` and ``make gate-xreset`` stay
+outside CI, and their latest results, with the commit they ran on, are in
+the layout and timing documents. ``top_two_lane`` was not run on the
+netlist (``gate_two_lane`` was), and no decoder case runs at gate level,
+because the decoder's cases force the symbol link on the top's hierarchy.
