@@ -1709,8 +1709,8 @@ module tb_top;
                                  input int line_number);
     drain_dec();
     if (!dec_marks.exists(mark) || !dec_record_written.exists(index)) begin
-      report($sformatf("line %0d: no mark %0d or no write of decoder record %0d", line_number,
-                       mark, index));
+      report($sformatf(
+             "line %0d: no mark %0d or no write of decoder record %0d", line_number, mark, index));
       return;
     end
     if (dec_record_written[index] <= dec_marks[mark])
@@ -1722,8 +1722,12 @@ module tb_top;
              mark
              ));
     else
-      $display("decoder record %0d written %0d cycles after mark %0d", index,
-               dec_record_written[index] - dec_marks[mark], mark);
+      $display(
+          "decoder record %0d written %0d cycles after mark %0d",
+          index,
+          dec_record_written[index] - dec_marks[mark],
+          mark
+      );
   endtask
 
   // host script
