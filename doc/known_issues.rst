@@ -302,6 +302,15 @@ Weaknesses
      - ``a_dump_order`` in ``rb_host_chk`` forgets a channel's last dump
        record at a start, so it checks the order of dump records within one
        generation only
+   * - depth of the DMA order proof
+     - ``dma:bmc`` checks the record order of ``rb_host_dma`` to depth 27,
+       and a record written after a dropped record of its channel is first
+       reached at step 35 (``dma:cover``), because every beat is registered
+       at the ring input. That case is covered but not proved. A run of
+       ``dma:bmc`` at depth 36 had reached step 31 after 190 s of solver
+       time, each step taking longer than the last, and was stopped, because
+       the full depth would not fit the formal target's limit of 600 s a
+       task
    * - mutant M086 waived
      - the row that resets the scheduler's ``read_valid_q`` to 1 survives
        every test and is not proved equal. Only a core reset of one cycle

@@ -1780,10 +1780,8 @@ pipeline. That bound is 102,400 + 139,264 + 8,192 = 249,856 cycles. The
 search reads 241,787, and M092 307,323. M093 and M096 are killed by tests
 that reach their lines (``sync_secondary_costas``, ``loop_extremes``).
 
-The rows of ``make mutants-ci``, run two at a time (``-j 2`` in place of its
-four) on a shared eight-core machine with a load average near 24, took 5 min
-33 s and 6 min 4 s of wall time in two runs of all 92 rows. The 78 rows
-before the latest draw took 3 min 12 s and 3 min 39 s in the same way. The
+``make mutants-ci`` runs the rows of every unit listed in
+``dv/mutants/enabled.txt``, which now lists them all, four at a time. The
 longest row is M047, whose test ``combloop_split`` runs for about two
 minutes.
 
@@ -2077,19 +2075,19 @@ sample FIFO).
      - ring accounting, record order, whole records
      - abc bmc3
      - 27
-     - 177 s
+     - 47 s
    * - ``dma:progress``
      - the same
      - every burst answered by its deadline
      - abc bmc3
      - 30
-     - 13 s
+     - 3 s
    * - ``dma:cover``
      - the same
-     - drops, a full ring, a record after a drop
-     - smtbmc, yices
-     - 30
-     - 40 s
+     - drops, a full ring, a record after a drop (reached at step 35)
+     - smtbmc, bitwuzla
+     - 36
+     - 47 s
    * - ``split:bmc``
      - ``rb_lane_dp``, chunk of 2 groups
      - split point and wrap offset

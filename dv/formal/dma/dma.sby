@@ -9,13 +9,13 @@ bmc: depth 27
 progress: mode bmc
 progress: depth 30
 cover: mode cover
-cover: depth 30
+cover: depth 36
 cover: vcd off
 
 [engines]
 bmc: abc bmc3
 progress: abc bmc3
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 ~progress: read_slang --no-implicit-memories -D SYNTHESIS --top rb_host_dma_formal rb_pkg.sv rb_record_if.sv rb_ram_sp.sv rb_host_ring.sv rb_host_dma.sv rb_host_dma_formal.sv

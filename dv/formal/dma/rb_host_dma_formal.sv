@@ -283,6 +283,7 @@ module rb_host_dma_formal
   logic tag_first;
   logic tag_sent_q;
   logic tag_sent_now_q;
+  logic tag_admitted_q;
   logic tag_dropped_q;
   logic tag_written_q;
   logic w_tag_ch;
@@ -294,12 +295,16 @@ module rb_host_dma_formal
     if (!rst_n) begin
       tag_sent_q <= 1'b0;
       tag_sent_now_q <= 1'b0;
+      tag_admitted_q <= 1'b0;
       tag_dropped_q <= 1'b0;
       tag_written_q <= 1'b0;
     end else begin
+      // a beat is registered at the ring input and admitted a cycle later, and the drop
+      // event follows its admission by a cycle
       tag_sent_now_q <= tag_first;
+      tag_admitted_q <= tag_sent_now_q;
       if (tag_first) tag_sent_q <= 1'b1;
-      if (tag_sent_now_q && ring_drop[0]) tag_dropped_q <= 1'b1;
+      if (tag_admitted_q && ring_drop[0]) tag_dropped_q <= 1'b1;
       if (w_tag_ch && w_seq == tag_seq) tag_written_q <= 1'b1;
     end
   end
