@@ -31,16 +31,7 @@ A failing test stays in the suite, marked as an expected failure in its
 Missed targets
 --------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Best figure and reason
-   * - CI on a clean clone in about half an hour
-     - 3,071 s (``.ci/run`` on 8 cores, with other jobs on the machine
-       for part of the run). The coverage step took 1,158 s, bound by the
-       coverage build of the host unit testbench, and the test step grew
-       with the decoder's 71 tests (of 318)
+None.
 
 Weaknesses
 ----------

@@ -1338,11 +1338,11 @@ Results
 ~~~~~~~
 
 The figures are those of the coverage step of ``.ci/run`` on a clean clone
-on an eight-core machine, with every model compiled from scratch. The run is
-bound by its longest path, the build of the host unit testbench (about
-900 s, most of it in one large generated function of the testbench), while
-the one-lane top builds in about 370 s. On two cores it would be bound by
-its processor time, about 30 minutes by that figure; it was not measured
+of commit 3a44fb3 on an eight-core machine, with every model compiled from
+scratch. The run is bound by its longest path, the build of the host unit
+testbench (544 s, most of it in one large generated function of the
+testbench). On two cores it would be bound by
+its processor time, about 22 minutes by that figure; it was not measured
 there.
 
 .. list-table::
@@ -1353,15 +1353,15 @@ there.
    * - tests counted
      - 94, every one passing
    * - RTL lines
-     - 8,934 of 9,076 (98.4%), of them ``rb_dec`` 2,489 of 2,531 (98.3%)
+     - 8,951 of 9,093 (98.4%), of them ``rb_dec`` 2,487 of 2,529 (98.3%)
    * - RTL branches
-     - 3,833 of 3,982 (96.3%), of them ``rb_dec`` 1,082 of 1,115 (97.0%)
+     - 3,832 of 3,981 (96.3%), of them ``rb_dec`` 1,079 of 1,112 (97.0%)
    * - cover points
      - all 68 hit
    * - processor time
-     - 4,577 s
+     - 2,596 s
    * - wall time, eight cores
-     - 1,158 s
+     - 546 s
 
 Every test with a testbench top that passes in the coverage build reached
 98.6% of the lines and 96.1% of the branches together in the ranking run
